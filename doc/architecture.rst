@@ -1,0 +1,528 @@
+Tuvalu-VRC behavioural specification
+====================================
+
+Tuvalu-VRC regulates one core rail with up to ``NUM_PHASES`` buck phases (12 in
+the large build, 4 in the small build). Everything runs on one 425 MHz clock
+``i_clk`` with one synchronous active-low reset ``i_rst_n``. The ports and
+registers are in :doc:`interface`. This document gives the behaviour behind
+them, with every number that verification needs. Where a rule is given here as
+a formula, the reference model implements that formula and the RTL must match
+it exactly.
+
+Units
+-----
+
+.. code-block:: text
+
+                 +-----------+   cfg / status    +-------------+
+   APB4 -------->| tvr_regs  |<----------------->| every unit  |
+   irq <---------|           |                   +-------------+
+                 +-----------+
+   DVFS -------->+-------------+ ref code ---------------------------> DAC
+                 | tvr_setpoint|<--- itotal ----+
+                 +-------------+                |
+   error ADC --->+-------------+ err  +---------+--+   duty   +-----------+
+   current ADC ->| tvr_adc_fe  |----->| tvr_comp   |--------->|           |
+                 +-------------+      +------------+          |           |--> gates
+                   |   |   |          | tvr_transient |------>| tvr_dpwm  |--> taps
+                   |   |   +--------->| tvr_protect   |------>|           |
+                   |   +------------->| tvr_telemetry |       |           |
+                   +----------------->| tvr_balance   |------>|           |
+                                      | tvr_phase_mgr |------>|           |
+   delay lines <----------------------| tvr_dl_cal    |------>+-----------+
+   OCP flags ---> tvr_sync -----------------------------------^
+
+We keep all state in flops. There are no RAMs.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - Voltage code (target, ramp, reference, output)
+     - 12-bit unsigned, 0.5 mV per LSB
+   * - Slew
+     - 0.5 mV/us per LSB (one code per microsecond per LSB)
+   * - Error sample
+     - 8-bit two's complement, 1 mV per LSB, reference minus output.
+       -128 and +127 mean the window is saturated
+   * - Duty
+     - 16-bit unsigned fraction of the switching period
+   * - Fine step (fs)
+     - 1/32 of a clock, 73.5 ps
+   * - Period ``P``
+     - 16-bit fine steps, 6,800 (2 MHz) to 54,400 (250 kHz)
+   * - Offsets, on-times, trims, edge times
+     - carry 4 sub-fine bits (1/16 fs)
+   * - Absolute time
+     - ``{coarse[23:0], fine[4:0], sub[3:0]}``
+   * - Corrected phase current
+     - signed 16-bit, 1/64 A per LSB
+   * - Filtered total current
+     - signed 20-bit, 1/64 A per LSB
+   * - Balancer trim
+     - signed 14-bit, 1/16 fs per LSB
+   * - Delay-line scale
+     - 12-bit, taps per clock with 6 fraction bits (default 2048 = 32.0)
+   * - Coefficients ``a1..a3``
+     - signed 24-bit, 20 fraction bits
+   * - Coefficients ``b0..b3``
+     - signed 24-bit, 8 fraction bits, duty LSB per mV
+   * - Compensator output history
+     - 24-bit, 16 integer and 8 fraction bits
+   * - Energy
+     - 48-bit, see Telemetry
+
+Time base
+---------
+
+Edge 0 is the first rising edge of ``i_clk`` at which ``i_rst_n`` is sampled
+high. The coarse counter is 0 in reset and holds ``n mod 2^24`` after edge
+``n``. A gate event at absolute time ``(c, f, s)`` changes the gate enable at
+edge ``c`` and is delayed by the delay line to the ideal pin time
+``t(c) + (f + s/16) * Tclk/32``, where ``t(c)`` is the time of edge ``c``.
+Times are compared modulo ``2^24`` cycles over a horizon of less than ``2^23``
+cycles, so an edge that a fine code or a dead time pushes across a period
+boundary needs no special case.
+
+Master period ``m`` starts at ``T0(m)``, in whole fine steps. ``T0(0)`` is
+coarse 64, fine 0 (``FIRST_START``). ``T0(m+1) = T0(m) + P(m)``, where ``P(m)``
+is the period that was active when period ``m`` started. A period need not be a
+whole number of clocks.
+
+The commit point of period ``m`` is the cycle ``coarse(T0(m+1)) -
+COMMIT_ADVANCE`` with ``COMMIT_ADVANCE = 48``. The period tick is a one-cycle
+pulse at edge ``coarse(T0(m))``.
+
+Shadow registers and the commit
+-------------------------------
+
+Registers marked *shadowed* in :doc:`interface` have a shadow copy written over
+APB and an active copy used by the logic. At each commit point the register
+block copies every shadow to its active copy in that one cycle, unless
+``CTRL.HOLD`` is set or the phase manager is still computing a new offset
+table. A skipped commit is tried again at the next commit point. The balancer's
+new trims and the phase manager's pending table are taken in the same cycle.
+
+- The values committed at the commit point of period ``m`` apply to every phase
+  whose leading edge belongs to period ``m+1`` or later. Pulses whose leading
+  edge belongs to period ``m`` keep period ``m``'s values, even where their
+  leading edge lies after the commit point.
+- An APB write whose access phase ends at the commit edge writes the shadow
+  after the copy, so it lands at the next commit.
+- Reads return the shadow value. ``ACTIVE_PH`` and ``ACTIVE_PERIOD`` show the
+  active copy.
+- Software sets ``HOLD``, writes a group and clears ``HOLD`` to make the group
+  land in one period.
+
+Phase offsets
+-------------
+
+With ``N`` active phases, phase ``k < N`` starts its pulse of period ``m`` at
+``S(m,k) = T0(m) + off(k)``, where, in 1/16 fs,
+
+.. code-block:: text
+
+   off(k) = (k * P * RECIP[N] + 2^19) >> 20
+   RECIP[N] = round(2^24 / N) = 16777216, 8388608, 5592405, 4194304, 3355443,
+              2796203, 2396745, 2097152, 1864135, 1677722, 1525201, 1398101
+
+The phase manager builds a pending table from the shadow ``PERIOD`` and
+``PHASE_CNT`` (or the auto-mode count), one phase per cycle, whenever either is
+written or the auto mode changes the count. It takes at most
+``NUM_PHASES + 6`` cycles. The commit waits while it is busy, so the offsets and
+the count never commit apart.
+
+On-time
+-------
+
+The DPWM keeps a duty register. In closed loop it takes each compensator
+output. With ``CTRL.OPEN_LOOP`` set it takes ``DUTY_OL`` one edge after the APB
+write (edge ``w+1`` for a write ending at edge ``w``). A duty latched at edge
+``d`` is used by every commit decision at edge ``d + ONTIME_LAT`` or later
+(``ONTIME_LAT = 4``) and by none before.
+
+In 1/16 fs, with ``P`` the active period,
+
+.. code-block:: text
+
+   ton_raw = (duty * P) >> 12
+   ton     = clamp(ton_raw + trim(k), 16*TON_MIN, 16*(P - TOFF_MIN))
+
+A pulse whose period differs from the active period (a pulse still in flight
+after a commit that changed ``PERIOD``) uses the last ``ton_raw`` computed
+while its own period was active.
+
+Edge schedule, trailing-edge mode
+---------------------------------
+
+For the pulse of phase ``k`` starting at ``S``, with ``S'`` the next pulse's
+start on that phase (``S + 16*P`` if the phase is dropped or the next start is
+not yet known), and this pulse's own configuration:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Time (1/16 fs)
+   * - Low side off (leading edge)
+     - ``S``
+   * - High side on
+     - ``S + 16*DT_RISE``
+   * - High side off
+     - ``H``, from the commit rule below, with
+       ``H <= min(S + 16*P, S') + 16*(DT_RISE - TOFF_MIN)``
+   * - Low side on
+     - ``H + 16*DT_FALL``
+
+The upper bound on ``H`` is the maximum on-time and, when an offset moves
+earlier at a phase add, the clamp that keeps the minimum off-time before the
+new leading edge. The bound wins over the minimum on-time.
+
+Edge schedule, dual-edge mode
+-----------------------------
+
+The high-side pulse is centred on ``C = S + 8*P``. With ``h = ton >> 1``, the
+high side turns on at ``C - h`` and off at ``C + ton - h``, each with the
+on-time current at its own commit decision. The low side turns off at
+``HS_on - 16*DT_RISE`` and on at ``HS_off + 16*DT_FALL``. The high side turns
+off no later than ``min(S + 16*P, S') - 8*TOFF_MIN``.
+
+The commit rule
+---------------
+
+Every edge that depends on the on-time is recomputed every cycle from the
+newest on-time. At each edge ``c`` the edge unit checks its pending edge ``E``.
+The first time ``coarse(E) <= c + COMMIT_LEAD`` (``COMMIT_LEAD = 4``) the edge
+is committed as ``max(E, (c + COMMIT_LEAD, 0, 0))`` and frozen. So an edge
+that a smaller on-time has moved into the commit window, or into the past,
+lands at ``c + COMMIT_LEAD`` with fine code 0.
+
+``COMMIT_LEAD`` equals the number of stages from the commit register to the
+gate output register. An assertion checks that every committed edge reaches the
+output stage before its coarse time.
+
+Output stage
+------------
+
+Each phase has an output stage with the states tri-state, low side on, dead
+time, high side on and dead time. It owns the interlock: it records the time of
+every turn-off and delays any turn-on to at least that time plus ``DT_RISE``
+(high side) or ``DT_FALL`` (low side), whatever requested the turn-on. The two
+enables of a phase are never high together.
+
+Overrides enter at the output register in this priority order:
+
+#. Fault: both switches off on every phase.
+#. Cycle-by-cycle OCP of phase ``k``: high side off, low side on after
+   ``DT_FALL``.
+#. Transient blank: high side off on every phase, low side on after
+   ``DT_FALL``.
+#. Transient overlap: low side off, high side on after ``DT_RISE``, on every
+   phase in the overlap mask.
+#. The schedule.
+
+An override turn-off happens at the output register edge with the tap code the
+line already holds. The interlock records it as the next edge, fine 0, which is
+never earlier than the real pin time. When an override that turned the high
+side off ends, the high side stays off until the phase's next scheduled leading
+edge, so a release never produces a runt pulse. When an overlap ends, the phase
+follows the schedule again. A phase that is not active, and every phase while
+the rail is not switching, is tri-stated.
+
+Diode emulation (``PWM_MODE.DIODE_EMU``, and forced during the pre-bias part of
+soft start): after the high side turns off, the low side turns off when a
+corrected current sample of that phase is below ``DE_THR``, and the phase stays
+tri-stated until its next leading edge.
+
+Tap codes
+---------
+
+Each phase drives one dual-output delay line of 64 taps. With ``x`` the fine
+part of an edge in 1/16 fs (0 to 511) and ``s`` the line's scale,
+
+.. code-block:: text
+
+   tap = ceil(x * s / 2^15)    turn-on edges
+   tap = floor(x * s / 2^15)   turn-off edges
+
+A rounded-up code of 64 is issued as code 0 one edge later. A tap code never
+changes at an edge at which its own output changes, so a transition is never in
+flight while its code moves. The code for a transition at edge ``c`` is set at
+an earlier edge. A new scale from calibration is used only for transitions
+whose code is loaded after it arrives.
+
+Dither (``PWM_MODE.DITHER``) applies a first-order sigma-delta to the modulated
+high-side edges: the fractional tap remainder of each such edge is accumulated
+per phase and adds one tap when it overflows, so the average edge lands on the
+unrounded time. The low-side edges are placed by the interlock from the dithered
+high-side times.
+
+Phase count changes
+-------------------
+
+The count changes only at a commit, by ``PHASE_CNT`` or by the auto mode, and
+active phases are always ``0..N-1``.
+
+- A dropped phase finishes the pulse whose leading edge belongs to the old
+  period, then stays tri-stated.
+- An added phase starts from tri-state at its new offset in the first period
+  after the commit.
+- Every new leading edge sits exactly on its new offset. The previous pulse's
+  high-side turn-off is clamped by the ``S'`` term above.
+- Every active phase gets exactly one pulse per master period while the
+  transient responder is idle.
+
+Auto mode (``CTRL.AUTO_PH``) compares the filtered total current at each period
+tick with the current count ``N``. If it exceeds ``N * PH_ADD_THR`` for
+``PH_DWELL`` consecutive periods, the count rises by one (up to
+``NUM_PHASES``). If it is below ``(N - 1) * PH_DROP_THR`` for ``PH_DWELL``
+consecutive periods, the count falls by one (down to 1). A step-up detected by
+the transient responder sets the count to ``NUM_PHASES`` at once, bypassing the
+dwell.
+
+Main control path
+-----------------
+
+Error sampling
+~~~~~~~~~~~~~~
+
+While ``CTRL.EN`` is set, the front end raises ``o_eadc_strobe`` for one cycle
+at edge ``coarse(S(m,k))`` of every active phase ``k``, whether or not the
+phase is switching. The ADC returns one sample per strobe. The edge at which
+``i_eadc_valid`` is sampled high is the capture edge ``E0`` of that sample. The
+compensator, transient responder, protection, telemetry and setpoint all take
+the captured sample.
+
+Compensator
+~~~~~~~~~~~
+
+The compensator is a direct form I filter, matching SciPy
+``lfilter(b, [1, a1, a2, a3], x)``:
+
+.. code-block:: text
+
+   acc  = sum(b[i] * x[n-i], i = 0..3) * 2^20 - sum(a[i] * y[n-i], i = 1..3)
+   y[n] = sat((acc + 2^19) >>> 20, 256*DUTY_MIN, 256*DUTY_MAX + 255)
+   duty = y[n] >> 8
+
+``x`` is in mV, ``y`` in 1/256 duty LSB, ``acc`` in ``2^-28`` duty LSB. The
+saturated value enters the history, which is the anti-windup. During each
+sample interval a single pipelined multiplier sums the six history products at
+full width into a partial sum, so only ``b0 * x[n]`` plus that sum lies between
+the sample and the duty. The output is rounded once per sample.
+
+- The new duty is latched in the DPWM at most 16 edges after ``E0``
+  (``DUTY_LAT_MAX``).
+- A sample that arrives while the previous one is in progress waits. A newer
+  sample replaces a waiting one and sets ``IRQ_STATUS.SAMPLE_DROP``.
+- The compensator starts a partial sum after each output, and again whenever
+  ``COEF_SEL`` differs from the bank of the current partial sum while no sample
+  is in progress. It samples ``COEF_SEL`` when the partial sum starts, and a
+  sample uses that bank for every term, ``b0`` included. So a bank switch never
+  lands inside a sample, and a switch during a transient hold is in force for
+  the first sample after the hold.
+- While the transient responder holds it, the compensator ignores samples and
+  keeps its histories.
+- While the rail is off, searching, waiting for calibration or in a fault, the
+  histories are held at zero, so every soft start begins from a known low
+  duty.
+
+Setpoint and soft start
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer has the states off, wait-for-calibration, search, soft start, run
+and fault (``STATUS.RAIL``). The target register ``T`` takes APB
+``VID_TARGET`` writes and DVFS requests.
+
+#. Off: ``CTRL.EN`` clear. Phases tri-stated, reference code 0.
+#. Wait-for-calibration: entered when ``EN`` rises or a fault clears. ``T`` is
+   loaded with ``BOOT_VID`` when ``EN`` rises. The phases stay tri-stated until
+   every built delay line has returned its first in-range measurement.
+#. Search: phases tri-stated. The reference code starts at 0. A sample that
+   arrives less than 17 cycles after a change of ``o_ref_code`` is ignored,
+   because it may have been taken against the old reference. The next sample
+   is judged. A judged sample of -128 raises the reference by 250 codes (125 mV), up to
+   ``VID_MAX``. Any other sample, or -128 with the reference already at
+   ``VID_MAX``, ends the search with the start level
+   ``L = clamp(ref - 2*e, 0, VID_MAX)``.
+#. Soft start: the ramp code starts at ``L`` and slews to ``T`` at
+   ``SS_SLEW``. Until its first code step, or at once if ``L = T``, the rail is
+   in pre-bias: phases run in diode emulation and OVP and the transient
+   responder are masked. UVP is masked for the whole soft start. The ramp
+   reaching ``T`` raises ``RAMP_DONE`` and enters run.
+#. Run: a new ``T`` slews at ``VID_SLEW`` from the present ramp code.
+#. Fault: entered when the fault latch sets. Phases off. ``T`` is reloaded
+   with ``BOOT_VID``. When the latch clears, the sequencer goes to
+   wait-for-calibration.
+
+The slew uses a per-cycle accumulator and no divider. While the ramp code
+``R`` differs from ``T``, every cycle adds the slew to the accumulator. When
+the sum reaches 425 the code steps one LSB toward ``T`` and 425 is subtracted.
+The accumulator is cleared when a ramp starts from rest and kept when ``T``
+moves during a ramp. ``RAMP_DONE`` is set in the cycle the last code lands, or
+in the cycle after a target write that equals ``R``.
+
+The reference code output is
+
+.. code-block:: text
+
+   droop    = (max(itotal, 0) * LOADLINE * 1311) >> 22     about itotal[A] * LOADLINE * 0.02
+   ref_code = clamp(R - droop, 0, VID_MAX)
+
+with a fixed pipeline delay of at most 4 cycles.
+
+DVFS requests and APB target writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A DVFS request is accepted at an edge at which ``i_dvfs_valid`` is high and
+``o_dvfs_ack`` is low. ``o_dvfs_ack`` is high for the following cycle. The code
+is clamped to ``VID_MAX``. A request and an APB ``VID_TARGET`` write that end
+at the same edge both complete, the DVFS code is written, and
+``IRQ_STATUS.DVFS_CONFLICT`` is set. Otherwise the later one wins. Requests
+are accepted in every rail state. During soft start a new target becomes the
+end point of the soft-start ramp, which keeps ``SS_SLEW``.
+
+ADC front end
+~~~~~~~~~~~~~
+
+Each built phase has a sample request once per master period (at
+``S(m,k) + 8*P`` for an active phase, at ``T0(m) + 8*P`` for a shed one). The
+front end strobes that phase's current ADC at the first edge at or after the
+request at which no gate edge of that phase has occurred in the last
+``IADC_BLANK`` cycles. Shed phases keep being sampled, so the current still
+decaying in a dropped phase stays in the total.
+
+.. code-block:: text
+
+   I(k)     = sat16(((raw - IOFFSET(k)) * IGAIN(k)) >>> 12)          1/64 A
+   F(k)    += ((I(k) << 8) - F(k)) >>> IFILT_SHIFT                  per sample
+   Ifilt(k) = F(k) >>> 8
+   itotal   = sum of Ifilt(k) over every built phase
+
+A raw code of 0 or 1023 sets the phase's bit in ``ISAT``. The offset and gain
+correction uses one shared pipelined multiplier with per-phase holding
+registers.
+
+Current balancer
+~~~~~~~~~~~~~~~~
+
+Once per master period, over the ``N`` active phases:
+
+.. code-block:: text
+
+   mean     = (sum(Ifilt(k), k < N) * RECIP[N]) >>> 24
+   e(k)     = mean - Ifilt(k)
+   int(k)   = clamp(int(k) + ((BAL_KI * e(k)) >>> 8), -TRIM_MAX, TRIM_MAX)
+   raw(k)   = clamp(((BAL_KP * e(k)) >>> 4) + int(k), -TRIM_MAX, TRIM_MAX)
+   mt       = (sum(raw(k)) * RECIP[N]) >>> 24
+   trim(k)  = raw(k) - mt             k >= 1
+   trim(0)  = -sum(trim(k), k >= 1)
+
+The trims sum to exactly zero and land at the commit. Phases at or above ``N``
+have zero trim and zero integrator, so a phase that is added or dropped starts
+or leaves with a zero integrator. With ``CTRL.BAL_EN`` clear every trim and
+integrator is zero.
+
+Transient responder
+-------------------
+
+On every captured sample ``e[n]`` while enabled and not masked:
+
+- step-up if ``e[n] >= TR_UP_LVL`` or ``e[n] - e[n-2] >= TR_UP_SLOPE``;
+- release if ``e[n] <= -TR_DN_LVL`` or ``e[n] - e[n-2] <= -TR_DN_SLOPE``.
+
+A step-up asserts the overlap on every active phase (every built phase in auto
+mode) for ``TR_OVL_WIDTH`` cycles. A release blanks every high side for
+``TR_BLANK_WIDTH`` cycles. The action starts at most 3 edges after ``E0`` of
+the detecting sample. While it lasts the compensator is held, and on exit the
+loop resumes from the held state. The responder is masked outside soft start
+and run, during pre-bias and during a fault.
+
+Protection
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Condition
+     - Qualified on
+   * - OVP
+     - ``e <= -OVP_THR`` on ``OVP_DEB`` consecutive samples, in run or soft
+       start after pre-bias
+     - error capture edge
+   * - UVP
+     - ``e >= UVP_THR`` on ``UVP_DEB`` consecutive samples, in run
+     - error capture edge
+   * - Average OCP
+     - ``itotal > AOCP_THR`` for ``AOCP_DEB`` consecutive cycles, in soft
+       start or run
+     - total current register
+   * - OTP
+     - code ``>= OTP_THR`` on ``OTP_DEB`` consecutive samples of one sensor
+     - temperature capture edge
+   * - OCP count
+     - ``OCP_CNT`` consecutive periods truncated on one phase
+     - first synchronizer flop
+
+A debounce count of 0 acts as 1. Counted from the qualifying edge as edge 1,
+every gate enable is low after at most 4 edges. The fault latch is set directly
+from the qualified condition and the fault log is captured in parallel.
+
+Cycle-by-cycle OCP passes the comparator flag through two synchronizer flops to
+the output register, so the high side is off after at most 3 edges counted from
+the first synchronizer flop. While the synchronized flag is high the high side
+cannot turn on.
+
+The fault log holds the first fault since it was last cleared: source, phase
+(for OCP and OTP) and the value of a free-running 32-bit cycle counter at the
+edge the latch set.
+
+With ``CTRL.HICCUP_EN`` set, the latch clears after ``HICCUP_TIME * 1024``
+cycles and, for OTP, once every sensor reads below ``OTP_THR - OTP_HYST``. The
+rail then restarts through wait-for-calibration and search. Each restart
+counts a retry. A fault that would exceed ``RETRY_MAX`` retries locks the
+latch, which then needs ``FAULT_CLR.LATCH``. The retry count clears when the
+rail reaches run. With hiccup off, the latch holds until ``FAULT_CLR.LATCH``.
+Clearing ``CTRL.EN`` clears the latch and the retry count, not the log.
+
+Power good is set in run, with no fault, while the newest error sample lies
+within ``+/-PG_WIN`` mV.
+
+Telemetry
+---------
+
+At each period tick the telemetry unit samples every ``Ifilt(k)``, ``itotal``
+and the output voltage ``V = max(ref_code - 2*e, 0)`` (codes, with ``e`` the
+newest sample). Over a window of ``2^TELEM_CFG`` ticks it keeps the sum,
+minimum and maximum of each. At the end of the window it publishes the averages
+(sum shifted right by the window, floor), minima and maxima, and raises
+``TELEM_DONE``. The energy accumulator adds ``V * max(itotal, 0) * P`` at every
+period tick into a 72-bit sum, and ``ENERGY`` is bits 71 to 24 of that sum.
+One LSB of ``ENERGY`` is ``2^24 * 0.5 mV * (1/64) A * Tclk/32``, about 9.6 nJ.
+Reading ``ENERGY_LO`` latches the upper word for the next ``ENERGY_HI`` read.
+
+Delay-line calibration
+----------------------
+
+While ``CTRL.CAL_EN`` is set, the calibration unit visits the built lines in
+turn. It raises the line's request for one cycle and waits for its count, which
+is the number of taps the line passes in 64 clocks, so taps per clock with 6
+fraction bits. A count from 2560 to 4095 (40.0 to 63.98 taps per clock)
+becomes the line's scale. A count out of range, or no answer within 256
+cycles, sets the line's ``CAL_ERR`` bit and keeps the old scale. After each
+visit the unit waits ``CAL_INTERVAL`` cycles. Until its first in-range count a
+line's scale is 2048 (32.0), which makes the tap code equal the fine code, and
+the rail waits for every built line before it starts.
+
+Reset
+-----
+
+While ``i_rst_n`` is low every gate enable is low, ``o_pready`` and
+``o_dvfs_ack`` are low, every strobe and request is low, and the ADC, DVFS and
+measurement inputs are ignored. After reset the rail is off until software sets
+``CTRL.EN``. All control state is reset. No logic relies on initial values.

@@ -1,0 +1,18 @@
+rtl/tvr_pkg.sv
+rtl/tvr_reg_pkg.sv
+rtl/tvr_sync.sv
+rtl/tvr_regs.sv
+rtl/tvr_setpoint.sv
+rtl/tvr_adc_fe.sv
+rtl/tvr_comp.sv
+rtl/tvr_transient.sv
+rtl/tvr_phase_mgr.sv
+rtl/tvr_balance.sv
+rtl/tvr_dpwm_timebase.sv
+rtl/tvr_dpwm_edge.sv
+rtl/tvr_dpwm_phase.sv
+rtl/tvr_dpwm.sv
+rtl/tvr_protect.sv
+rtl/tvr_telemetry.sv
+rtl/tvr_dl_cal.sv
+rtl/tvr_top.sv

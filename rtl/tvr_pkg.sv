@@ -1,6 +1,9 @@
 // Build parameters, number formats and unit interface types.
 package tvr_pkg;
 
+  // Shared by every unit and the testbench, so no single build uses them all.
+  /* verilator lint_off UNUSEDPARAM */
+
   // BUILD
 `ifdef TVR_BUILD_SMALL
   localparam int unsigned NUM_PHASES = 4;
@@ -148,13 +151,12 @@ package tvr_pkg;
 
   // FAULT SOURCES
   typedef enum logic [3:0] {
-    FLT_NONE    = 4'd0,
-    FLT_OVP     = 4'd1,
-    FLT_UVP     = 4'd2,
-    FLT_OCP     = 4'd3,
-    FLT_AOCP    = 4'd4,
-    FLT_OTP     = 4'd5,
-    FLT_RETRY   = 4'd6
+    FLT_NONE = 4'd0,
+    FLT_OVP  = 4'd1,
+    FLT_UVP  = 4'd2,
+    FLT_OCP  = 4'd3,
+    FLT_AOCP = 4'd4,
+    FLT_OTP  = 4'd5
   } fault_src_e;
 
   // RAIL SEQUENCE STATES
@@ -205,13 +207,13 @@ package tvr_pkg;
   } sp_cfg_t;
 
   typedef struct packed {
-    logic coef_sel;
+    logic  coef_sel;
     duty_t duty_min;
     duty_t duty_max;
   } comp_cfg_t;
 
   typedef struct packed {
-    logic [7:0] iadc_blank;  // cycles
+    logic [7:0] iadc_blank;   // cycles
     logic [3:0] ifilt_shift;
   } fe_cfg_t;
 
@@ -280,5 +282,7 @@ package tvr_pkg;
     ph_idx_t phase;
     logic [31:0] stamp;
   } fault_log_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,6 +1,9 @@
 // Register addresses, fields and reset values seen over APB.
 package tvr_reg_pkg;
 
+  // Register block, header check and testbench each use part of the map.
+  /* verilator lint_off UNUSEDPARAM */
+
   localparam int unsigned ADDR_W = 12;
   typedef logic [ADDR_W-1:0] addr_t;
 
@@ -209,5 +212,7 @@ package tvr_reg_pkg;
   localparam int unsigned SLEW_MAX = 424;
   localparam int unsigned IFILT_SHIFT_MAX = 10;
   localparam int unsigned TRIM_MAX_LIMIT = 8191;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -32,26 +32,26 @@ module tvr_top
     input  err_t i_eadc_data,
 
     // Current ADCs
-    output ph_mask_t                         o_iadc_strobe,
-    input  ph_mask_t                         i_iadc_valid,
+    output ph_mask_t                              o_iadc_strobe,
+    input  ph_mask_t                              i_iadc_valid,
     input  logic     [NUM_PHASES-1:0][IADC_W-1:0] i_iadc_data,
 
     // Temperature sensors
-    input ph_mask_t                         i_temp_valid,
+    input ph_mask_t                              i_temp_valid,
     input logic     [NUM_PHASES-1:0][TEMP_W-1:0] i_temp_code,
 
     // Overcurrent comparators, asynchronous
     input ph_mask_t i_ocp_flag,
 
     // Gate drive
-    output ph_mask_t                        o_hs_en,
-    output ph_mask_t                        o_ls_en,
+    output ph_mask_t                             o_hs_en,
+    output ph_mask_t                             o_ls_en,
     output logic     [NUM_PHASES-1:0][TAP_W-1:0] o_hs_tap,
     output logic     [NUM_PHASES-1:0][TAP_W-1:0] o_ls_tap,
 
     // Delay-line measurement
-    output ph_mask_t                          o_dl_meas_req,
-    input  ph_mask_t                          i_dl_meas_valid,
+    output ph_mask_t                               o_dl_meas_req,
+    input  ph_mask_t                               i_dl_meas_valid,
     input  logic     [NUM_PHASES-1:0][SCALE_W-1:0] i_dl_meas_count,
 
     // Status
@@ -60,93 +60,93 @@ module tvr_top
 );
 
   // CONFIGURATION
-  pwm_cfg_t                                 pwm_cfg;
-  pwm_cfg_t                                 pwm_shadow;
-  ctrl_t                                    ctrl;
-  sp_cfg_t                                  sp_cfg;
-  comp_cfg_t                                comp_cfg;
-  coef_bank_t                               coef_bank0;
-  coef_bank_t                               coef_bank1;
-  fe_cfg_t                                  fe_cfg;
-  logic      [NUM_PHASES-1:0][IADC_W-1:0]   ioffset;
-  logic      [NUM_PHASES-1:0][IGAIN_W-1:0]  igain;
-  prot_cfg_t                                prot_cfg;
-  tr_cfg_t                                  tr_cfg;
-  auto_cfg_t                                auto_cfg;
-  tel_cfg_t                                 tel_cfg;
-  cal_cfg_t                                 cal_cfg;
-  duty_t                                    duty_ol;
-  logic                                     commit;
-  logic                                     table_recalc;
-  logic                                     vid_wr;
-  vid_t                                     vid_wdata;
-  logic                                     fault_clr_latch;
-  logic                                     fault_clr_log;
+  pwm_cfg_t                                  pwm_cfg;
+  pwm_cfg_t                                  pwm_shadow;
+  ctrl_t                                     ctrl;
+  sp_cfg_t                                   sp_cfg;
+  comp_cfg_t                                 comp_cfg;
+  coef_bank_t                                coef_bank0;
+  coef_bank_t                                coef_bank1;
+  fe_cfg_t                                   fe_cfg;
+  logic        [NUM_PHASES-1:0][ IADC_W-1:0] ioffset;
+  logic        [NUM_PHASES-1:0][IGAIN_W-1:0] igain;
+  prot_cfg_t                                 prot_cfg;
+  tr_cfg_t                                   tr_cfg;
+  auto_cfg_t                                 auto_cfg;
+  tel_cfg_t                                  tel_cfg;
+  cal_cfg_t                                  cal_cfg;
+  duty_t                                     duty_ol;
+  logic                                      commit;
+  logic                                      table_recalc;
+  logic                                      vid_wr;
+  vid_t                                      vid_wdata;
+  logic                                      fault_clr_latch;
+  logic                                      fault_clr_log;
 
   // SETPOINT
-  vid_t                                     ref_code;
-  vid_t                                     vid_target;
-  vid_t                                     ramp_code;
-  rail_state_e                              rail_state;
-  logic                                     rail_run;
-  logic                                     pre_bias;
-  logic                                     comp_clear;
-  logic                                     ramping;
-  logic                                     ramp_done_evt;
-  logic                                     dvfs_conflict_evt;
+  vid_t                                      ref_code;
+  vid_t                                      vid_target;
+  vid_t                                      ramp_code;
+  rail_state_e                               rail_state;
+  logic                                      rail_run;
+  logic                                      pre_bias;
+  logic                                      comp_clear;
+  logic                                      ramping;
+  logic                                      ramp_done_evt;
+  logic                                      dvfs_conflict_evt;
 
   // FRONT END
-  logic                                     err_valid;
-  err_t                                     err_data;
-  ph_mask_t                                 iph_valid;
-  logic      [NUM_PHASES-1:0][CUR_W-1:0]    iph;
-  logic      [NUM_PHASES-1:0][CUR_W-1:0]    iph_filt;
-  itot_t                                    itotal;
-  ph_mask_t                                 isat_evt;
+  logic                                      err_valid;
+  err_t                                      err_data;
+  ph_mask_t                                  iph_valid;
+  logic        [NUM_PHASES-1:0][  CUR_W-1:0] iph;
+  logic        [NUM_PHASES-1:0][  CUR_W-1:0] iph_filt;
+  itot_t                                     itotal;
+  ph_mask_t                                  isat_evt;
 
   // COMPENSATOR AND TRANSIENT
-  logic                                     duty_valid;
-  duty_t                                    duty;
-  logic                                     comp_bank;
-  logic                                     sample_drop_evt;
-  ph_mask_t                                 overlap_mask;
-  logic                                     blank;
-  logic                                     comp_hold;
-  logic                                     step_up_evt;
-  logic                                     transient_evt;
+  logic                                      duty_valid;
+  duty_t                                     duty;
+  logic                                      comp_bank;
+  logic                                      sample_drop_evt;
+  ph_mask_t                                  overlap_mask;
+  logic                                      blank;
+  logic                                      comp_hold;
+  logic                                      step_up_evt;
+  logic                                      transient_evt;
 
   // PHASE MANAGER AND BALANCER
-  logic                                     table_busy;
-  ph_cnt_t                                  active_cnt;
-  logic      [NUM_PHASES-1:0][SPAN_W-1:0]   offset;
-  recip_t                                   active_recip;
-  logic                                     ph_change_evt;
-  logic      [NUM_PHASES-1:0][TRIM_W-1:0]   trim;
+  logic                                      table_busy;
+  ph_cnt_t                                   active_cnt;
+  logic        [NUM_PHASES-1:0][ SPAN_W-1:0] offset;
+  recip_t                                    active_recip;
+  logic                                      ph_change_evt;
+  logic        [NUM_PHASES-1:0][ TRIM_W-1:0] trim;
 
   // DPWM
-  logic                                     commit_point;
-  logic                                     period_tick;
-  ph_mask_t                                 phase_start;
-  ph_mask_t                                 isample_req;
-  ph_mask_t                                 edge_evt;
-  ph_mask_t                                 ocp_trunc_evt;
+  logic                                      commit_point;
+  logic                                      period_tick;
+  ph_mask_t                                  phase_start;
+  ph_mask_t                                  isample_req;
+  ph_mask_t                                  edge_evt;
+  ph_mask_t                                  ocp_trunc_evt;
 
   // PROTECTION
-  ph_mask_t                                 ocp_sync;
-  logic                                     fault;
-  logic                                     fault_evt;
-  fault_log_t                               fault_log;
-  logic      [7:0]                          retry_cnt;
-  logic                                     fault_locked;
-  logic                                     pgood;
+  ph_mask_t                                  ocp_sync;
+  logic                                      fault;
+  logic                                      fault_evt;
+  fault_log_t                                fault_log;
+  logic        [           7:0]              retry_cnt;
+  logic                                      fault_locked;
+  logic                                      pgood;
 
   // TELEMETRY AND CALIBRATION
-  tel_res_t                                 tel_res;
-  logic                                     telem_done_evt;
-  logic      [NUM_PHASES-1:0][SCALE_W-1:0]  scale;
-  ph_mask_t                                 scale_valid;
-  ph_mask_t                                 cal_err_evt;
-  logic                                     cal_ready;
+  tel_res_t                                  tel_res;
+  logic                                      telem_done_evt;
+  logic        [NUM_PHASES-1:0][SCALE_W-1:0] scale;
+  ph_mask_t                                  scale_valid;
+  ph_mask_t                                  cal_err_evt;
+  logic                                      cal_ready;
 
   // REGISTER BLOCK
   tvr_regs u_regs (
@@ -250,28 +250,28 @@ module tvr_top
 
   // ADC FRONT END
   tvr_adc_fe u_adc_fe (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_en          (ctrl.en),
-      .i_cfg         (fe_cfg),
-      .i_ioffset     (ioffset),
-      .i_igain       (igain),
-      .i_phase_start (phase_start),
-      .i_isample_req (isample_req),
-      .i_edge_evt    (edge_evt),
-      .o_eadc_strobe (o_eadc_strobe),
-      .i_eadc_valid  (i_eadc_valid),
-      .i_eadc_data   (i_eadc_data),
-      .o_iadc_strobe (o_iadc_strobe),
-      .i_iadc_valid  (i_iadc_valid),
-      .i_iadc_data   (i_iadc_data),
-      .o_err_valid   (err_valid),
-      .o_err         (err_data),
-      .o_iph_valid   (iph_valid),
-      .o_iph         (iph),
-      .o_iph_filt    (iph_filt),
-      .o_itotal      (itotal),
-      .o_isat_evt    (isat_evt)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_en         (ctrl.en),
+      .i_cfg        (fe_cfg),
+      .i_ioffset    (ioffset),
+      .i_igain      (igain),
+      .i_phase_start(phase_start),
+      .i_isample_req(isample_req),
+      .i_edge_evt   (edge_evt),
+      .o_eadc_strobe(o_eadc_strobe),
+      .i_eadc_valid (i_eadc_valid),
+      .i_eadc_data  (i_eadc_data),
+      .o_iadc_strobe(o_iadc_strobe),
+      .i_iadc_valid (i_iadc_valid),
+      .i_iadc_data  (i_iadc_data),
+      .o_err_valid  (err_valid),
+      .o_err        (err_data),
+      .o_iph_valid  (iph_valid),
+      .o_iph        (iph),
+      .o_iph_filt   (iph_filt),
+      .o_itotal     (itotal),
+      .o_isat_evt   (isat_evt)
   );
 
   // VOLTAGE COMPENSATOR
@@ -438,17 +438,17 @@ module tvr_top
 
   // DELAY-LINE CALIBRATION
   tvr_dl_cal u_dl_cal (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_en          (ctrl.cal_en),
-      .i_cfg         (cal_cfg),
-      .o_meas_req    (o_dl_meas_req),
-      .i_meas_valid  (i_dl_meas_valid),
-      .i_meas_count  (i_dl_meas_count),
-      .o_scale       (scale),
-      .o_scale_valid (scale_valid),
-      .o_err_evt     (cal_err_evt),
-      .o_all_ready   (cal_ready)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_en         (ctrl.cal_en),
+      .i_cfg        (cal_cfg),
+      .o_meas_req   (o_dl_meas_req),
+      .i_meas_valid (i_dl_meas_valid),
+      .i_meas_count (i_dl_meas_count),
+      .o_scale      (scale),
+      .o_scale_valid(scale_valid),
+      .o_err_evt    (cal_err_evt),
+      .o_all_ready  (cal_ready)
   );
 
 endmodule

@@ -1,0 +1,933 @@
+Tuvalu-VRC interface specification
+==================================
+
+This document gives what is seen at the ports and registers of ``tvr_top``.
+The behaviour behind them, with the formulas the reference model implements,
+is in :doc:`architecture`. ``N_PH`` below is ``NUM_PHASES`` (12 in the large
+build, 4 in the small build). Register addresses do not depend on the build.
+
+Clock and reset
+---------------
+
+There is one clock domain. ``i_clk`` runs at 425 MHz and ``i_rst_n`` is a
+synchronous active-low reset that is already synchronous to ``i_clk``. Every
+input except ``i_ocp_flag`` is sampled on the rising edge of ``i_clk``.
+``i_ocp_flag`` is asynchronous and passes a two-flop synchronizer.
+
+While ``i_rst_n`` is low:
+
+- every gate enable, strobe and measurement request is low;
+- ``o_pready`` and ``o_dvfs_ack`` are low, so no APB transfer and no DVFS
+  request completes, and every ADC, temperature and measurement input is
+  ignored;
+- ``o_irq``, ``o_fault`` and ``o_pgood`` are low and ``o_ref_code`` is 0.
+
+Edge 0 is the first rising edge at which ``i_rst_n`` is sampled high.
+``o_pready`` is high from edge 0 on, so an APB transfer whose setup phase is
+the cycle before edge 0 finishes its access phase in the next cycle, with zero
+wait states. A DVFS request that is valid at edge 0 is accepted at edge 0. A
+reset in the middle of an APB transfer abandons it. Nothing that was written
+before the reset survives it.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 10 50 16
+
+   * - Port
+     - Dir
+     - Width
+     - Timing and meaning
+     - In reset
+   * - ``i_clk``
+     - in
+     - 1
+     - 425 MHz clock
+     - running
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+     - low
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+     - ignored
+   * - ``i_paddr``
+     - in
+     - 12
+     - byte address, word aligned
+     - ignored
+   * - ``i_pwdata``
+     - in
+     - 32
+     - write data
+     - ignored
+   * - ``i_pstrb``
+     - in
+     - 4
+     - write strobes, must be ``4'hF`` on writes
+     - ignored
+   * - ``i_pprot``
+     - in
+     - 3
+     - ignored
+     - ignored
+   * - ``o_pready``
+     - out
+     - 1
+     - high from edge 0 on (zero wait states)
+     - 0
+   * - ``o_prdata``
+     - out
+     - 32
+     - read data, valid in the access phase
+     - 0
+   * - ``o_pslverr``
+     - out
+     - 1
+     - error response, valid in the access phase
+     - 0
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, registered OR of ``IRQ_STATUS & IRQ_ENABLE``
+     - 0
+   * - ``i_dvfs_valid``
+     - in
+     - 1
+     - DVFS request, held with the code until acknowledged
+     - ignored
+   * - ``i_dvfs_code``
+     - in
+     - 12
+     - requested target, 0.5 mV/LSB
+     - ignored
+   * - ``o_dvfs_ack``
+     - out
+     - 1
+     - one-cycle acknowledge, registered
+     - 0
+   * - ``o_ref_code``
+     - out
+     - 12
+     - reference DAC code for the window ADC, 0.5 mV/LSB
+     - 0
+   * - ``o_eadc_strobe``
+     - out
+     - 1
+     - one-cycle error-ADC sample strobe
+     - 0
+   * - ``i_eadc_valid``, ``i_eadc_data``
+     - in
+     - 1, 8
+     - error sample, two's complement mV, reference minus output
+     - ignored
+   * - ``o_iadc_strobe``
+     - out
+     - ``N_PH``
+     - one-cycle current-ADC strobe per phase
+     - 0
+   * - ``i_iadc_valid``, ``i_iadc_data``
+     - in
+     - ``N_PH``, ``N_PH`` x 10
+     - current sample per phase, raw unsigned code
+     - ignored
+   * - ``i_temp_valid``, ``i_temp_code``
+     - in
+     - ``N_PH``, ``N_PH`` x 8
+     - power-stage temperature sample per phase
+     - ignored
+   * - ``i_ocp_flag``
+     - in
+     - ``N_PH``
+     - asynchronous overcurrent comparator flag per phase
+     - ignored
+   * - ``o_hs_en``, ``o_ls_en``
+     - out
+     - ``N_PH`` each
+     - high-side and low-side enables, both low is the tri-state
+     - 0
+   * - ``o_hs_tap``, ``o_ls_tap``
+     - out
+     - ``N_PH`` x 6 each
+     - delay-line tap code of each output
+     - 0
+   * - ``o_dl_meas_req``
+     - out
+     - ``N_PH``
+     - one-cycle measurement request per delay line
+     - 0
+   * - ``i_dl_meas_valid``, ``i_dl_meas_count``
+     - in
+     - ``N_PH``, ``N_PH`` x 12
+     - measured taps in 64 clocks per line
+     - ignored
+   * - ``o_fault``
+     - out
+     - 1
+     - fault latch
+     - 0
+   * - ``o_pgood``
+     - out
+     - 1
+     - power good
+     - 0
+
+Handshakes
+----------
+
+APB4
+~~~~
+
+The slave has zero wait states. Read data and the error response are decided in
+the setup phase and registered, so they are valid throughout the access phase.
+A write takes effect at the edge that ends its access phase, unless it is
+refused. A refused write changes nothing. ``i_pprot`` is ignored.
+
+``o_pslverr`` is raised for:
+
+- an unmapped address, including an address with ``i_paddr[1:0]`` not zero and
+  an index past 11 in a per-phase block;
+- a write to a read-only register;
+- a write with ``i_pstrb`` other than ``4'hF``;
+- a write of a value outside the legal range given in the register tables;
+- a write to a coefficient of the bank in use (see ``COEF_SEL``).
+
+Reads never fail on a mapped address. Per-phase registers of phases the build
+lacks read as zero and ignore writes without an error. Bits outside the defined
+fields are ignored on write and read as zero.
+
+DVFS
+~~~~
+
+The requester raises ``i_dvfs_valid`` with ``i_dvfs_code`` and holds both until
+``o_dvfs_ack``. A request is accepted at an edge at which ``i_dvfs_valid`` is
+high and ``o_dvfs_ack`` is low, and ``o_dvfs_ack`` is high for the one cycle
+after that edge. The requester may present the next request in the cycle after
+the acknowledge. A code above ``VID_MAX`` is clamped to ``VID_MAX``. Requests
+are accepted in every rail state.
+
+Error ADC
+~~~~~~~~~
+
+``o_eadc_strobe`` rises at edge ``coarse(S(m,k))`` of every active phase while
+``CTRL.EN`` is set and lasts one cycle. The converter must return exactly one
+sample per strobe, with ``i_eadc_valid`` high for one cycle, 2 to 12 cycles
+after the strobe. The sample is taken against the ``o_ref_code`` present at the
+strobe.
+
+Current ADCs
+~~~~~~~~~~~~
+
+``o_iadc_strobe[k]`` is a one-cycle strobe, once per master period for every
+built phase, never within ``IADC_BLANK`` cycles after a gate edge of that
+phase. Each converter must return exactly one sample per strobe, with
+``i_iadc_valid[k]`` high for one cycle, 2 to 12 cycles after its strobe.
+
+Temperature sensors
+~~~~~~~~~~~~~~~~~~~
+
+Each sensor presents ``i_temp_valid[k]`` for one cycle with a new code whenever
+it has one. There is no request and no minimum interval.
+
+Delay lines
+~~~~~~~~~~~
+
+A gate enable that changes at edge ``c`` reaches its pin ``tap / taps_per_clock``
+clocks later, with ``tap`` the code held on that output's tap port across edge
+``c``. A tap code never changes at an edge at which its own output's enable
+changes. Lines are specified for 40 to 63 taps per clock.
+
+``o_dl_meas_req[k]`` is a one-cycle request. The line must answer once, 64 to
+128 cycles later, with ``i_dl_meas_valid[k]`` for one cycle and the number of
+taps it passes in 64 clocks on ``i_dl_meas_count[k]``. At most one request is
+outstanding.
+
+Register map
+------------
+
+Access types: RW read/write, RO read-only, W1C write one to clear, WO
+write-only (reads as zero). *Shadowed* registers are written to a shadow copy
+and take effect at the next commit (see :doc:`architecture`). Every other
+register takes effect at the edge that ends the write.
+
+Global
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 10 8 12 42
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - ``ID``
+     - 31:0
+     - RO
+     - 0x54565243
+     - block identifier
+   * - 0x004
+     - ``BUILD``
+     - 3:0, 15:8
+     - RO
+     - ``N_PH``, 0x01
+     - phase count of the build, version
+   * - 0x008
+     - ``CTRL``
+     - 7:0
+     - RW
+     - 0x08
+     - bit 0 ``EN``, 1 ``HOLD``, 2 ``OPEN_LOOP``, 3 ``CAL_EN``, 4 ``TR_EN``,
+       5 ``HICCUP_EN``, 6 ``AUTO_PH``, 7 ``BAL_EN``
+   * - 0x00C
+     - ``STATUS``
+     - 7:0
+     - RO
+     - 0
+     - 2:0 rail state (0 off, 1 wait-for-calibration, 2 search, 3 soft start,
+       4 run, 5 fault), 3 fault, 4 power good, 5 every line calibrated,
+       6 offset table busy, 7 ramping
+   * - 0x010
+     - ``IRQ_STATUS``
+     - 8:0
+     - W1C
+     - 0
+     - 0 ``RAMP_DONE``, 1 ``FAULT``, 2 ``DVFS_CONFLICT``, 3 ``SAMPLE_DROP``,
+       4 ``CAL_ERR``, 5 ``ISAT``, 6 ``TELEM_DONE``, 7 ``PH_CHANGE``,
+       8 ``TRANSIENT``
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - 8:0
+     - RW
+     - 0
+     - one enable per ``IRQ_STATUS`` bit
+   * - 0x018
+     - ``ACTIVE_PH``
+     - 3:0
+     - RO
+     - ``N_PH``
+     - active phase count
+   * - 0x01C
+     - ``ACTIVE_PERIOD``
+     - 15:0
+     - RO
+     - 13600
+     - active period, fine steps
+
+An event that sets an ``IRQ_STATUS`` bit in the same cycle as a write that
+clears it leaves the bit set. ``CAL_ERR`` and ``ISAT`` summarize the per-line
+and per-phase bits of ``CAL_ERR`` and ``ISAT`` below.
+
+Setpoint
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 8 8 10 42
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Range
+     - Meaning
+   * - 0x020
+     - ``VID_TARGET``
+     - 11:0
+     - RW
+     - 0
+     - 0 to ``VID_MAX``
+     - target code, 0.5 mV/LSB. Reads return the target register, which DVFS
+       requests also write
+   * - 0x024
+     - ``VID_SLEW``
+     - 8:0
+     - RW
+     - 20
+     - 1 to 424
+     - slew in run, 0.5 mV/us per LSB
+   * - 0x028
+     - ``BOOT_VID``
+     - 11:0
+     - RW
+     - 1600
+     - 0 to ``VID_MAX``
+     - soft-start target
+   * - 0x02C
+     - ``SS_SLEW``
+     - 8:0
+     - RW
+     - 4
+     - 1 to 424
+     - soft-start slew
+   * - 0x030
+     - ``VID_MAX``
+     - 11:0
+     - RW
+     - 2800
+     - ``BOOT_VID`` to 4095
+     - highest target and reference code
+   * - 0x034
+     - ``VID_STATUS``
+     - 11:0, 27:16
+     - RO
+     - 0
+     -
+     - ramp code, reference code
+   * - 0x038
+     - ``LOADLINE``
+     - 9:0
+     - RW, shadowed
+     - 0
+     - 0 to 1023
+     - load line, 10 uOhm/LSB
+
+DPWM
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 8 8 14 38
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Range
+     - Meaning
+   * - 0x040
+     - ``PERIOD``
+     - 15:0
+     - RW, shadowed
+     - 13600
+     - 6800 to 54400
+     - switching period, fine steps
+   * - 0x044
+     - ``PHASE_CNT``
+     - 3:0
+     - RW, shadowed
+     - ``N_PH``
+     - 1 to ``N_PH``
+     - commanded phase count
+   * - 0x048
+     - ``PWM_MODE``
+     - 2:0
+     - RW, shadowed
+     - 0
+     -
+     - bit 0 dual edge, 1 dither, 2 diode emulation
+   * - 0x04C
+     - ``DT_RISE``
+     - 8:0
+     - RW, shadowed
+     - 136
+     - see ``TOFF_MIN``
+     - dead time before a high-side turn-on, fine steps
+   * - 0x050
+     - ``DT_FALL``
+     - 8:0
+     - RW, shadowed
+     - 136
+     - see ``TOFF_MIN``
+     - dead time before a low-side turn-on, fine steps
+   * - 0x054
+     - ``TON_MIN``
+     - 9:0
+     - RW, shadowed
+     - 272
+     -
+     - minimum on-time, fine steps
+   * - 0x058
+     - ``TOFF_MIN``
+     - 9:0
+     - RW, shadowed
+     - 544
+     - at least ``DT_RISE + DT_FALL``
+     - minimum high-side off-time, fine steps
+   * - 0x05C
+     - ``DE_THR``
+     - 15:0
+     - RW, shadowed
+     - 0
+     -
+     - diode-emulation current threshold, signed, 1/64 A
+   * - 0x060
+     - ``DUTY_OL``
+     - 15:0
+     - RW
+     - 0
+     -
+     - open-loop duty
+   * - 0x064
+     - ``DUTY_MIN``
+     - 15:0
+     - RW
+     - 0
+     - at most ``DUTY_MAX``
+     - compensator lower limit
+   * - 0x068
+     - ``DUTY_MAX``
+     - 15:0
+     - RW
+     - 0xE000
+     - at least ``DUTY_MIN``
+     - compensator upper limit
+   * - 0x06C
+     - ``BAL_KP``
+     - 7:0
+     - RW, shadowed
+     - 16
+     -
+     - balancer proportional gain
+   * - 0x070
+     - ``BAL_KI``
+     - 7:0
+     - RW, shadowed
+     - 4
+     -
+     - balancer integral gain
+   * - 0x074
+     - ``BAL_TRIM_MAX``
+     - 12:0
+     - RW, shadowed
+     - 1024
+     - 0 to 8191
+     - trim and integrator clamp, 1/16 fs
+
+The three-way rule on ``TOFF_MIN``, ``DT_RISE`` and ``DT_FALL`` is checked on
+the shadow values at a write to any of them, and a write that would break it is
+refused.
+
+Compensator
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 8 8 46
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x07C
+     - ``COEF_SEL``
+     - 0
+     - RW
+     - 0
+     - coefficient bank for the following samples
+   * - 0x080 + 0x20*b + 4*i
+     - ``COEF_B<b>_<name>``
+     - 23:0
+     - RW
+     - 0
+     - bank ``b`` (0, 1), coefficient ``i`` = 0 ``A1``, 1 ``A2``, 2 ``A3``,
+       3 ``B0``, 4 ``B1``, 5 ``B2``, 6 ``B3``. Signed. ``A`` has 20 fraction
+       bits, ``B`` has 8. Reads return the 24-bit field
+   * - 0x0C0
+     - ``COMP_STATUS``
+     - 0, 31:16
+     - RO
+     - 0
+     - bank in use by the compensator, newest duty
+
+Bank ``b`` is in use, and a write to it is refused, while ``COEF_SEL = b`` or
+``COMP_STATUS[0] = b``. The two differ only for the few cycles after a
+``COEF_SEL`` write in which the compensator finishes the sample in progress and
+restarts its partial sum.
+
+Phase manager
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 8 8 50
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x0D0
+     - ``PH_DWELL``
+     - 7:0
+     - RW
+     - 4
+     - auto-mode dwell, master periods (0 acts as 1)
+   * - 0x0D4
+     - ``PH_ADD_THR``
+     - 15:0
+     - RW
+     - 2560
+     - add a phase above this current per active phase, signed 1/64 A
+   * - 0x0D8
+     - ``PH_DROP_THR``
+     - 15:0
+     - RW
+     - 1920
+     - drop a phase below this current per remaining phase, signed 1/64 A
+
+ADC front end
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 8 8 10 36
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Range
+     - Meaning
+   * - 0x100
+     - ``IADC_BLANK``
+     - 7:0
+     - RW
+     - 16
+     -
+     - blanking after a gate edge, cycles
+   * - 0x104
+     - ``IFILT_SHIFT``
+     - 3:0
+     - RW
+     - 3
+     - 0 to 10
+     - phase current filter shift
+   * - 0x108
+     - ``ISAT``
+     - ``N_PH``-1:0
+     - W1C
+     - 0
+     -
+     - per-phase current-ADC saturation seen
+   * - 0x10C
+     - ``ITOTAL``
+     - 19:0
+     - RO
+     - 0
+     -
+     - filtered total current, signed 1/64 A
+   * - 0x140 + 4k
+     - ``IOFFSET<k>``
+     - 9:0
+     - RW
+     - 0
+     -
+     - current-ADC offset, signed codes
+   * - 0x180 + 4k
+     - ``IGAIN<k>``
+     - 15:0
+     - RW
+     - 4096
+     -
+     - current-ADC gain, 12 fraction bits
+   * - 0x1C0 + 4k
+     - ``IPHASE<k>``
+     - 15:0
+     - RO
+     - 0
+     -
+     - filtered phase current, signed 1/64 A
+
+Protection
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 12 8 12 44
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x200
+     - ``PROT_EN``
+     - 4:0
+     - RW
+     - 0x1F
+     - bit 0 OVP, 1 UVP, 2 average OCP, 3 OTP, 4 OCP count
+   * - 0x204
+     - ``OVP_CFG``
+     - 6:0, 15:8
+     - RW
+     - 100, 2
+     - threshold mV above the reference, debounce samples
+   * - 0x208
+     - ``UVP_CFG``
+     - 6:0, 15:8
+     - RW
+     - 100, 2
+     - threshold mV below the reference, debounce samples
+   * - 0x20C
+     - ``AOCP_THR``
+     - 18:0
+     - RW
+     - 0x7FFFF
+     - total current threshold, 1/64 A
+   * - 0x210
+     - ``AOCP_DEB``
+     - 15:0
+     - RW
+     - 425
+     - debounce, cycles
+   * - 0x214
+     - ``OTP_CFG``
+     - 7:0, 15:8, 23:16
+     - RW
+     - 200, 20, 2
+     - threshold code, restart hysteresis, debounce samples
+   * - 0x218
+     - ``OCP_CNT``
+     - 7:0
+     - RW
+     - 4
+     - consecutive truncated periods that make a fault
+   * - 0x21C
+     - ``HICCUP_CFG``
+     - 15:0, 23:16
+     - RW
+     - 415, 3
+     - hiccup wait in units of 1024 cycles, retry limit
+   * - 0x220
+     - ``FAULT_LOG``
+     - 3:0, 11:8, 16
+     - RO
+     - 0
+     - first fault source (1 OVP, 2 UVP, 3 OCP, 4 average OCP, 5 OTP), phase,
+       valid
+   * - 0x224
+     - ``FAULT_TIME``
+     - 31:0
+     - RO
+     - 0
+     - cycle counter value when the first fault latched
+   * - 0x228
+     - ``FAULT_CLR``
+     - 1:0
+     - WO
+     - 0
+     - bit 0 clears the fault latch and the lock, bit 1 clears the log
+   * - 0x22C
+     - ``PG_WIN``
+     - 6:0
+     - RW
+     - 50
+     - power-good window, mV
+   * - 0x230
+     - ``PROT_STATUS``
+     - 7:0, 8
+     - RO
+     - 0
+     - hiccup retries, latch locked after the retry limit
+
+Transient responder
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 8 8 8 48
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x240
+     - ``TR_UP_LVL``
+     - 6:0
+     - RW
+     - 60
+     - step-up error level, mV
+   * - 0x244
+     - ``TR_UP_SLOPE``
+     - 7:0
+     - RW
+     - 40
+     - step-up rise over two samples, mV
+   * - 0x248
+     - ``TR_DN_LVL``
+     - 6:0
+     - RW
+     - 60
+     - release error level, mV
+   * - 0x24C
+     - ``TR_DN_SLOPE``
+     - 7:0
+     - RW
+     - 40
+     - release fall over two samples, mV
+   * - 0x250
+     - ``TR_OVL_WIDTH``
+     - 11:0
+     - RW
+     - 128
+     - overlap width, cycles (0 acts as 1)
+   * - 0x254
+     - ``TR_BLANK_WIDTH``
+     - 11:0
+     - RW
+     - 128
+     - blank width, cycles (0 acts as 1)
+
+Telemetry
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 8 8 42
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x280
+     - ``TELEM_CFG``
+     - 3:0
+     - RW
+     - 4
+     - window of ``2^n`` master periods
+   * - 0x284, 0x288, 0x28C
+     - ``TELEM_IOUT``, ``_MIN``, ``_MAX``
+     - 19:0
+     - RO
+     - 0
+     - total current average, minimum, maximum, signed 1/64 A
+   * - 0x290, 0x294, 0x298
+     - ``TELEM_VOUT``, ``_MIN``, ``_MAX``
+     - 11:0
+     - RO
+     - 0
+     - output voltage, 0.5 mV/LSB
+   * - 0x2A0
+     - ``ENERGY_LO``
+     - 31:0
+     - RO
+     - 0
+     - energy bits 31:0. The read latches bits 47:32
+   * - 0x2A4
+     - ``ENERGY_HI``
+     - 15:0
+     - RO
+     - 0
+     - energy bits 47:32 as latched by the last ``ENERGY_LO`` read
+   * - 0x2C0 + 4k
+     - ``TELEM_PH_I<k>``
+     - 15:0
+     - RO
+     - 0
+     - phase current average, signed 1/64 A
+   * - 0x300 + 4k
+     - ``TELEM_PH_MIN<k>``
+     - 15:0
+     - RO
+     - 0
+     - phase current minimum
+   * - 0x340 + 4k
+     - ``TELEM_PH_MAX<k>``
+     - 15:0
+     - RO
+     - 0
+     - phase current maximum
+
+Calibration
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 10 8 8 44
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x380
+     - ``CAL_INTERVAL``
+     - 15:0
+     - RW
+     - 256
+     - cycles between line visits
+   * - 0x384
+     - ``CAL_STATUS``
+     - ``N_PH``-1:0
+     - RO
+     - 0
+     - line has an in-range scale
+   * - 0x388
+     - ``CAL_ERR``
+     - ``N_PH``-1:0
+     - W1C
+     - 0
+     - line count out of range or no answer
+   * - 0x3C0 + 4k
+     - ``DL_SCALE<k>``
+     - 11:0
+     - RO
+     - 2048
+     - line scale, taps per clock with 6 fraction bits
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - APB write to a shadowed register ending at the commit edge
+     - The copy takes the old shadow value. The write lands at the next commit.
+   * - ``HOLD`` set at a commit point
+     - No commit. Shadows keep collecting writes and all land together at the
+       first commit point after ``HOLD`` is cleared.
+   * - ``PERIOD`` or ``PHASE_CNT`` written shortly before a commit point
+     - The commit waits while the new offset table is computed (at most
+       ``N_PH + 6`` cycles after the write), so the count, period and offsets
+       always commit together, possibly one period later.
+   * - ``VID_TARGET`` write and DVFS request accepted at the same edge
+     - The DVFS code is written, the APB write completes without error but is
+       dropped, and ``IRQ_STATUS.DVFS_CONFLICT`` is set.
+   * - ``VID_TARGET`` write and DVFS request at different edges
+     - The later one wins. During soft start the target is the end point of the
+       soft-start ramp.
+   * - DVFS request at the edge ``CTRL.EN`` rises
+     - The request wins over the ``BOOT_VID`` load.
+   * - ``COEF_SEL`` write against a sample
+     - A sample uses the bank sampled when its partial sum started, for every
+       term. The order of a switch and a sample in one cycle is free, and
+       neither mixes banks.
+   * - Coefficient write to the bank in use
+     - Refused with ``o_pslverr``.
+   * - Calibration update against an edge
+     - A new scale is used only for transitions whose tap code is loaded after
+       it arrives. A transition in flight keeps its code.
+   * - Override release against the schedule
+     - After fault, OCP or blank the high side stays off until the phase's next
+       scheduled leading edge. After an overlap the schedule resumes at once.
+   * - ``IRQ_STATUS``, ``ISAT`` or ``CAL_ERR`` clear against a new event
+     - The bit stays set.
+   * - ``FAULT_CLR`` log clear against a new fault
+     - The new fault is logged.
+   * - ``ENERGY_LO`` read against an accumulation
+     - The high word latched by the read belongs to the same 48-bit value as
+       the low word returned.

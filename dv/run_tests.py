@@ -1,0 +1,76 @@
+#!/usr/bin/env python3
+"""Run the tests of dv/tests.list for one build and print the tally."""
+import argparse
+import pathlib
+import subprocess
+import sys
+import time
+
+
+def load(list_path, build):
+    tests = []
+    for number, line in enumerate(pathlib.Path(list_path).read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 3)
+        if len(fields) != 4:
+            sys.exit(f"{list_path}:{number}: expected 'name builds status command'")
+        name, builds, status, command = fields
+        if status not in ("pass", "known"):
+            sys.exit(f"{list_path}:{number}: status must be pass or known")
+        if build in builds.split(","):
+            tests.append((name, status, command))
+    return tests
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--bdir", required=True)
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--only", default="")
+    parser.add_argument("--timeout", type=int, default=1200)
+    args = parser.parse_args()
+
+    tests = load(args.list, args.build)
+    if args.only:
+        tests = [t for t in tests if t[0] in args.only.split(",")]
+    if not tests:
+        sys.exit("no tests selected")
+
+    logdir = pathlib.Path(args.bdir) / "logs"
+    logdir.mkdir(parents=True, exist_ok=True)
+    passed = failed = known = 0
+    for name, status, command in tests:
+        command = command.format(build=args.build, bdir=args.bdir)
+        start = time.time()
+        log = logdir / f"{name}.log"
+        try:
+            result = subprocess.run(command, shell=True, stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT, text=True,
+                                    timeout=args.timeout)
+            output, code = result.stdout, result.returncode
+        except subprocess.TimeoutExpired as error:
+            output, code = (error.stdout or "") + "\nwall-clock time-out\n", 124
+        log.write_text(output)
+        lines = [l for l in output.splitlines() if l.strip()]
+        ok = code == 0 and bool(lines) and lines[-1].strip() == "TEST PASSED"
+        verdict = "PASS" if ok else "FAIL"
+        if status == "known":
+            verdict = "KNOWN-PASS" if ok else "KNOWN"
+            known += 1
+        elif ok:
+            passed += 1
+        else:
+            failed += 1
+        tail = "" if ok else f"  ({lines[-1].strip() if lines else 'no output'})"
+        print(f"{verdict:10s} {name} [{time.time() - start:.0f}s]{tail}", flush=True)
+    if known:
+        print(f"{known} known issues run, not counted")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,674 @@
+// APB4 register file, shadowed PWM configuration and the commit.
+module tvr_regs
+  import tvr_pkg::*;
+  import tvr_reg_pkg::*;
+  import tvr_regs_sel_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4
+    input  addr_t        i_paddr,
+    input  logic         i_psel,
+    input  logic         i_penable,
+    input  logic         i_pwrite,
+    input  logic  [31:0] i_pwdata,
+    input  logic  [ 3:0] i_pstrb,
+    input  logic  [ 2:0] i_pprot,
+    output logic         o_pready,
+    output logic  [31:0] o_prdata,
+    output logic         o_pslverr,
+    output logic         o_irq,
+
+    // Configuration
+    output pwm_cfg_t                                 o_pwm_cfg,
+    output pwm_cfg_t                                 o_pwm_shadow,
+    output logic                                     o_commit,
+    output logic                                     o_table_recalc,
+    output ctrl_t                                    o_ctrl,
+    output sp_cfg_t                                  o_sp_cfg,
+    output comp_cfg_t                                o_comp_cfg,
+    output coef_bank_t                               o_coef_bank0,
+    output coef_bank_t                               o_coef_bank1,
+    output fe_cfg_t                                  o_fe_cfg,
+    output logic       [NUM_PHASES-1:0][ IADC_W-1:0] o_ioffset,
+    output logic       [NUM_PHASES-1:0][IGAIN_W-1:0] o_igain,
+    output prot_cfg_t                                o_prot_cfg,
+    output tr_cfg_t                                  o_tr_cfg,
+    output auto_cfg_t                                o_auto_cfg,
+    output tel_cfg_t                                 o_tel_cfg,
+    output cal_cfg_t                                 o_cal_cfg,
+    output duty_t                                    o_duty_ol,
+    output logic                                     o_vid_wr,
+    output vid_t                                     o_vid_wdata,
+    output logic                                     o_fault_clr_latch,
+    output logic                                     o_fault_clr_log,
+
+    // Status
+    input logic                                      i_commit_point,
+    input logic                                      i_table_busy,
+    input rail_state_e                               i_rail_state,
+    input logic                                      i_fault,
+    input logic                                      i_pgood,
+    input logic                                      i_cal_ready,
+    input logic                                      i_ramping,
+    input logic                                      i_comp_bank,
+    input duty_t                                     i_comp_duty,
+    input vid_t                                      i_vid_target,
+    input vid_t                                      i_ramp_code,
+    input vid_t                                      i_ref_code,
+    input ph_cnt_t                                   i_active_cnt,
+    input logic        [NUM_PHASES-1:0][  CUR_W-1:0] i_iph_filt,
+    input itot_t                                     i_itotal,
+    input fault_log_t                                i_fault_log,
+    input logic        [           7:0]              i_retry_cnt,
+    input logic                                      i_fault_locked,
+    input tel_res_t                                  i_tel_res,
+    input logic        [NUM_PHASES-1:0][SCALE_W-1:0] i_scale,
+    input ph_mask_t                                  i_scale_valid,
+
+    // Events
+    input logic     i_ramp_done_evt,
+    input logic     i_fault_evt,
+    input logic     i_dvfs_conflict_evt,
+    input logic     i_sample_drop_evt,
+    input ph_mask_t i_cal_err_evt,
+    input ph_mask_t i_isat_evt,
+    input logic     i_telem_done_evt,
+    input logic     i_ph_change_evt,
+    input logic     i_transient_evt
+);
+
+  localparam period_t PERIOD_LOW = PERIOD_W'(PERIOD_MIN);
+  localparam period_t PERIOD_HIGH = PERIOD_W'(PERIOD_MAX);
+  localparam logic [TRIM_MAX_W-1:0] TRIM_MAX_HIGH = TRIM_MAX_W'(TRIM_MAX_LIMIT);
+
+  function automatic pwm_cfg_t pwm_reset();
+    pwm_reset.period       = tvr_reg_pkg::PERIOD_RESET[PERIOD_W-1:0];
+    pwm_reset.phase_cnt    = ph_cnt_t'(NUM_PHASES);
+    pwm_reset.dual_edge    = PWM_MODE_RESET[MODE_DUAL_EDGE];
+    pwm_reset.dither       = PWM_MODE_RESET[MODE_DITHER];
+    pwm_reset.diode_emu    = PWM_MODE_RESET[MODE_DIODE_EMU];
+    pwm_reset.dt_rise      = DT_RISE_RESET[DT_W-1:0];
+    pwm_reset.dt_fall      = DT_FALL_RESET[DT_W-1:0];
+    pwm_reset.ton_min      = TON_MIN_RESET[TON_MIN_W-1:0];
+    pwm_reset.toff_min     = TOFF_MIN_RESET[TOFF_MIN_W-1:0];
+    pwm_reset.de_thr       = DE_THR_RESET[CUR_W-1:0];
+    pwm_reset.loadline     = LOADLINE_RESET[LL_W-1:0];
+    pwm_reset.bal_kp       = BAL_KP_RESET[7:0];
+    pwm_reset.bal_ki       = BAL_KI_RESET[7:0];
+    pwm_reset.bal_trim_max = BAL_TRIM_MAX_RESET[TRIM_W-1:0];
+  endfunction
+
+  // A range-checked value that does not fit its field is out of range.
+  function automatic logic overflows(input logic [31:0] value, input int unsigned width);
+    overflows = (value >> width) != '0;
+  endfunction
+
+  function automatic ctrl_t ctrl_from_bits(input logic [CTRL_W-1:0] bits);
+    ctrl_from_bits.en        = bits[CTRL_EN];
+    ctrl_from_bits.hold      = bits[CTRL_HOLD];
+    ctrl_from_bits.open_loop = bits[CTRL_OPEN_LOOP];
+    ctrl_from_bits.cal_en    = bits[CTRL_CAL_EN];
+    ctrl_from_bits.tr_en     = bits[CTRL_TR_EN];
+    ctrl_from_bits.hiccup_en = bits[CTRL_HICCUP_EN];
+    ctrl_from_bits.auto_ph   = bits[CTRL_AUTO_PH];
+    ctrl_from_bits.bal_en    = bits[CTRL_BAL_EN];
+  endfunction
+
+  // STATE
+  logic                                                 pready_r;
+  logic      [          31:0]                           prdata_r;
+  logic                                                 pslverr_r;
+  logic                                                 irq_r;
+  reg_e                                                 access_reg_r;
+  index_t                                               access_index_r;
+
+  ctrl_t                                                ctrl_r;
+  logic      [   NUM_IRQ-1:0]                           irq_status_r;
+  logic      [   NUM_IRQ-1:0]                           irq_enable_r;
+  sp_cfg_t                                              sp_cfg_r;
+  pwm_cfg_t                                             shadow_r;
+  pwm_cfg_t                                             active_r;
+  logic                                                 table_recalc_r;
+  duty_t                                                duty_ol_r;
+  comp_cfg_t                                            comp_cfg_r;
+  logic      [           1:0][NUM_COEF-1:0][COEF_W-1:0] coef_r;
+  auto_cfg_t                                            auto_cfg_r;
+  fe_cfg_t                                              fe_cfg_r;
+  ph_mask_t                                             isat_r;
+  logic      [NUM_PHASES-1:0][  IADC_W-1:0]             ioffset_r;
+  logic      [NUM_PHASES-1:0][ IGAIN_W-1:0]             igain_r;
+  prot_cfg_t                                            prot_cfg_r;
+  logic                                                 fault_clr_latch_r;
+  logic                                                 fault_clr_log_r;
+  tr_cfg_t                                              tr_cfg_r;
+  tel_cfg_t                                             tel_cfg_r;
+  logic      [          15:0]                           energy_hi_r;
+  cal_cfg_t                                             cal_cfg_r;
+  ph_mask_t                                             cal_err_r;
+
+  // SETUP PHASE
+  logic                                                 setup;
+  reg_e                                                 setup_reg;
+  index_t                                               setup_index;
+  logic                                                 setup_missing;
+  logic                                                 setup_bank;
+  logic                                                 range_err;
+  logic                                                 setup_err;
+  logic      [          31:0]                           read_value;
+
+  logic                                                 dt_rise_err;
+  logic                                                 dt_fall_err;
+  logic                                                 toff_min_err;
+  logic      [  TOFF_MIN_W:0]                           dead_sum;
+
+  assign setup = i_psel && !i_penable;
+  assign setup_reg = decode(i_paddr);
+  assign setup_index = i_paddr[BLOCK_LSB-1:2];
+  assign setup_missing = is_phase_block(setup_reg) && (setup_index > LAST_PHASE);
+  assign setup_bank = setup_index[BANK_BIT];
+
+  // three-way dead-time rule, one adder per candidate
+  assign dead_sum = (TOFF_MIN_W + 1)'(shadow_r.dt_rise) + (TOFF_MIN_W + 1)'(shadow_r.dt_fall);
+  assign dt_rise_err = (TOFF_MIN_W + 1)'(shadow_r.toff_min) <
+      (TOFF_MIN_W + 1)'(i_pwdata[DT_W-1:0]) + (TOFF_MIN_W + 1)'(shadow_r.dt_fall);
+  assign dt_fall_err = (TOFF_MIN_W + 1)'(shadow_r.toff_min) <
+      (TOFF_MIN_W + 1)'(shadow_r.dt_rise) + (TOFF_MIN_W + 1)'(i_pwdata[DT_W-1:0]);
+  assign toff_min_err = (TOFF_MIN_W + 1)'(i_pwdata[TOFF_MIN_W-1:0]) < dead_sum;
+
+  always_comb begin
+    range_err = 1'b0;
+    case (setup_reg)
+      REG_VID_TARGET, REG_BOOT_VID: begin
+        range_err = overflows(i_pwdata, VID_W) || (i_pwdata[VID_W-1:0] > sp_cfg_r.vid_max);
+      end
+      REG_VID_MAX: begin
+        range_err = overflows(i_pwdata, VID_W) || (i_pwdata[VID_W-1:0] < sp_cfg_r.boot_vid);
+      end
+      REG_VID_SLEW, REG_SS_SLEW: begin
+        range_err = overflows(i_pwdata, SLEW_W) || (i_pwdata[SLEW_W-1:0] == '0) ||
+            (i_pwdata[SLEW_W-1:0] > SLEW_W'(SLEW_MAX));
+      end
+      REG_PERIOD: begin
+        range_err = overflows(i_pwdata, PERIOD_W) || (i_pwdata[PERIOD_W-1:0] < PERIOD_LOW) ||
+            (i_pwdata[PERIOD_W-1:0] > PERIOD_HIGH);
+      end
+      REG_PHASE_CNT: begin
+        range_err = overflows(i_pwdata, PH_CNT_W) || (i_pwdata[PH_CNT_W-1:0] == '0) ||
+            (i_pwdata[PH_CNT_W-1:0] > PH_CNT_W'(NUM_PHASES));
+      end
+      REG_DT_RISE: range_err = overflows(i_pwdata, DT_W) || dt_rise_err;
+      REG_DT_FALL: range_err = overflows(i_pwdata, DT_W) || dt_fall_err;
+      REG_TOFF_MIN: range_err = overflows(i_pwdata, TOFF_MIN_W) || toff_min_err;
+      REG_DUTY_MIN: begin
+        range_err = overflows(i_pwdata, DUTY_W) || (i_pwdata[DUTY_W-1:0] > comp_cfg_r.duty_max);
+      end
+      REG_DUTY_MAX: begin
+        range_err = overflows(i_pwdata, DUTY_W) || (i_pwdata[DUTY_W-1:0] < comp_cfg_r.duty_min);
+      end
+      REG_IFILT_SHIFT: begin
+        range_err = overflows(i_pwdata, 4) || (i_pwdata[3:0] > 4'(IFILT_SHIFT_MAX));
+      end
+      REG_BAL_TRIM_MAX: begin
+        range_err = overflows(i_pwdata, TRIM_MAX_W) || (i_pwdata[TRIM_MAX_W-1:0] > TRIM_MAX_HIGH);
+      end
+      REG_COEF: range_err = (comp_cfg_r.coef_sel == setup_bank) || (i_comp_bank == setup_bank);
+      default: range_err = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    setup_err = 1'b0;
+    if (setup_reg == REG_NONE) begin
+      setup_err = 1'b1;
+    end else if (i_pwrite) begin
+      setup_err = (i_pstrb != 4'hF) || (is_read_only(setup_reg) && !setup_missing) || range_err;
+    end
+  end
+
+  // READ DATA
+  tvr_regs_read u_read (
+      .i_sel          (setup_reg),
+      .i_index        (setup_index),
+      .i_ctrl         (ctrl_r),
+      .i_irq_status   (irq_status_r),
+      .i_irq_enable   (irq_enable_r),
+      .i_sp_cfg       (sp_cfg_r),
+      .i_shadow       (shadow_r),
+      .i_active_period(active_r.period),
+      .i_duty_ol      (duty_ol_r),
+      .i_comp_cfg     (comp_cfg_r),
+      .i_coef         (coef_r),
+      .i_auto_cfg     (auto_cfg_r),
+      .i_fe_cfg       (fe_cfg_r),
+      .i_isat         (isat_r),
+      .i_ioffset      (ioffset_r),
+      .i_igain        (igain_r),
+      .i_prot_cfg     (prot_cfg_r),
+      .i_tr_cfg       (tr_cfg_r),
+      .i_tel_cfg      (tel_cfg_r),
+      .i_energy_hi    (energy_hi_r),
+      .i_cal_cfg      (cal_cfg_r),
+      .i_cal_err      (cal_err_r),
+      .i_rail_state   (i_rail_state),
+      .i_fault        (i_fault),
+      .i_pgood        (i_pgood),
+      .i_cal_ready    (i_cal_ready),
+      .i_table_busy   (i_table_busy),
+      .i_ramping      (i_ramping),
+      .i_comp_bank    (i_comp_bank),
+      .i_comp_duty    (i_comp_duty),
+      .i_vid_target   (i_vid_target),
+      .i_ramp_code    (i_ramp_code),
+      .i_ref_code     (i_ref_code),
+      .i_active_cnt   (i_active_cnt),
+      .i_iph_filt     (i_iph_filt),
+      .i_itotal       (i_itotal),
+      .i_fault_log    (i_fault_log),
+      .i_retry_cnt    (i_retry_cnt),
+      .i_fault_locked (i_fault_locked),
+      .i_tel_res      (i_tel_res),
+      .i_scale        (i_scale),
+      .i_scale_valid  (i_scale_valid),
+      .o_value        (read_value)
+  );
+
+  // APB RESPONSE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r       <= 1'b0;
+      prdata_r       <= '0;
+      pslverr_r      <= 1'b0;
+      access_reg_r   <= REG_NONE;
+      access_index_r <= '0;
+    end else begin
+      pready_r  <= 1'b1;
+      prdata_r  <= (setup && !i_pwrite && !setup_err) ? read_value : '0;
+      pslverr_r <= setup && setup_err;
+      if (setup) begin
+        access_reg_r   <= setup_reg;
+        access_index_r <= setup_index;
+      end
+    end
+  end
+
+  assign o_pready  = pready_r;
+  assign o_prdata  = prdata_r;
+  assign o_pslverr = pslverr_r;
+
+  // WRITE SELECT
+  // The refusal was decided in the setup phase. Nothing it depends on can change before the
+  // write lands, because the bank in use only moves towards COEF_SEL.
+  logic                wr;
+  /* verilator lint_off UNUSEDSIGNAL */  // selects of read-only registers stay unused
+  logic [NUM_REGS-1:0] wr_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wr = i_psel && i_penable && pready_r && i_pwrite && !pslverr_r;
+
+  always_comb begin
+    wr_sel = '0;
+    wr_sel[access_reg_r] = wr;
+  end
+
+  // GLOBAL
+  logic [NUM_IRQ-1:0] irq_evt;
+  logic [NUM_IRQ-1:0] irq_clear;
+  logic [NUM_IRQ-1:0] irq_status_nxt;
+  logic [NUM_IRQ-1:0] irq_enable_nxt;
+
+  always_comb begin
+    irq_evt = '0;
+    irq_evt[IRQ_RAMP_DONE] = i_ramp_done_evt;
+    irq_evt[IRQ_FAULT] = i_fault_evt;
+    irq_evt[IRQ_DVFS_CONFLICT] = i_dvfs_conflict_evt;
+    irq_evt[IRQ_SAMPLE_DROP] = i_sample_drop_evt;
+    irq_evt[IRQ_CAL_ERR] = |i_cal_err_evt;
+    irq_evt[IRQ_ISAT] = |i_isat_evt;
+    irq_evt[IRQ_TELEM_DONE] = i_telem_done_evt;
+    irq_evt[IRQ_PH_CHANGE] = i_ph_change_evt;
+    irq_evt[IRQ_TRANSIENT] = i_transient_evt;
+  end
+
+  assign irq_clear = wr_sel[REG_IRQ_STATUS] ? i_pwdata[NUM_IRQ-1:0] : '0;
+  assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_evt;
+  assign irq_enable_nxt = wr_sel[REG_IRQ_ENABLE] ? i_pwdata[NUM_IRQ-1:0] : irq_enable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_r       <= ctrl_from_bits(CTRL_RESET[CTRL_W-1:0]);
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+      irq_r        <= 1'b0;
+    end else begin
+      if (wr_sel[REG_CTRL]) ctrl_r <= ctrl_from_bits(i_pwdata[CTRL_W-1:0]);
+      irq_status_r <= irq_status_nxt;
+      irq_enable_r <= irq_enable_nxt;
+      irq_r        <= |(irq_status_nxt & irq_enable_nxt);
+    end
+  end
+
+  assign o_ctrl = ctrl_r;
+  assign o_irq  = irq_r;
+
+  // SETPOINT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sp_cfg_r.vid_slew <= VID_SLEW_RESET[SLEW_W-1:0];
+      sp_cfg_r.boot_vid <= BOOT_VID_RESET[VID_W-1:0];
+      sp_cfg_r.ss_slew  <= SS_SLEW_RESET[SLEW_W-1:0];
+      sp_cfg_r.vid_max  <= VID_MAX_RESET[VID_W-1:0];
+    end else begin
+      if (wr_sel[REG_VID_SLEW]) sp_cfg_r.vid_slew <= i_pwdata[SLEW_W-1:0];
+      if (wr_sel[REG_BOOT_VID]) sp_cfg_r.boot_vid <= i_pwdata[VID_W-1:0];
+      if (wr_sel[REG_SS_SLEW]) sp_cfg_r.ss_slew <= i_pwdata[SLEW_W-1:0];
+      if (wr_sel[REG_VID_MAX]) sp_cfg_r.vid_max <= i_pwdata[VID_W-1:0];
+    end
+  end
+
+  assign o_sp_cfg    = sp_cfg_r;
+  assign o_vid_wr    = wr_sel[REG_VID_TARGET];
+  assign o_vid_wdata = i_pwdata[VID_W-1:0];
+
+  // SHADOW AND COMMIT
+  // A write that ends at the commit edge lands in the shadow after the copy.
+  assign o_commit = i_commit_point && !ctrl_r.hold && !i_table_busy && !table_recalc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r       <= pwm_reset();
+      active_r       <= pwm_reset();
+      table_recalc_r <= 1'b0;
+    end else begin
+      if (o_commit) active_r <= shadow_r;
+
+      if (wr_sel[REG_LOADLINE]) shadow_r.loadline <= i_pwdata[LL_W-1:0];
+      if (wr_sel[REG_PERIOD]) shadow_r.period <= i_pwdata[PERIOD_W-1:0];
+      if (wr_sel[REG_PHASE_CNT]) shadow_r.phase_cnt <= i_pwdata[PH_CNT_W-1:0];
+      if (wr_sel[REG_PWM_MODE]) begin
+        shadow_r.dual_edge <= i_pwdata[MODE_DUAL_EDGE];
+        shadow_r.dither    <= i_pwdata[MODE_DITHER];
+        shadow_r.diode_emu <= i_pwdata[MODE_DIODE_EMU];
+      end
+      if (wr_sel[REG_DT_RISE]) shadow_r.dt_rise <= i_pwdata[DT_W-1:0];
+      if (wr_sel[REG_DT_FALL]) shadow_r.dt_fall <= i_pwdata[DT_W-1:0];
+      if (wr_sel[REG_TON_MIN]) shadow_r.ton_min <= i_pwdata[TON_MIN_W-1:0];
+      if (wr_sel[REG_TOFF_MIN]) shadow_r.toff_min <= i_pwdata[TOFF_MIN_W-1:0];
+      if (wr_sel[REG_DE_THR]) shadow_r.de_thr <= i_pwdata[CUR_W-1:0];
+      if (wr_sel[REG_BAL_KP]) shadow_r.bal_kp <= i_pwdata[7:0];
+      if (wr_sel[REG_BAL_KI]) shadow_r.bal_ki <= i_pwdata[7:0];
+      if (wr_sel[REG_BAL_TRIM_MAX]) begin
+        shadow_r.bal_trim_max <= TRIM_W'(i_pwdata[TRIM_MAX_W-1:0]);
+      end
+
+      // new shadow period or count seen by the phase manager with the pulse
+      table_recalc_r <= wr_sel[REG_PERIOD] || wr_sel[REG_PHASE_CNT];
+    end
+  end
+
+  assign o_pwm_cfg      = active_r;
+  assign o_pwm_shadow   = shadow_r;
+  assign o_table_recalc = table_recalc_r;
+
+  // DUTY AND COMPENSATOR
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      duty_ol_r           <= DUTY_OL_RESET[DUTY_W-1:0];
+      comp_cfg_r.coef_sel <= 1'b0;
+      comp_cfg_r.duty_min <= DUTY_MIN_RESET[DUTY_W-1:0];
+      comp_cfg_r.duty_max <= DUTY_MAX_RESET[DUTY_W-1:0];
+      coef_r              <= '0;
+    end else begin
+      if (wr_sel[REG_DUTY_OL]) duty_ol_r <= i_pwdata[DUTY_W-1:0];
+      if (wr_sel[REG_COEF_SEL]) comp_cfg_r.coef_sel <= i_pwdata[0];
+      if (wr_sel[REG_DUTY_MIN]) comp_cfg_r.duty_min <= i_pwdata[DUTY_W-1:0];
+      if (wr_sel[REG_DUTY_MAX]) comp_cfg_r.duty_max <= i_pwdata[DUTY_W-1:0];
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int coef = 0; coef < NUM_COEF; coef++) begin
+          if (wr_sel[REG_COEF] && access_index_r == index_t'(bank * 8 + coef)) begin
+            coef_r[bank][coef] <= i_pwdata[COEF_W-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  assign o_duty_ol  = duty_ol_r;
+  assign o_comp_cfg = comp_cfg_r;
+
+  function automatic coef_bank_t coef_bank(input logic [NUM_COEF-1:0][COEF_W-1:0] coef);
+    coef_bank.a1 = coef[COEF_A1];
+    coef_bank.a2 = coef[COEF_A2];
+    coef_bank.a3 = coef[COEF_A3];
+    coef_bank.b0 = coef[COEF_B0];
+    coef_bank.b1 = coef[COEF_B1];
+    coef_bank.b2 = coef[COEF_B2];
+    coef_bank.b3 = coef[COEF_B3];
+  endfunction
+
+  assign o_coef_bank0 = coef_bank(coef_r[0]);
+  assign o_coef_bank1 = coef_bank(coef_r[1]);
+
+  // PHASE MANAGER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      auto_cfg_r.dwell    <= PH_DWELL_RESET[7:0];
+      auto_cfg_r.add_thr  <= PH_ADD_THR_RESET[CUR_W-1:0];
+      auto_cfg_r.drop_thr <= PH_DROP_THR_RESET[CUR_W-1:0];
+    end else begin
+      if (wr_sel[REG_PH_DWELL]) auto_cfg_r.dwell <= i_pwdata[7:0];
+      if (wr_sel[REG_PH_ADD_THR]) auto_cfg_r.add_thr <= i_pwdata[CUR_W-1:0];
+      if (wr_sel[REG_PH_DROP_THR]) auto_cfg_r.drop_thr <= i_pwdata[CUR_W-1:0];
+    end
+  end
+
+  assign o_auto_cfg = auto_cfg_r;
+
+  // FRONT END
+  ph_mask_t isat_clear;
+
+  assign isat_clear = wr_sel[REG_ISAT] ? i_pwdata[NUM_PHASES-1:0] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fe_cfg_r.iadc_blank  <= IADC_BLANK_RESET[7:0];
+      fe_cfg_r.ifilt_shift <= IFILT_SHIFT_RESET[3:0];
+      isat_r               <= '0;
+      ioffset_r            <= '0;
+      for (int k = 0; k < NUM_PHASES; k++) igain_r[k] <= IGAIN_RESET[IGAIN_W-1:0];
+    end else begin
+      if (wr_sel[REG_IADC_BLANK]) fe_cfg_r.iadc_blank <= i_pwdata[7:0];
+      if (wr_sel[REG_IFILT_SHIFT]) fe_cfg_r.ifilt_shift <= i_pwdata[3:0];
+      isat_r <= (isat_r & ~isat_clear) | i_isat_evt;
+      for (int k = 0; k < NUM_PHASES; k++) begin
+        if (wr_sel[REG_IOFFSET] && access_index_r == index_t'(k)) begin
+          ioffset_r[k] <= i_pwdata[IADC_W-1:0];
+        end
+        if (wr_sel[REG_IGAIN] && access_index_r == index_t'(k)) begin
+          igain_r[k] <= i_pwdata[IGAIN_W-1:0];
+        end
+      end
+    end
+  end
+
+  assign o_fe_cfg  = fe_cfg_r;
+  assign o_ioffset = ioffset_r;
+  assign o_igain   = igain_r;
+
+  // PROTECTION
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prot_cfg_r.ovp_en      <= PROT_EN_RESET[PROT_OVP];
+      prot_cfg_r.uvp_en      <= PROT_EN_RESET[PROT_UVP];
+      prot_cfg_r.aocp_en     <= PROT_EN_RESET[PROT_AOCP];
+      prot_cfg_r.otp_en      <= PROT_EN_RESET[PROT_OTP];
+      prot_cfg_r.ocp_en      <= PROT_EN_RESET[PROT_OCP];
+      prot_cfg_r.ovp_thr     <= OVP_CFG_RESET[PV_THR_W-1:0];
+      prot_cfg_r.ovp_deb     <= OVP_CFG_RESET[PV_DEB_LSB+:8];
+      prot_cfg_r.uvp_thr     <= UVP_CFG_RESET[PV_THR_W-1:0];
+      prot_cfg_r.uvp_deb     <= UVP_CFG_RESET[PV_DEB_LSB+:8];
+      prot_cfg_r.aocp_thr    <= AOCP_THR_RESET[ITOT_W-2:0];
+      prot_cfg_r.aocp_deb    <= AOCP_DEB_RESET[15:0];
+      prot_cfg_r.otp_thr     <= OTP_CFG_RESET[TEMP_W-1:0];
+      prot_cfg_r.otp_hyst    <= OTP_CFG_RESET[OTP_HYST_LSB+:TEMP_W];
+      prot_cfg_r.otp_deb     <= OTP_CFG_RESET[OTP_DEB_LSB+:8];
+      prot_cfg_r.ocp_cnt     <= OCP_CNT_RESET[7:0];
+      prot_cfg_r.hiccup_time <= HICCUP_CFG_RESET[15:0];
+      prot_cfg_r.retry_max   <= HICCUP_CFG_RESET[HICCUP_RETRY_LSB+:8];
+      prot_cfg_r.pg_win      <= PG_WIN_RESET[6:0];
+      fault_clr_latch_r      <= 1'b0;
+      fault_clr_log_r        <= 1'b0;
+    end else begin
+      if (wr_sel[REG_PROT_EN]) begin
+        prot_cfg_r.ovp_en  <= i_pwdata[PROT_OVP];
+        prot_cfg_r.uvp_en  <= i_pwdata[PROT_UVP];
+        prot_cfg_r.aocp_en <= i_pwdata[PROT_AOCP];
+        prot_cfg_r.otp_en  <= i_pwdata[PROT_OTP];
+        prot_cfg_r.ocp_en  <= i_pwdata[PROT_OCP];
+      end
+      if (wr_sel[REG_OVP_CFG]) begin
+        prot_cfg_r.ovp_thr <= i_pwdata[PV_THR_W-1:0];
+        prot_cfg_r.ovp_deb <= i_pwdata[PV_DEB_LSB+:8];
+      end
+      if (wr_sel[REG_UVP_CFG]) begin
+        prot_cfg_r.uvp_thr <= i_pwdata[PV_THR_W-1:0];
+        prot_cfg_r.uvp_deb <= i_pwdata[PV_DEB_LSB+:8];
+      end
+      if (wr_sel[REG_AOCP_THR]) prot_cfg_r.aocp_thr <= i_pwdata[ITOT_W-2:0];
+      if (wr_sel[REG_AOCP_DEB]) prot_cfg_r.aocp_deb <= i_pwdata[15:0];
+      if (wr_sel[REG_OTP_CFG]) begin
+        prot_cfg_r.otp_thr  <= i_pwdata[TEMP_W-1:0];
+        prot_cfg_r.otp_hyst <= i_pwdata[OTP_HYST_LSB+:TEMP_W];
+        prot_cfg_r.otp_deb  <= i_pwdata[OTP_DEB_LSB+:8];
+      end
+      if (wr_sel[REG_OCP_CNT]) prot_cfg_r.ocp_cnt <= i_pwdata[7:0];
+      if (wr_sel[REG_HICCUP_CFG]) begin
+        prot_cfg_r.hiccup_time <= i_pwdata[15:0];
+        prot_cfg_r.retry_max   <= i_pwdata[HICCUP_RETRY_LSB+:8];
+      end
+      if (wr_sel[REG_PG_WIN]) prot_cfg_r.pg_win <= i_pwdata[6:0];
+      fault_clr_latch_r <= wr_sel[REG_FAULT_CLR] && i_pwdata[FAULT_CLR_LATCH];
+      fault_clr_log_r   <= wr_sel[REG_FAULT_CLR] && i_pwdata[FAULT_CLR_LOG];
+    end
+  end
+
+  assign o_prot_cfg        = prot_cfg_r;
+  assign o_fault_clr_latch = fault_clr_latch_r;
+  assign o_fault_clr_log   = fault_clr_log_r;
+
+  // TRANSIENT RESPONDER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tr_cfg_r.up_lvl      <= TR_UP_LVL_RESET[6:0];
+      tr_cfg_r.up_slope    <= TR_UP_SLOPE_RESET[7:0];
+      tr_cfg_r.dn_lvl      <= TR_DN_LVL_RESET[6:0];
+      tr_cfg_r.dn_slope    <= TR_DN_SLOPE_RESET[7:0];
+      tr_cfg_r.ovl_width   <= TR_OVL_WIDTH_RESET[11:0];
+      tr_cfg_r.blank_width <= TR_BLANK_WIDTH_RESET[11:0];
+    end else begin
+      if (wr_sel[REG_TR_UP_LVL]) tr_cfg_r.up_lvl <= i_pwdata[6:0];
+      if (wr_sel[REG_TR_UP_SLOPE]) tr_cfg_r.up_slope <= i_pwdata[7:0];
+      if (wr_sel[REG_TR_DN_LVL]) tr_cfg_r.dn_lvl <= i_pwdata[6:0];
+      if (wr_sel[REG_TR_DN_SLOPE]) tr_cfg_r.dn_slope <= i_pwdata[7:0];
+      if (wr_sel[REG_TR_OVL_WIDTH]) tr_cfg_r.ovl_width <= i_pwdata[11:0];
+      if (wr_sel[REG_TR_BLANK_WIDTH]) tr_cfg_r.blank_width <= i_pwdata[11:0];
+    end
+  end
+
+  assign o_tr_cfg = tr_cfg_r;
+
+  // TELEMETRY AND CALIBRATION
+  // The ENERGY_LO read latches the high word at the edge that registers the low word.
+  ph_mask_t cal_err_clear;
+
+  assign cal_err_clear = wr_sel[REG_CAL_ERR] ? i_pwdata[NUM_PHASES-1:0] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tel_cfg_r.window   <= TELEM_CFG_RESET[3:0];
+      energy_hi_r        <= '0;
+      cal_cfg_r.interval <= CAL_INTERVAL_RESET[15:0];
+      cal_err_r          <= '0;
+    end else begin
+      if (wr_sel[REG_TELEM_CFG]) tel_cfg_r.window <= i_pwdata[3:0];
+      if (setup && !i_pwrite && setup_reg == REG_ENERGY_LO) begin
+        energy_hi_r <= i_tel_res.energy[47:32];
+      end
+      if (wr_sel[REG_CAL_INTERVAL]) cal_cfg_r.interval <= i_pwdata[15:0];
+      cal_err_r <= (cal_err_r & ~cal_err_clear) | i_cal_err_evt;
+    end
+  end
+
+  assign o_tel_cfg = tel_cfg_r;
+  assign o_cal_cfg = cal_cfg_r;
+
+  // i_pprot carries no meaning for this slave
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_pprot;
+  assign unused_pprot = ^i_pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_penable_with_psel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
+
+  logic apb_setup;
+  logic apb_access;
+  logic apb_write_access;
+
+  assign apb_setup = i_psel && !i_penable;
+  assign apb_access = i_psel && i_penable;
+  assign apb_write_access = apb_access && i_pwrite;
+
+  a_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_access |-> $past(apb_setup));
+
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_setup |=> apb_access);
+
+  a_addr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_access |-> $stable(i_paddr));
+
+  a_write_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_access |-> $stable(i_pwrite));
+
+  a_wdata_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_write_access |-> $stable(i_pwdata));
+
+  a_strobe_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_write_access |-> $stable(i_pstrb));
+
+  a_pready_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
+
+  a_response_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pslverr || o_vid_wr) |-> apb_access);
+
+  a_commit_at_point :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_commit |-> (i_commit_point && !ctrl_r.hold && !i_table_busy));
+
+  a_active_only_at_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_commit |=> $stable(active_r));
+
+  a_recalc_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_table_recalc |=> !o_table_recalc);
+
+  a_irq_matches_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
+
+  logic [1:0] bank_in_use;
+
+  assign bank_in_use[0] = !comp_cfg_r.coef_sel || !i_comp_bank;
+  assign bank_in_use[1] = comp_cfg_r.coef_sel || i_comp_bank;
+
+  a_bank0_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_in_use[0] |=> $stable(coef_r[0]));
+
+  a_bank1_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_in_use[1] |=> $stable(coef_r[1]));
+`endif
+
+endmodule

@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+from scipy import signal
+
+A_FRAC = 20
+B_FRAC = 8
+COEF_W = 24
+HIST_FRAC = 8
+DUTY_MAX_RESET = 0xE000
+COEF_NAMES = ("a1", "a2", "a3", "b0", "b1", "b2", "b3")
+
+REPO = pathlib.Path(__file__).resolve().parents[3]
+CASES = REPO / "dv" / "tests" / "cases"
+
+# Real-valued designs: gain (b0, duty LSB per mV), zeros and poles.
+DESIGNS = {
+    # Integrator, two zeros near crossover and two high-frequency poles. The
+    # integrator pole sits at 0.9998 because with an exact one the rounding
+    # error of open-loop playback walks without bound.
+    "pid": (24.0, (0.92, 0.80, -0.30), (0.9998, 0.45, 0.10)),
+    # slow pole at 0.999 against two poles near 0.68
+    "slow_pole": (16.0, (0.97, 0.90, 0.20), (0.999, 0.68, 0.68)),
+    # three poles close together
+    "close_poles": (2.0, (0.60, 0.50, 0.30), (0.88, 0.90, 0.92)),
+}
+
+
+def quantize(gain, zeros, poles):
+    b = gain * np.poly(zeros)
+    a = np.poly(poles)
+    b_int = [int(round(v * 2**B_FRAC)) for v in b]
+    a_int = [int(round(v * 2**A_FRAC)) for v in a[1:]]
+    coefs = a_int + b_int
+    for value in coefs:
+        if not -(2 ** (COEF_W - 1)) <= value < 2 ** (COEF_W - 1):
+            raise ValueError("coefficient out of range")
+    return coefs
+
+
+def write_cases(folder):
+    for name, design in DESIGNS.items():
+        coefs = quantize(*design)
+        path = folder / f"comp_coef_{name}.txt"
+        path.write_text("".join(f"{n} {v}\n" for n, v in zip(COEF_NAMES, coefs)))
+        print(f"wrote {path}")
+
+
+def read_case(path):
+    values = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 2:
+            values[fields[0].lower()] = int(fields[1])
+    return [values[n] for n in COEF_NAMES]
+
+
+def real_coefs(coefs):
+    a = np.array([1.0] + [v / 2**A_FRAC for v in coefs[0:3]])
+    b = np.array([v / 2**B_FRAC for v in coefs[3:7]])
+    return b, a
+
+
+def exact_step(coefs, xh, yh, x, lo, hi):
+    a1, a2, a3, b0, b1, b2, b3 = coefs
+    acc = (b0 * x + b1 * xh[0] + b2 * xh[1] + b3 * xh[2]) * 2**A_FRAC
+    acc -= a1 * yh[0] + a2 * yh[1] + a3 * yh[2]
+    y = (acc + 2 ** (A_FRAC - 1)) >> A_FRAC
+    return min(max(y, lo), hi)
+
+
+def loop_gain(coefs):
+    """Error feedback gain that damps the loop x = c * (target - y[n-1])."""
+    b, a = real_coefs(coefs)
+    best = None
+    for c in np.geomspace(1e-4, 1.0, 200) / max(abs(b[0]), 1e-3):
+        den = np.concatenate((a, [0.0])) + c * np.concatenate(([0.0], b))
+        radius = max(abs(np.roots(den)))
+        if best is None or radius < best[0]:
+            best = (radius, c)
+    if best[0] >= 0.9995:
+        raise ValueError("no stable stimulus loop")
+    return best[1]
+
+
+def closed_loop(coefs, target, noise, clamp=None):
+    """Error samples from a loop around the float filter, or the exact clamped one."""
+    b, a = real_coefs(coefs)
+    c = loop_gain(coefs)
+    count = len(target)
+    x = np.zeros(count, dtype=np.int64)
+    y_out = np.zeros(count)
+    xh = [0, 0, 0]
+    yh = [0, 0, 0]
+    y_prev = 0.0
+    noise = noise.tolist()
+    target = target.tolist()
+    for n in range(count):
+        xn = min(max(round(noise[n] + c * (target[n] - y_prev)), -128), 127)
+        if clamp is None:
+            yn = b[0] * xn + b[1] * xh[0] + b[2] * xh[1] + b[3] * xh[2]
+            yn -= a[1] * yh[0] + a[2] * yh[1] + a[3] * yh[2]
+            y_prev = yn
+        else:
+            yn = exact_step(coefs, xh, yh, xn, *clamp)
+            y_prev = yn / 2**HIST_FRAC
+        xh = [xn, xh[0], xh[1]]
+        yh = [yn, yh[0], yh[1]]
+        x[n] = xn
+        y_out[n] = yn
+    return x, y_out
+
+
+# walk: closed loop around a moving duty target, checked against lfilter
+# full: full-range error samples with the widest limits, checked against lfilter
+# sat: error driving the output into narrow limits, checked exactly against the clamped formula
+def make_runs(name, coefs, count, rng):
+    b, a = real_coefs(coefs)
+    k = np.arange(count)
+    runs = []
+
+    # walk, with the target kept where the loop needs no more than about 90 mV
+    dc_gain = abs(np.sum(b) / np.sum(a))
+    center = min(26000.0, 60.0 * dc_gain)
+    ramp_in = np.minimum(1.0, k / 2000.0)
+    target = np.maximum(ramp_in * (center + 0.7 * center * np.sin(2 * np.pi * k / 25000.0)), 3000.0)
+    noise = rng.normal(0.0, 3.0, count) + np.cumsum(rng.normal(0.0, 0.05, count))
+    x, _ = closed_loop(coefs, target, noise)
+    runs.append((f"{name}_walk", x, signal.lfilter(b, a, x), 0, DUTY_MAX_RESET, 2))
+
+    # full
+    target = np.full(count, 32768.0)
+    noise = rng.uniform(-160.0, 160.0, count)
+    x, _ = closed_loop(coefs, target, noise)
+    runs.append((f"{name}_full", x, signal.lfilter(b, a, x), 0, 0xFFFF, 2))
+
+    # sat, exact clamped model
+    sat_count = count // 5
+    duty_lo, duty_hi = 0x2000, 0x6000
+    lo = duty_lo << HIST_FRAC
+    hi = (duty_hi << HIST_FRAC) + 2**HIST_FRAC - 1
+    k = np.arange(sat_count)
+    target = np.where((k // 1500) % 2 == 0, 40000.0, -8000.0)
+    noise = rng.normal(0.0, 4.0, sat_count)
+    x, y = closed_loop(coefs, target, noise, clamp=(lo, hi))
+    duty = np.minimum(np.floor((y + 2 ** (HIST_FRAC - 1)) / 2**HIST_FRAC), duty_hi)
+    runs.append((f"{name}_sat", x, duty, duty_lo, duty_hi, 0))
+    return runs
+
+
+def check_range(run):
+    name, x, y_ref, duty_lo, duty_hi, tol = run
+    if tol == 0:
+        return
+    if y_ref.min() < duty_lo + tol or y_ref.max() > duty_hi - tol:
+        sys.exit(f"{name}: reference leaves the duty limits, range {y_ref.min():.1f} to {y_ref.max():.1f}")
+    print(f"{name}: x {x.min()} to {x.max()}, duty {y_ref.min():.1f} to {y_ref.max():.1f}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Compensator reference vectors")
+    parser.add_argument("--out", type=pathlib.Path, help="vector folder")
+    parser.add_argument("--cases", type=pathlib.Path, default=CASES)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--samples", type=int, default=100000)
+    parser.add_argument("--write-cases", action="store_true", help="quantize DESIGNS into the case folder")
+    args = parser.parse_args()
+
+    if args.write_cases:
+        write_cases(args.cases)
+        return
+    if args.out is None:
+        parser.error("--out is required")
+
+    rng = np.random.default_rng(args.seed)
+    args.out.mkdir(parents=True, exist_ok=True)
+    case_files = sorted(args.cases.glob("comp_coef_*.txt"))
+    if len(case_files) < 2:
+        sys.exit("need at least two coefficient sets")
+
+    manifest = []
+    for path in case_files:
+        name = path.stem.removeprefix("comp_coef_")
+        coefs = read_case(path)
+        for run in make_runs(name, coefs, args.samples, rng):
+            check_range(run)
+            run_name, x, y_ref, duty_lo, duty_hi, tol = run
+            with open(args.out / f"{run_name}.vec", "w") as vec:
+                for xn, yn in zip(x, y_ref):
+                    vec.write(f"{xn} {yn:.6f}\n")
+            fields = [run_name, len(x), duty_lo, duty_hi, tol] + coefs
+            manifest.append(" ".join(str(f) for f in fields) + "\n")
+
+    (args.out / "manifest.txt").write_text("".join(manifest))
+    print(f"wrote {len(manifest)} runs to {args.out}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,478 @@
+// Third-order direct form I voltage compensator with a shared history multiplier.
+module tvr_comp
+  import tvr_pkg::*;
+(
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  comp_cfg_t  i_cfg,
+    input  coef_bank_t i_bank0,
+    input  coef_bank_t i_bank1,
+    input  logic       i_err_valid,
+    input  err_t       i_err,
+    input  logic       i_hold,
+    input  logic       i_clear,
+    output logic       o_duty_valid,
+    output duty_t      o_duty,
+    output logic       o_bank_active,
+    output logic       o_drop_evt
+);
+
+  // WIDTHS
+  localparam int unsigned HALF_W = COMP_HIST_W / 2;  // history split for the shared multiplier
+  localparam int unsigned OPERAND_W = HALF_W + 1;
+  localparam int unsigned MUL_W = COEF_W + OPERAND_W;
+  localparam int unsigned ROUND_SHIFT = COEF_A_FRAC;
+  localparam int unsigned ACC_W = 56;  // 2^-28 duty LSB, three products of each kind fit
+  localparam int unsigned ACC_LO_W = ACC_W / 2;
+  localparam int unsigned ACC_HI_W = ACC_W - ACC_LO_W;
+  localparam int unsigned PFULL_W = ACC_W - ROUND_SHIFT;
+  localparam int unsigned PSUM_W = 32;
+  localparam int unsigned B0_PROD_W = COEF_W + ERR_W;
+  localparam int unsigned SUM_W = PSUM_W + 1;
+  localparam int unsigned OP_W = 4;
+
+  localparam logic signed [PSUM_W-1:0] PSUM_MAX = {1'b0, {(PSUM_W - 1) {1'b1}}};
+  localparam logic signed [PSUM_W-1:0] PSUM_MIN = {1'b1, {(PSUM_W - 1) {1'b0}}};
+  localparam logic [ACC_LO_W:0] ACC_LO_INIT = (ACC_LO_W + 1)'(1) << (ROUND_SHIFT - 1);
+
+  // History products in issue order. An a*y product is split into y halves.
+  typedef enum logic [OP_W-1:0] {
+    OP_A1_LO = 4'd0,
+    OP_A1_HI = 4'd1,
+    OP_A2_LO = 4'd2,
+    OP_A2_HI = 4'd3,
+    OP_A3_LO = 4'd4,
+    OP_A3_HI = 4'd5,
+    OP_B1    = 4'd6,
+    OP_B2    = 4'd7,
+    OP_B3    = 4'd8
+  } op_e;
+
+  typedef enum logic [1:0] {
+    TERM_B    = 2'd0,
+    TERM_A_LO = 2'd1,
+    TERM_A_HI = 2'd2
+  } term_e;
+
+  typedef logic [COMP_HIST_W-1:0] hist_t;
+
+  // HISTORIES
+  hist_t                          y1_r;
+  hist_t                          y2_r;
+  hist_t                          y3_r;
+  err_t                           x1_r;
+  err_t                           x2_r;
+  err_t                           x3_r;
+
+  // SAMPLE PATH
+  logic                           accept;
+  logic                           in_progress;
+  logic                           head_free;
+  logic                           head_from_wait;
+  logic                           head_from_input;
+  logic                           sum_load;
+  err_t                           head_x_nxt;
+  logic signed [   B0_PROD_W-1:0] head_prod_nxt;
+  logic                           wait_valid_r;
+  err_t                           wait_x_r;
+  logic                           head_valid_r;
+  err_t                           head_x_r;
+  logic signed [   B0_PROD_W-1:0] head_prod_r;
+  logic                           sum_valid_r;
+  err_t                           sum_x_r;
+  logic signed [       SUM_W-1:0] sum_r;
+  logic                           out_valid_r;
+  duty_t                          duty_r;
+  duty_t                          duty_nxt;
+  logic                           drop_r;
+
+  // SATURATION
+  hist_t                          limit_lo;
+  hist_t                          limit_hi;
+  logic signed [       SUM_W-1:0] limit_lo_s;
+  logic signed [       SUM_W-1:0] limit_hi_s;
+  hist_t                          y_nxt;
+
+  // PARTIAL SUM CONTROL
+  logic                           bank_r;
+  logic                           start;
+  logic                           restart;
+  logic                           bank_sel;
+  coef_bank_t                     bank;
+  logic                           issue;
+  op_e                            op_idx;
+  op_e                            op_r;
+  logic                           run_r;
+
+  // SHARED MULTIPLIER
+  coef_t                          mul_coef;
+  logic signed [   OPERAND_W-1:0] mul_operand;
+  term_e                          mul_term;
+  logic signed [       MUL_W-1:0] mul_prod;
+  logic                           mul_valid_r;
+  logic                           mul_last_r;
+  term_e                          mul_term_r;
+  logic signed [       MUL_W-1:0] mul_prod_r;
+
+  // SPLIT ACCUMULATOR
+  logic        [       ACC_W-1:0] acc_add;
+  logic                           acc_sub;
+  logic        [      ACC_LO_W:0] acc_lo_nxt;
+  logic        [    ACC_HI_W-1:0] acc_hi_nxt;
+  logic        [      ACC_LO_W:0] acc_lo_r;  // top bit is the carry still owed to acc_hi_r
+  logic        [    ACC_HI_W-1:0] acc_hi_r;
+  logic                           acc_done_r;
+  logic        [    ACC_HI_W-1:0] fold_hi;
+  logic signed [     PFULL_W-1:0] fold_full;
+  logic        [PFULL_W-PSUM_W:0] fold_top;
+  logic                           fold_overflow;
+  logic signed [      PSUM_W-1:0] psum_sat;
+  logic signed [      PSUM_W-1:0] psum_nxt;
+  logic signed [      PSUM_W-1:0] psum_r;
+  logic                           psum_valid_r;
+
+  // ACCEPT AND BANK RULE
+  assign accept = i_err_valid && !i_hold && !i_clear;
+  assign in_progress = wait_valid_r || head_valid_r || sum_valid_r;
+  assign restart = !out_valid_r && !in_progress && !accept && (i_cfg.coef_sel != bank_r);
+  assign start = out_valid_r || restart;
+  assign bank_sel = start ? i_cfg.coef_sel : bank_r;
+  assign bank = bank_sel ? i_bank1 : i_bank0;
+
+  // SAMPLE ENTRY
+  assign head_free = !head_valid_r && !sum_valid_r;
+  assign head_from_wait = head_free && wait_valid_r;
+  assign head_from_input = head_free && !wait_valid_r && accept;
+  assign head_x_nxt = head_from_wait ? wait_x_r : i_err;
+  assign head_prod_nxt = B0_PROD_W'(bank.b0) * B0_PROD_W'(head_x_nxt);
+  assign sum_load = head_valid_r && psum_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      wait_valid_r <= 1'b0;
+      head_valid_r <= 1'b0;
+      sum_valid_r  <= 1'b0;
+      drop_r       <= 1'b0;
+    end else begin
+      if (head_from_wait) begin
+        wait_valid_r <= accept;
+      end else if (accept && !head_from_input) begin
+        wait_valid_r <= 1'b1;
+      end
+
+      if (head_from_wait || head_from_input) begin
+        head_valid_r <= 1'b1;
+      end else if (sum_load) begin
+        head_valid_r <= 1'b0;
+      end
+
+      sum_valid_r <= sum_load;
+      drop_r <= accept && wait_valid_r && !head_from_wait;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept && !head_from_input) begin
+      wait_x_r <= i_err;
+    end
+
+    if (head_from_wait || head_from_input) begin
+      head_x_r    <= head_x_nxt;
+      head_prod_r <= head_prod_nxt;
+    end
+
+    if (sum_load) begin
+      sum_x_r <= head_x_r;
+      sum_r   <= SUM_W'(head_prod_r) + SUM_W'(psum_r);
+    end
+  end
+
+  // OUTPUT SATURATION
+  assign limit_lo   = {i_cfg.duty_min, {COMP_FRAC{1'b0}}};
+  assign limit_hi   = {i_cfg.duty_max, {COMP_FRAC{1'b1}}};
+  assign limit_lo_s = $signed(SUM_W'(limit_lo));
+  assign limit_hi_s = $signed(SUM_W'(limit_hi));
+
+  always_comb begin
+    if (sum_r < limit_lo_s) begin
+      y_nxt = limit_lo;
+    end else if (sum_r > limit_hi_s) begin
+      y_nxt = limit_hi;
+    end else begin
+      y_nxt = sum_r[COMP_HIST_W-1:0];
+    end
+  end
+
+  // Round the duty to nearest rather than truncate, which halves its error against an
+  // exact filter. The history keeps all eight fraction bits.
+  assign duty_nxt = (y_nxt[COMP_HIST_W-1:COMP_FRAC] == i_cfg.duty_max) ?
+      i_cfg.duty_max : y_nxt[COMP_HIST_W-1:COMP_FRAC] + duty_t'(y_nxt[COMP_FRAC-1]);
+
+  // OUTPUT AND HISTORIES
+  // The saturated output enters the history, which is the anti-windup.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      out_valid_r <= 1'b0;
+      duty_r      <= '0;
+      y1_r        <= '0;
+      y2_r        <= '0;
+      y3_r        <= '0;
+      x1_r        <= '0;
+      x2_r        <= '0;
+      x3_r        <= '0;
+    end else begin
+      out_valid_r <= sum_valid_r;
+      if (sum_valid_r) begin
+        duty_r <= duty_nxt;
+        y1_r   <= y_nxt;
+        y2_r   <= y1_r;
+        y3_r   <= y2_r;
+        x1_r   <= sum_x_r;
+        x2_r   <= x1_r;
+        x3_r   <= x2_r;
+      end
+    end
+  end
+
+  assign o_duty_valid = out_valid_r;
+  assign o_duty = duty_r;
+  assign o_drop_evt = drop_r;
+  assign o_bank_active = bank_r;
+
+  // ISSUE SEQUENCE
+  assign issue = start || run_r;
+  assign op_idx = start ? OP_A1_LO : op_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_r <= 1'b0;
+      run_r  <= 1'b0;
+      op_r   <= OP_A1_LO;
+    end else if (i_clear) begin
+      bank_r <= i_cfg.coef_sel;
+      run_r  <= 1'b0;
+      op_r   <= OP_A1_LO;
+    end else begin
+      if (start) begin
+        bank_r <= i_cfg.coef_sel;
+      end
+      if (issue) begin
+        run_r <= (op_idx != OP_B3);
+        op_r  <= (op_idx == OP_B3) ? OP_A1_LO : op_e'(op_idx + 1'b1);
+      end
+    end
+  end
+
+  // OPERAND SELECT
+  always_comb begin
+    unique case (op_idx)
+      OP_A1_LO: begin
+        mul_coef = bank.a1;
+        mul_operand = {1'b0, y1_r[HALF_W-1:0]};
+        mul_term = TERM_A_LO;
+      end
+      OP_A1_HI: begin
+        mul_coef = bank.a1;
+        mul_operand = {1'b0, y1_r[COMP_HIST_W-1:HALF_W]};
+        mul_term = TERM_A_HI;
+      end
+      OP_A2_LO: begin
+        mul_coef = bank.a2;
+        mul_operand = {1'b0, y2_r[HALF_W-1:0]};
+        mul_term = TERM_A_LO;
+      end
+      OP_A2_HI: begin
+        mul_coef = bank.a2;
+        mul_operand = {1'b0, y2_r[COMP_HIST_W-1:HALF_W]};
+        mul_term = TERM_A_HI;
+      end
+      OP_A3_LO: begin
+        mul_coef = bank.a3;
+        mul_operand = {1'b0, y3_r[HALF_W-1:0]};
+        mul_term = TERM_A_LO;
+      end
+      OP_A3_HI: begin
+        mul_coef = bank.a3;
+        mul_operand = {1'b0, y3_r[COMP_HIST_W-1:HALF_W]};
+        mul_term = TERM_A_HI;
+      end
+      OP_B1: begin
+        mul_coef = bank.b1;
+        mul_operand = OPERAND_W'(x1_r);
+        mul_term = TERM_B;
+      end
+      OP_B2: begin
+        mul_coef = bank.b2;
+        mul_operand = OPERAND_W'(x2_r);
+        mul_term = TERM_B;
+      end
+      default: begin
+        mul_coef = bank.b3;
+        mul_operand = OPERAND_W'(x3_r);
+        mul_term = TERM_B;
+      end
+    endcase
+  end
+
+  // MULTIPLY STAGE
+  assign mul_prod = MUL_W'(mul_coef) * MUL_W'(mul_operand);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      mul_valid_r <= 1'b0;
+      mul_last_r  <= 1'b0;
+      mul_term_r  <= TERM_B;
+    end else begin
+      mul_valid_r <= issue;
+      mul_last_r  <= issue && (op_idx == OP_B3);
+      mul_term_r  <= mul_term;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      mul_prod_r <= mul_prod;
+    end
+  end
+
+  // ACCUMULATE STAGE
+  // The carry out of the low half is added to the high half one product later.
+  always_comb begin
+    unique case (mul_term_r)
+      TERM_A_LO: acc_add = ACC_W'(mul_prod_r);
+      TERM_A_HI: acc_add = ACC_W'(mul_prod_r) << HALF_W;
+      default:   acc_add = ACC_W'(mul_prod_r) << ROUND_SHIFT;
+    endcase
+    acc_sub = (mul_term_r != TERM_B);
+    if (acc_sub) begin
+      acc_add = ~acc_add;
+    end
+  end
+
+  assign acc_lo_nxt = {1'b0, acc_lo_r[ACC_LO_W-1:0]} + {1'b0, acc_add[ACC_LO_W-1:0]} +
+      (ACC_LO_W + 1)'(acc_sub);
+  assign acc_hi_nxt = acc_hi_r + acc_add[ACC_W-1:ACC_LO_W] + ACC_HI_W'(acc_lo_r[ACC_LO_W]);
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      acc_lo_r <= ACC_LO_INIT;
+      acc_hi_r <= '0;
+    end else if (mul_valid_r) begin
+      acc_lo_r <= acc_lo_nxt;
+      acc_hi_r <= acc_hi_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      acc_done_r <= 1'b0;
+    end else begin
+      acc_done_r <= !start && mul_valid_r && mul_last_r;
+    end
+  end
+
+  // FOLD AND CLAMP STAGE
+  // The clamp to 32 bits cannot change the saturated output, as |b0*x| <= 2^30.
+  assign fold_hi = acc_hi_r + ACC_HI_W'(acc_lo_r[ACC_LO_W]);
+  assign fold_full = {fold_hi, acc_lo_r[ACC_LO_W-1:ROUND_SHIFT]};
+  assign fold_top = fold_full[PFULL_W-1:PSUM_W-1];
+  assign fold_overflow = (fold_top != '0) && (fold_top != '1);
+  assign psum_sat = fold_full[PFULL_W-1] ? PSUM_MIN : PSUM_MAX;
+  assign psum_nxt = fold_overflow ? psum_sat : fold_full[PSUM_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      psum_valid_r <= 1'b1;
+      psum_r       <= '0;
+    end else if (start || sum_load) begin
+      psum_valid_r <= 1'b0;
+    end else if (acc_done_r) begin
+      psum_valid_r <= 1'b1;
+      psum_r       <= psum_nxt;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam int unsigned LATENCY_MAX = DUTY_LAT_MAX - 2;  // capture and latch edges excluded
+  localparam int unsigned LATENCY_CNT_W = 8;
+
+  logic                     latency_pending_r;
+  logic                     latency_spaced_r;
+  logic [LATENCY_CNT_W-1:0] latency_age_r;
+  logic [LATENCY_CNT_W-1:0] latency_gap_r;
+
+  // Latency is bounded for a sample that finds no other one in progress and
+  // follows the previous one by at least COMP_INTERVAL cycles.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      latency_pending_r <= 1'b0;
+      latency_spaced_r  <= 1'b0;
+      latency_age_r     <= '0;
+      latency_gap_r     <= '1;
+    end else begin
+      if (accept) begin
+        latency_gap_r <= LATENCY_CNT_W'(1);
+      end else if (latency_gap_r != '1) begin
+        latency_gap_r <= latency_gap_r + 1'b1;
+      end
+
+      if (accept) begin
+        latency_pending_r <= 1'b1;
+        latency_spaced_r  <= (latency_gap_r >= LATENCY_CNT_W'(COMP_INTERVAL)) && !in_progress;
+        latency_age_r     <= LATENCY_CNT_W'(1);
+      end else if (o_duty_valid) begin
+        latency_pending_r <= 1'b0;
+      end else if (latency_pending_r && latency_age_r != '1) begin
+        latency_age_r <= latency_age_r + 1'b1;
+      end
+    end
+  end
+
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    latency_pending_r && latency_spaced_r |-> latency_age_r <= LATENCY_CNT_W'(LATENCY_MAX));
+
+  a_one_sample_in_stages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_valid_r && sum_valid_r));
+
+  a_wait_behind_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wait_valid_r |-> head_valid_r || sum_valid_r || out_valid_r);
+
+  a_sum_to_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) sum_valid_r |=> o_duty_valid);
+
+  a_bank_stable_in_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    in_progress && !out_valid_r |=> $stable(
+      o_bank_active
+  ));
+
+  a_psum_idle_when_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    psum_valid_r |-> !run_r && !mul_valid_r && !acc_done_r);
+
+  a_run_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r |-> op_r <= OP_B3);
+
+  a_drop_on_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop_evt |-> $past(
+      i_err_valid && !i_hold && !i_clear
+  ));
+
+  a_clear_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear |=> !o_duty_valid && o_duty == '0);
+
+  a_duty_in_limits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_duty_valid && $past(
+      i_cfg.duty_min <= i_cfg.duty_max
+  ) |-> o_duty >= $past(
+      i_cfg.duty_min
+  ) && o_duty <= $past(
+      i_cfg.duty_max
+  ));
+`endif
+
+endmodule

@@ -15,7 +15,7 @@ export TMPDIR := /tmp
 
 RTL_F := rtl/tvr.f
 RTL_SV := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_F))
-DV_SV := $(shell find dv -name '*.sv' -o -name '*.svh')
+DV_SV := $(shell find dv -name '*.sv')
 
 VERILATOR_SIM := verilator --binary --timing --assert -j 0 \
 	--x-initial unique --x-assign unique -Wno-fatal $(VDEFS)

@@ -307,7 +307,7 @@ The compensator is a direct form I filter, matching SciPy
 
    acc  = sum(b[i] * x[n-i], i = 0..3) * 2^20 - sum(a[i] * y[n-i], i = 1..3)
    y[n] = sat((acc + 2^19) >>> 20, 256*DUTY_MIN, 256*DUTY_MAX + 255)
-   duty = y[n] >> 8
+   duty = min((y[n] + 128) >> 8, DUTY_MAX)
 
 ``x`` is in mV, ``y`` in 1/256 duty LSB, ``acc`` in ``2^-28`` duty LSB. The
 saturated value enters the history, which is the anti-windup. During each
@@ -393,7 +393,9 @@ Each built phase has a sample request once per master period (at
 ``S(m,k) + 8*P`` for an active phase, at ``T0(m) + 8*P`` for a shed one). The
 front end strobes that phase's current ADC at the first edge at or after the
 request at which no gate edge of that phase has occurred in the last
-``IADC_BLANK`` cycles. Shed phases keep being sampled, so the current still
+``IADC_BLANK`` cycles. Because the front end learns of a gate edge one cycle
+after it, a strobe that waits for blanking comes ``IADC_BLANK + 1`` cycles
+after the edge. Shed phases keep being sampled, so the current still
 decaying in a dropped phase stays in the total.
 
 .. code-block:: text
@@ -424,7 +426,10 @@ Once per master period, over the ``N`` active phases:
 
 The trims sum to exactly zero and land at the commit. Phases at or above ``N``
 have zero trim and zero integrator, so a phase that is added or dropped starts
-or leaves with a zero integrator. With ``CTRL.BAL_EN`` clear every trim and
+or leaves with a zero integrator. A commit that changes ``N`` makes every trim
+zero, because the pending trims were balanced over the old count. The next
+computation lands at the following commit. The inputs (``Ifilt``, ``N`` and
+the gains) are taken in the period-tick cycle. With ``CTRL.BAL_EN`` clear every trim and
 integrator is zero.
 
 Transient responder
@@ -467,7 +472,7 @@ Protection
      - temperature capture edge
    * - OCP count
      - ``OCP_CNT`` consecutive periods truncated on one phase
-     - first synchronizer flop
+     - output register edge of the truncation that completes the count
 
 A debounce count of 0 acts as 1. Counted from the qualifying edge as edge 1,
 every gate enable is low after at most 4 edges. The fault latch is set directly
@@ -501,7 +506,9 @@ and the output voltage ``V = max(ref_code - 2*e, 0)`` (codes, with ``e`` the
 newest sample). Over a window of ``2^TELEM_CFG`` ticks it keeps the sum,
 minimum and maximum of each. At the end of the window it publishes the averages
 (sum shifted right by the window, floor), minima and maxima, and raises
-``TELEM_DONE``. The energy accumulator adds ``V * max(itotal, 0) * P`` at every
+``TELEM_DONE``. ``V`` can exceed the 12-bit register field when ``VID_MAX`` is
+above 3839, so the published voltage figures saturate at 4095. The energy uses
+the unsaturated value. The energy accumulator adds ``V * max(itotal, 0) * P`` at every
 period tick into a 72-bit sum, and ``ENERGY`` is bits 71 to 24 of that sum.
 One LSB of ``ENERGY`` is ``2^24 * 0.5 mV * (1/64) A * Tclk/32``, about 9.6 nJ.
 Reading ``ENERGY_LO`` latches the upper word for the next ``ENERGY_HI`` read.

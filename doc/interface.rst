@@ -501,8 +501,9 @@ DPWM
      - 12:0
      - RW, shadowed
      - 1024
-     - 0 to 8191
-     - trim and integrator clamp, 1/16 fs
+     - 0 to 4089
+     - trim and integrator clamp, 1/16 fs. The limit keeps the trims,
+       which can reach twice the clamp, inside their 14-bit format
 
 The three-way rule on ``TOFF_MIN``, ``DT_RISE`` and ``DT_FALL`` is checked on
 the shadow values at a write to any of them, and a write that would break it is
@@ -722,7 +723,7 @@ Protection
      - 1:0
      - WO
      - 0
-     - bit 0 clears the fault latch and the lock, bit 1 clears the log
+     - bit 0 clears the fault latch, the lock and the retry count, bit 1 clears the log
    * - 0x22C
      - ``PG_WIN``
      - 6:0

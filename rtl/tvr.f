@@ -1,6 +1,9 @@
 rtl/tvr_pkg.sv
 rtl/tvr_reg_pkg.sv
+rtl/tvr_regs_sel_pkg.sv
+rtl/tvr_dpwm_pkg.sv
 rtl/tvr_sync.sv
+rtl/tvr_regs_read.sv
 rtl/tvr_regs.sv
 rtl/tvr_setpoint.sv
 rtl/tvr_adc_fe.sv
@@ -9,6 +12,7 @@ rtl/tvr_transient.sv
 rtl/tvr_phase_mgr.sv
 rtl/tvr_balance.sv
 rtl/tvr_dpwm_timebase.sv
+rtl/tvr_dpwm_pulse.sv
 rtl/tvr_dpwm_edge.sv
 rtl/tvr_dpwm_phase.sv
 rtl/tvr_dpwm.sv

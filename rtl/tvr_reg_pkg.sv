@@ -211,7 +211,7 @@ package tvr_reg_pkg;
   // LEGAL RANGES
   localparam int unsigned SLEW_MAX = 424;
   localparam int unsigned IFILT_SHIFT_MAX = 10;
-  localparam int unsigned TRIM_MAX_LIMIT = 8191;
+  localparam int unsigned TRIM_MAX_LIMIT = 4089;
 
   /* verilator lint_on UNUSEDPARAM */
 

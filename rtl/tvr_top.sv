@@ -61,8 +61,12 @@ module tvr_top
 
   // CONFIGURATION
   pwm_cfg_t                                  pwm_cfg;
+  // The phase manager reads only the shadow count and period, and HOLD acts inside the
+  // register block.
+  /* verilator lint_off UNUSEDSIGNAL */
   pwm_cfg_t                                  pwm_shadow;
   ctrl_t                                     ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
   sp_cfg_t                                   sp_cfg;
   comp_cfg_t                                 comp_cfg;
   coef_bank_t                                coef_bank0;

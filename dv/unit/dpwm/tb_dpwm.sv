@@ -1,0 +1,1084 @@
+// Unit testbench for tvr_dpwm against an edge model written from the specification.
+module tb_dpwm;
+  import tvr_pkg::*;
+
+  // verdict and exit handling shared with the top-level testbench
+  import "DPI-C" function void tvr_tb_exit(input int code);
+  import "DPI-C" function void tvr_tb_quiet();
+
+  localparam int NP = NUM_PHASES;
+  localparam longint CYC = 512;  // 1/16 fs per clock
+  localparam real EPS = 1.0e-9;
+
+  // DUT SIGNALS
+  logic                           clk;
+  logic                           rst_n;
+  pwm_cfg_t                       cfg;
+  logic                           commit;
+  ph_cnt_t                        active_cnt;
+  logic     [NP-1:0][ SPAN_W-1:0] offset;
+  logic     [NP-1:0][ TRIM_W-1:0] trim;
+  logic                           duty_valid;
+  duty_t                          duty;
+  logic                           open_loop;
+  duty_t                          duty_ol;
+  logic                           run;
+  logic                           pre_bias;
+  logic                           fault;
+  ph_mask_t                       ocp;
+  logic                           blank;
+  ph_mask_t                       overlap_mask;
+  ph_mask_t                       iph_valid;
+  logic     [NP-1:0][  CUR_W-1:0] iph;
+  logic     [NP-1:0][SCALE_W-1:0] scale;
+  ph_mask_t                       hs_en;
+  ph_mask_t                       ls_en;
+  logic     [NP-1:0][  TAP_W-1:0] hs_tap;
+  logic     [NP-1:0][  TAP_W-1:0] ls_tap;
+  logic                           commit_point;
+  logic                           period_tick;
+  ph_mask_t                       phase_start;
+  ph_mask_t                       isample_req;
+  ph_mask_t                       edge_evt;
+  ph_mask_t                       ocp_trunc_evt;
+
+  tvr_dpwm dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_commit       (commit),
+      .i_active_cnt   (active_cnt),
+      .i_offset       (offset),
+      .i_trim         (trim),
+      .i_duty_valid   (duty_valid),
+      .i_duty         (duty),
+      .i_open_loop    (open_loop),
+      .i_duty_ol      (duty_ol),
+      .i_run          (run),
+      .i_pre_bias     (pre_bias),
+      .i_fault        (fault),
+      .i_ocp          (ocp),
+      .i_blank        (blank),
+      .i_overlap_mask (overlap_mask),
+      .i_iph_valid    (iph_valid),
+      .i_iph          (iph),
+      .i_scale        (scale),
+      .o_hs_en        (hs_en),
+      .o_ls_en        (ls_en),
+      .o_hs_tap       (hs_tap),
+      .o_ls_tap       (ls_tap),
+      .o_commit_point (commit_point),
+      .o_period_tick  (period_tick),
+      .o_phase_start  (phase_start),
+      .o_isample_req  (isample_req),
+      .o_edge_evt     (edge_evt),
+      .o_ocp_trunc_evt(ocp_trunc_evt)
+  );
+
+  // the testbench stands in for the register block and commits at every commit point
+  assign commit = commit_point;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // TEST STATE
+  int errors = 0;
+  int checked_edges = 0;
+  real worst_err = 0.0;  // fine steps
+  real off_err_sum[NP];  // high-side turn-off error in taps, summed over a section
+  int off_err_cnt;
+  bit rolled[NP];  // the last dithered turn-off rolled over to the next edge
+  bit strict = 1'b0;
+  longint n = -1;  // edges since edge 0
+  string phase_name = "reset";
+
+  string first_error = "";
+
+  task automatic fail(input string msg);
+    if (errors == 0) first_error = $sformatf("[%s] edge %0d: %s", phase_name, n, msg);
+    errors++;
+    if (errors <= 20) $display("ERROR [%s] edge %0d: %s", phase_name, n, msg);
+  endtask
+
+  // SETTINGS, pending until the next commit point
+  typedef struct {
+    int period;
+    int cnt;
+    int dt_rise;
+    int dt_fall;
+    int ton_min;
+    int toff_min;
+    bit diode_emu;
+    bit dual;
+    bit dither;
+    int de_thr;
+    int trim[NP];
+  } set_t;
+
+  set_t act;
+  set_t pend;
+  set_t prev;  // settings before the last commit, still used by pulses in flight
+
+  function automatic longint recip(input int cnt);
+    return ((64'd1 << 24) + cnt / 2) / cnt;
+  endfunction
+
+  function automatic longint off_of(input int k, input int p, input int cnt);
+    return (longint'(k) * p * recip(cnt) + (64'd1 << 19)) >>> 20;
+  endfunction
+
+  task automatic drive_settings(input set_t s);
+    cfg = '0;
+    cfg.period = period_t'(s.period);
+    cfg.phase_cnt = ph_cnt_t'(s.cnt);
+    cfg.diode_emu = s.diode_emu;
+    cfg.dual_edge = s.dual;
+    cfg.dither = s.dither;
+    cfg.dt_rise = dt_t'(s.dt_rise);
+    cfg.dt_fall = dt_t'(s.dt_fall);
+    cfg.ton_min = TON_MIN_W'(s.ton_min);
+    cfg.toff_min = TOFF_MIN_W'(s.toff_min);
+    cfg.de_thr = cur_t'(s.de_thr);
+    active_cnt = ph_cnt_t'(s.cnt);
+    for (int k = 0; k < NP; k++) begin
+      offset[k] = (k < s.cnt) ? SPAN_W'(off_of(k, s.period, s.cnt)) : '0;
+      trim[k]   = (k < s.cnt) ? TRIM_W'(s.trim[k]) : '0;
+    end
+  endtask
+
+  // EDGE MODEL
+  typedef struct {
+    longint s;
+    int p;
+    int dtr;
+    int dtf;
+    int tonmin;
+    int toffmin;
+    int trim;
+    bit dual;
+    bit lead_done;
+    bit succ_known;
+    bit succ_active;
+    bit succ_dual;
+    longint sp;
+    bit h_done;
+    longint h;
+    longint hold;
+    bit hold_ok;
+    bit lson_pend;
+    longint lson;
+  } mpulse_t;
+
+  typedef struct {
+    longint t;
+    bit level;
+  } xev_t;
+
+  mpulse_t pulses[NP][$];
+  xev_t xq[NP][2][$];  // expected transitions, [phase][0 low side, 1 high side]
+  bit sched_lvl[NP][2];  // schedule level applied up to the current edge
+  longint ps_edges[NP][$];
+  set_t ps_set[NP][$];  // settings of each started pulse
+  set_t cur_set[NP];
+  longint iso_edges[NP][$];
+  longint t0_next;
+  longint cp_edge;
+  int p_hist[16];
+  int duty_hist[16];
+
+  function automatic longint cyc_of(input longint t);
+    return t >>> 9;
+  endfunction
+
+  function automatic void xq_insert(input int k, input int side, input longint t, input bit level);
+    xev_t e;
+    int   i;
+    e.t = t;
+    e.level = level;
+    i = xq[k][side].size();
+    while (i > 0 && xq[k][side][i-1].t > t) i--;
+    xq[k][side].insert(i, e);
+  endfunction
+
+  function automatic void xq_remove(input int k, input int side, input longint t, input bit level);
+    for (int i = 0; i < xq[k][side].size(); i++) begin
+      if (xq[k][side][i].t == t && xq[k][side][i].level == level) begin
+        xq[k][side].delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // arm every phase for the period starting at t0_next with the settings just committed
+  function automatic void model_arm();
+    for (int k = 0; k < NP; k++) begin
+      bit active = (k < act.cnt);
+      longint s = t0_next + (active ? off_of(k, act.period, act.cnt) : 0);
+      int last = pulses[k].size() - 1;
+      if (last >= 0 && !pulses[k][last].succ_known) begin
+        pulses[k][last].succ_known = 1'b1;
+        pulses[k][last].succ_active = active;
+        pulses[k][last].succ_dual = act.dual;
+        pulses[k][last].sp = s;
+        if (active && !act.dual && pulses[k][last].lson_pend && (cyc_of(
+                s
+            ) <= cyc_of(
+                pulses[k][last].lson
+            ) + 1)) begin
+          xq_remove(k, 0, pulses[k][last].lson, 1'b1);
+          pulses[k][last].lson_pend = 1'b0;
+        end
+        if (!active) begin
+          xq_insert(k, 0, pulses[k][last].s + 16 * pulses[k][last].p, 1'b0);
+        end
+      end
+      iso_edges[k].push_back(cyc_of(s + 8 * act.period));
+      if (active) begin
+        mpulse_t mp;
+        mp = '{default: 0};
+        mp.s = s;
+        mp.p = act.period;
+        mp.dtr = act.dt_rise;
+        mp.dtf = act.dt_fall;
+        mp.tonmin = act.ton_min;
+        mp.toffmin = act.toff_min;
+        mp.trim = act.trim[k];
+        mp.dual = act.dual;
+        pulses[k].push_back(mp);
+        if (!act.dual) begin
+          xq_insert(k, 0, s, 1'b0);
+          xq_insert(k, 1, s + 16 * act.dt_rise, 1'b1);
+        end
+        ps_edges[k].push_back(cyc_of(s));
+        ps_set[k].push_back(act);
+      end
+    end
+  endfunction
+
+  // commit rule at edge n for every pulse still waiting for its trailing edge
+  function automatic void model_decide();
+    int pa = p_hist[(n-4)&15];
+    int d = duty_hist[(n-4)&15];
+    for (int k = 0; k < NP; k++) begin
+      for (int i = 0; i < pulses[k].size(); i++) begin
+        longint tr, ton, e, l;
+        if (pulses[k][i].h_done) continue;
+        if (pa == pulses[k][i].p) begin
+          pulses[k][i].hold = (longint'(d) * pa) >>> 12;
+          pulses[k][i].hold_ok = 1'b1;
+        end
+        if (!pulses[k][i].hold_ok) continue;
+        tr  = pulses[k][i].hold;
+        ton = tr + pulses[k][i].trim;
+        if (ton < 16 * pulses[k][i].tonmin) ton = 16 * pulses[k][i].tonmin;
+        if (ton > 16 * (pulses[k][i].p - pulses[k][i].toffmin))
+          ton = 16 * (pulses[k][i].p - pulses[k][i].toffmin);
+        if (pulses[k][i].dual) begin
+          // dual edge: centred on S + 8P, low side off DT_RISE ahead of the high side
+          longint c = pulses[k][i].s + 8 * pulses[k][i].p;
+          longint hh = ton >>> 1;
+          longint bnd = pulses[k][i].s + 16 * pulses[k][i].p;
+          if (!pulses[k][i].lead_done) begin
+            e = c - hh - 16 * pulses[k][i].dtr;
+            if (cyc_of(e) <= n + 4) begin
+              if (e < (n + 4) * CYC) e = (n + 4) * CYC;
+              pulses[k][i].lead_done = 1'b1;
+              xq_insert(k, 0, e, 1'b0);
+              xq_insert(k, 1, e + 16 * pulses[k][i].dtr, 1'b1);
+            end
+            continue;
+          end
+          if (pulses[k][i].succ_known && pulses[k][i].succ_active && pulses[k][i].sp < bnd)
+            bnd = pulses[k][i].sp;
+          bnd = bnd - 8 * pulses[k][i].toffmin;
+          e   = c + ton - hh;
+          if (e > bnd) e = bnd;
+        end else begin
+          e = pulses[k][i].s + 16 * pulses[k][i].dtr + ton;
+          if (pulses[k][i].succ_known && pulses[k][i].succ_active &&
+              e > pulses[k][i].sp + 16 * (pulses[k][i].dtr - pulses[k][i].toffmin))
+            e = pulses[k][i].sp + 16 * (pulses[k][i].dtr - pulses[k][i].toffmin);
+        end
+        if (cyc_of(e) <= n + 4) begin
+          if (e < (n + 4) * CYC) e = (n + 4) * CYC;
+          pulses[k][i].h_done = 1'b1;
+          pulses[k][i].h = e;
+          xq_insert(k, 1, e, 1'b0);
+          l = e + 16 * pulses[k][i].dtf;
+          if (!(pulses[k][i].succ_known && pulses[k][i].succ_active && !pulses[k][i].succ_dual &&
+                cyc_of(
+                  pulses[k][i].sp
+              ) <= cyc_of(
+                  l
+              ) + 1)) begin
+            xq_insert(k, 0, l, 1'b1);
+            pulses[k][i].lson_pend = 1'b1;
+            pulses[k][i].lson = l;
+          end
+        end
+      end
+      // retire pulses that need nothing more
+      while (pulses[k].size() > 1 && pulses[k][0].h_done && pulses[k][0].succ_known)
+      void'(pulses[k].pop_front());
+    end
+  endfunction
+
+  // OBSERVATION
+  bit prev_en[NP][2];
+  int prev_tap[NP][2];
+  real last_fall[NP][2];
+  real last_rise[NP][2];
+  bit ovr_cut[NP];  // high side turned off by an override
+  bit ovl_in_pulse[NP];
+  bit tb_lock[NP];
+  int trunc_cnt[NP];
+
+  // override inputs applied for the next edge
+  bit ovr_hs_off_nxt[NP];
+
+  function automatic real tpc(input int k);
+    return real'(scale[k]) / 64.0;
+  endfunction
+
+  function automatic int min3(input int a, input int b, input int c);
+    int m = (a < b) ? a : b;
+    return (m < c) ? m : c;
+  endfunction
+
+  function automatic int max3(input int a, input int b, input int c);
+    int m = (a > b) ? a : b;
+    return (m > c) ? m : c;
+  endfunction
+
+  bit prev_sched_hs[NP];
+  bit lead_now[NP];
+
+  task automatic observe();
+    bit changed[NP];
+    for (int k = 0; k < NP; k++) begin
+      changed[k]  = 1'b0;
+      lead_now[k] = lead_next[k];
+      if (lead_next[k]) begin
+        tb_lock[k] = 1'b0;
+        tb_de_win[k] = 1'b0;
+        tb_de_lock[k] = 1'b0;
+        cur_set[k] = next_set[k];
+      end
+      lead_next[k] = 1'b0;
+      for (int side = 0; side < 2; side++) begin
+        bit en = side ? hs_en[k] : ls_en[k];
+        int tap = side ? int'(hs_tap[k]) : int'(ls_tap[k]);
+        // expected transitions whose edge has passed and that change nothing
+        while (xq[k][side].size() > 0 && cyc_of(
+            xq[k][side][0].t
+        ) <= n && xq[k][side][0].level == sched_lvl[k][side])
+        void'(xq[k][side].pop_front());
+        if (!strict) begin
+          while (xq[k][side].size() > 0 && cyc_of(
+              xq[k][side][0].t
+          ) <= n) begin
+            sched_lvl[k][side] = xq[k][side][0].level;
+            void'(xq[k][side].pop_front());
+          end
+        end
+        if (side == 1 && hs_off_at_edge[k] && sched_lvl[k][1]) begin
+          if (!tb_lock[k]) locks_seen++;
+          tb_lock[k] = 1'b1;
+        end
+        if (side == 1 && !strict && prev_sched_hs[k] && !sched_lvl[k][1] && !lead_now[k])
+          tb_de_win[k] = 1'b1;
+        if (side == 1) prev_sched_hs[k] = sched_lvl[k][1];
+        if (side == 1 && tb_de_win[k] && de_at_edge[k]) begin
+          if (!tb_de_lock[k]) de_trips++;
+          tb_de_lock[k] = 1'b1;
+          if (ls_en[k])
+            fail($sformatf("phase %0d low side still on after a current below DE_THR", k));
+        end
+        if (side == 1 && ovl_at_edge[k]) ovl_in_pulse[k] = 1'b1;
+        if (en != prev_en[k][side]) begin
+          real pin = real'(n) + real'(tap) / tpc(k);
+          changed[k] = 1'b1;
+          if (tap != prev_tap[k][side])
+            fail($sformatf("phase %0d side %0d tap moved at its own edge", k, side));
+          if (en) last_rise[k][side] = pin;
+          else last_fall[k][side] = pin;
+          if (side == 1 && en) ovr_cut[k] = 1'b0;
+          if (side == 1 && !en && hs_off_at_edge[k]) ovr_cut[k] = 1'b1;
+          // pin-level checks in every mode
+          if (side == 1 && en) begin
+            if (ls_en[k]) fail($sformatf("phase %0d both enables high", k));
+            if (pin < last_fall[k][0] + real'(cur_set[k].dt_rise) / 32.0 - EPS)
+              fail($sformatf(
+                   "phase %0d rise dead time %f < %0d fs",
+                   k,
+                   (pin - last_fall[k][0]) * 32.0,
+                   cur_set[k].dt_rise
+                   ));
+            if (tb_lock[k] && !overlap_mask[k])
+              fail($sformatf(
+                   "phase %0d high side on before its next leading edge after an override", k));
+          end
+          if (side == 0 && en && tb_de_lock[k])
+            fail($sformatf(
+                 "phase %0d low side back on before the next leading edge in diode emulation", k));
+          if (side == 0 && en) begin
+            int dtf = cur_set[k].dt_fall;
+            if (pin < last_fall[k][1] + real'(dtf) / 32.0 - EPS)
+              fail($sformatf(
+                   "phase %0d fall dead time %f < %0d fs", k, (pin - last_fall[k][1]) * 32.0, dtf));
+          end
+          if (side == 1 && !en) begin
+            real width = (pin - last_rise[k][1]) * 32.0;
+            int  pmax = cur_set[k].period - cur_set[k].toff_min;
+            int  tmin = cur_set[k].ton_min;
+            if (!ovl_in_pulse[k] && width > real'(pmax) + 2.0)
+              fail($sformatf("phase %0d high side on %f fs, past the maximum on-time", k, width));
+            if (!ovr_cut[k] && !ovl_in_pulse[k] && width < real'(tmin) - 2.0)
+              fail($sformatf(
+                   "phase %0d runt high-side pulse of %f fs (ton_min %0d p %0d toff %0d dtr %0d)",
+                   k,
+                   width,
+                   tmin,
+                   cur_set[k].period,
+                   cur_set[k].toff_min,
+                   cur_set[k].dt_rise
+                   ));
+            ovl_in_pulse[k] = ovl_at_edge[k];
+          end
+          // exact placement
+          if (strict) begin
+            if (xq[k][side].size() == 0 || cyc_of(xq[k][side][0].t) > n + 1) begin
+              fail($sformatf("phase %0d side %0d unexpected transition to %0d", k, side, en));
+            end else if (xq[k][side][0].level != en) begin
+              fail($sformatf(
+                   "phase %0d side %0d transition to %0d, model expects %0d",
+                   k,
+                   side,
+                   en,
+                   xq[k][side][0].level
+                   ));
+            end else begin
+              real ideal = real'(xq[k][side][0].t) / real'(CYC);
+              real err = (pin - ideal) * 32.0;
+              // A low-side turn-on after a dithered turn-off carries the extra tap. Where that tap
+              // rolled the turn-off over to the next edge, the interlock may hold the turn-on
+              // to the edge after the dead time.
+              real tol = (side == 0 && en && cur_set[k].dither) ? 64.0 / tpc(k) : 1.0;
+              if (side == 0 && en && rolled[k]) begin
+                real limit = real'($ceil(last_fall[k][1] + real'(cur_set[k].dt_fall) / 32.0));
+                if ((limit - ideal) * 32.0 > tol) tol = (limit - ideal) * 32.0;
+              end
+              if (err < 0) err = -err;
+              if (err > worst_err && tol == 1.0) worst_err = err;
+              if (err > tol + EPS)
+                fail($sformatf(
+                     "phase %0d side %0d edge off by %f fs (pin %f, ideal %f)",
+                     k,
+                     side,
+                     err,
+                     pin,
+                     ideal
+                     ));
+              // a dithered high-side turn-off may land up to one tap late
+              if (en ? (pin < ideal - EPS) :
+                  (pin > ideal + ((side == 1 && cur_set[k].dither) ? 1.0 / tpc(
+                      k
+                  ) : 0.0) + EPS))
+                fail($sformatf(
+                     "phase %0d side %0d edge on the unsafe side of its ideal time", k, side));
+              if (side == 1 && !en)
+                rolled[k] = cur_set[k].dither && (tap == 0) && (pin > ideal + EPS);
+              if (side == 1 && !en) begin
+                off_err_sum[k] += (pin - ideal) * tpc(k);
+                off_err_cnt++;
+              end
+              checked_edges++;
+              sched_lvl[k][side] = en;
+              void'(xq[k][side].pop_front());
+            end
+          end
+        end else if (strict) begin
+          if (xq[k][side].size() > 0 && cyc_of(
+                  xq[k][side][0].t
+              ) < n - 1 && xq[k][side][0].level != sched_lvl[k][side]) begin
+            fail($sformatf(
+                 "phase %0d side %0d missed transition to %0d at cycle %0d",
+                 k,
+                 side,
+                 xq[k][side][0].level,
+                 cyc_of(
+                     xq[k][side][0].t
+                 )
+                 ));
+            sched_lvl[k][side] = xq[k][side][0].level;
+            void'(xq[k][side].pop_front());
+          end
+        end
+        prev_en[k][side]  = en;
+        prev_tap[k][side] = tap;
+      end
+      if (edge_evt[k] != changed[k])
+        fail($sformatf("phase %0d edge event %0d, enable change %0d", k, edge_evt[k], changed[k]));
+      // overrides act at the output register
+      if (hs_off_at_edge[k] && hs_en[k])
+        fail($sformatf("phase %0d high side on through an override", k));
+      if (tri_at_edge && ls_en[k])
+        fail($sformatf("phase %0d low side on through a fault or stop", k));
+      // after a stop the phase waits for its next leading edge
+      if (tri_at_edge) tb_tri[k] = 1'b1;
+      else if (lead_now[k]) tb_tri[k] = 1'b0;
+      if (!tb_tri[k] && hs_off_at_edge[k]) force_edges[k]++;
+      else force_edges[k] = 0;
+      if (force_edges[k] >= 2 + (cur_set[k].dt_fall + 31) / 32 && !ls_en[k])
+        fail($sformatf("phase %0d low side not on %0d edges into OCP or blank", k, force_edges[k]));
+      if (!tb_tri[k] && !hs_off_at_edge[k] && ovl_at_edge[k]) ovl_edges[k]++;
+      else ovl_edges[k] = 0;
+      if (ovl_edges[k] >= 2 + (cur_set[k].dt_rise + 31) / 32 && !hs_en[k])
+        fail($sformatf("phase %0d high side not on %0d edges into an overlap", k, ovl_edges[k]));
+      if (lead_now[k]) trunc_in_pulse[k] = 0;
+      if (ocp_trunc_evt[k]) begin
+        truncs_seen++;
+        trunc_in_pulse[k]++;
+        if (!ocp_at_edge[k]) fail($sformatf("phase %0d truncation reported without OCP", k));
+        if (trunc_in_pulse[k] > 1)
+          fail($sformatf("phase %0d truncation reported twice in one pulse", k));
+      end
+    end
+  endtask
+
+
+  // STROBES
+  task automatic check_strobes();
+    bit exp_tick = ((n + 1) == cyc_of(t0_next));
+    bit exp_cp = ((n + 1) == cp_edge);
+    if (period_tick != exp_tick)
+      fail($sformatf("period tick %0d, expected %0d", period_tick, exp_tick));
+    if (commit_point != exp_cp)
+      fail($sformatf("commit point %0d, expected %0d", commit_point, exp_cp));
+    for (int k = 0; k < NP; k++) begin
+      bit exp_ps = 1'b0;
+      bit exp_iso = 1'b0;
+      while (ps_edges[k].size() > 0 && ps_edges[k][0] < n + 1) begin
+        fail($sformatf("phase %0d start strobe missing for edge %0d", k, ps_edges[k][0]));
+        void'(ps_edges[k].pop_front());
+        void'(ps_set[k].pop_front());
+      end
+      if (ps_edges[k].size() > 0 && ps_edges[k][0] == n + 1) begin
+        exp_ps = 1'b1;
+        lead_next[k] = 1'b1;
+        void'(ps_edges[k].pop_front());
+        next_set[k] = ps_set[k].pop_front();
+      end
+      if (phase_start[k] != exp_ps)
+        fail($sformatf("phase %0d start strobe %0d, expected %0d", k, phase_start[k], exp_ps));
+      // two requests that fall on one edge give one strobe
+      for (int i = iso_edges[k].size() - 1; i >= 0; i--) begin
+        if (iso_edges[k][i] == n + 1) begin
+          exp_iso = 1'b1;
+          iso_edges[k].delete(i);
+        end
+      end
+      for (int i = 0; i < iso_edges[k].size(); i++) begin
+        if (iso_edges[k][i] < n + 1) begin
+          fail($sformatf("phase %0d current sample request missing for edge %0d", k, iso_edges[k][i]
+               ));
+          iso_edges[k].delete(i);
+          break;
+        end
+      end
+      if (isample_req[k] != exp_iso)
+        fail($sformatf("phase %0d sample request %0d, expected %0d", k, isample_req[k], exp_iso));
+    end
+  endtask
+
+  bit lead_next[NP];
+  bit de_at_edge[NP];  // a current sample below DE_THR with diode emulation on
+  bit tb_de_win[NP];
+  bit tb_de_lock[NP];
+  set_t next_set[NP];
+  bit hs_off_at_edge[NP];  // an override forced the high side off at this edge
+  bit tri_at_edge;
+  bit ocp_at_edge[NP];
+  int force_edges[NP];  // consecutive edges of OCP or blank
+  int ovl_edges[NP];  // consecutive edges of overlap alone
+  int trunc_in_pulse[NP];
+  bit tb_tri[NP];
+  int locks_seen = 0;
+  int de_trips = 0;
+  int truncs_seen = 0;
+  bit ovl_at_edge[NP];
+  int duty_cur_latched;  // duty register after the current edge
+
+  // inputs as sampled by the DUT
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < NP; k++) begin
+        hs_off_at_edge[k] <= fault || !run || blank || ocp[k];
+        ocp_at_edge[k] <= ocp[k];
+        ovl_at_edge[k] <= overlap_mask[k];
+        de_at_edge[k] <= (cur_set[k].diode_emu || pre_bias) && iph_valid[k] && (int'($signed(
+            iph[k]
+        )) < cur_set[k].de_thr);
+      end
+      tri_at_edge <= fault || !run;
+      if (open_loop) duty_cur_latched <= int'(duty_ol);
+      else if (duty_valid) duty_cur_latched <= int'(duty);
+    end
+  end
+
+  // model and checks, at the falling edge after each edge
+  longint edge_cnt = -1;
+  always @(posedge clk) begin
+    if (rst_n) edge_cnt <= edge_cnt + 1;
+  end
+
+  always @(negedge clk) begin
+    if (edge_cnt > n) begin
+      n = edge_cnt;
+      if (n == cp_edge) begin
+        prev = act;
+        act  = pend;
+        drive_settings(act);
+      end
+      p_hist[n&15] = act.period;
+      duty_hist[n&15] = duty_cur_latched;
+      if (n == cp_edge) model_arm();
+      if (n == cyc_of(t0_next)) begin
+        t0_next = t0_next + 16 * act.period;
+        cp_edge = cyc_of(t0_next) - COMMIT_ADVANCE;
+      end
+      model_decide();
+      observe();
+      check_strobes();
+    end
+  end
+
+  // STIMULUS
+  task automatic step(input int c);
+    repeat (c) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic periods(input int m);
+    for (int i = 0; i < m; i++) begin
+      @(posedge period_tick);
+    end
+    @(negedge period_tick);
+    #1;
+  endtask
+
+  function automatic int duty_of(input real d);
+    return int'(d * 65536.0);
+  endfunction
+
+  function automatic set_t defaults();
+    set_t s;
+    s.period = 13600;
+    s.cnt = NP;
+    s.dt_rise = 136;
+    s.dt_fall = 136;
+    s.ton_min = 272;
+    s.toff_min = 544;
+    s.diode_emu = 1'b0;
+    s.dual = 1'b0;
+    s.dither = 1'b0;
+    s.de_thr = 0;
+    for (int k = 0; k < NP; k++) s.trim[k] = 0;
+    return s;
+  endfunction
+
+  task automatic set_scale(input int sc);
+    for (int k = 0; k < NP; k++) scale[k] = SCALE_W'(sc);
+  endtask
+
+  task automatic clear_overrides();
+    fault = 1'b0;
+    run = 1'b1;
+    blank = 1'b0;
+    ocp = '0;
+    overlap_mask = '0;
+  endtask
+
+  // back to exact checking once every phase has restarted and matches the schedule
+  task automatic resync();
+    bit same;
+    periods(2);
+    do begin
+      step(1);
+      same = 1'b1;
+      for (int k = 0; k < NP; k++) begin
+        if (hs_en[k] != sched_lvl[k][1] || ls_en[k] != sched_lvl[k][0]) same = 1'b0;
+        for (int side = 0; side < 2; side++) begin
+          if (xq[k][side].size() > 0 && cyc_of(xq[k][side][0].t) <= n + 6) same = 1'b0;
+        end
+      end
+    end while (!same);
+    for (int k = 0; k < NP; k++) begin
+      prev_en[k][0] = ls_en[k];
+      prev_en[k][1] = hs_en[k];
+    end
+    strict = 1'b1;
+  endtask
+
+  task automatic loose();
+    strict = 1'b0;
+  endtask
+
+  // random duty steps around the commit windows
+  task automatic duty_walk(input int cycles, input real lo, input real hi);
+    int left = cycles;
+    while (left > 0) begin
+      int hold = 1 + ($urandom % 40);
+      duty_ol = duty_t'(duty_of(lo + (hi - lo) * real'($urandom % 1000) / 1000.0));
+      step(hold);
+      left -= hold;
+    end
+  endtask
+
+  task automatic new_settings(input set_t s);
+    pend = s;
+    @(posedge commit_point);
+    step(2);
+  endtask
+
+  int seed;
+  int unsigned max_edges;
+
+  initial begin
+    set_t s;
+    tvr_tb_quiet();
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    act   = defaults();
+    pend  = act;
+    prev  = act;
+    drive_settings(act);
+    duty_valid = 1'b0;
+    duty = '0;
+    open_loop = 1'b1;
+    duty_ol = duty_t'(duty_of(0.3));
+    pre_bias = 1'b0;
+    iph_valid = '0;
+    iph = '0;
+    clear_overrides();
+    set_scale(2560);
+    t0_next = longint'(FIRST_START) * CYC;
+    cp_edge = FIRST_START - COMMIT_ADVANCE;
+    for (int i = 0; i < 16; i++) begin
+      p_hist[i] = act.period;
+      duty_hist[i] = 0;
+    end
+    duty_cur_latched = 0;
+    for (int k = 0; k < NP; k++) begin
+      for (int side = 0; side < 2; side++) begin
+        prev_en[k][side]   = 1'b0;
+        prev_tap[k][side]  = 0;
+        sched_lvl[k][side] = 1'b0;
+        last_fall[k][side] = -1000.0;
+        last_rise[k][side] = -1000.0;
+      end
+      tb_lock[k] = 1'b0;
+      ovr_cut[k] = 1'b0;
+      ovl_in_pulse[k] = 1'b0;
+      lead_next[k] = 1'b0;
+      lead_now[k] = 1'b0;
+      prev_sched_hs[k] = 1'b0;
+      tb_de_win[k] = 1'b0;
+      tb_de_lock[k] = 1'b0;
+      trunc_cnt[k] = 0;
+      force_edges[k] = 0;
+      ovl_edges[k] = 0;
+      trunc_in_pulse[k] = 0;
+      tb_tri[k] = 1'b1;
+      off_err_sum[k] = 0.0;
+      off_err_cnt = 0;
+      cur_set[k] = act;
+    end
+    strict = 1'b1;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    phase_name = "steady 1 MHz";
+    periods(4);
+
+    phase_name = "duty steps 1 MHz";
+    duty_walk(6 * 425, 0.0, 0.97);
+
+    phase_name = "2 MHz";
+    s = defaults();
+    s.period = 6800;
+    new_settings(s);
+    duty_walk(6 * 213, 0.0, 0.97);
+
+    phase_name = "period change in flight";
+    duty_ol = duty_t'(duty_of(0.85));
+    s.period = 13600;
+    new_settings(s);
+    periods(2);
+    s.period = 6800;
+    new_settings(s);
+    periods(2);
+    s.period = 54400;
+    new_settings(s);
+    duty_walk(2 * 1700, 0.5, 0.95);
+    s.period = 6800;
+    new_settings(s);
+    periods(10);
+
+    phase_name = "phase drop and add";
+    s = defaults();
+    s.cnt = (NP > 4) ? 4 : 2;
+    duty_ol = duty_t'(duty_of(0.9));
+    new_settings(s);
+    periods(2);
+    s.cnt = NP;
+    new_settings(s);
+    periods(3);
+    s.period = 6800;
+    s.cnt = (NP > 4) ? 6 : 3;
+    new_settings(s);
+    periods(2);
+    s.cnt = NP;
+    new_settings(s);
+    periods(3);
+    s.cnt = 1;
+    new_settings(s);
+    periods(2);
+    s.cnt = NP;
+    new_settings(s);
+    duty_walk(4 * 213, 0.6, 0.99);
+
+    phase_name = "trims";
+    s = defaults();
+    for (int k = 0; k < NP; k++) s.trim[k] = int'($urandom % 4001) - 2000;
+    new_settings(s);
+    duty_walk(4 * 425, 0.05, 0.95);
+
+    phase_name = "scale 63.0";
+    // a line that jumps speed under codes already loaded would break the dead time,
+    // so the phases are stopped across the change
+    loose();
+    run = 1'b0;
+    step(8);
+    set_scale(4032);
+    step(8);
+    run = 1'b1;
+    resync();
+    duty_walk(4 * 425, 0.0, 0.97);
+
+    phase_name = "scale 50.375";
+    // a line that jumps speed under codes already loaded would break the dead time,
+    // so the phases are stopped across the change
+    loose();
+    run = 1'b0;
+    step(8);
+    set_scale(3224);
+    step(8);
+    run = 1'b1;
+    resync();
+    duty_walk(4 * 425, 0.0, 0.97);
+
+    phase_name = "dead times";
+    for (int i = 0; i < 6; i++) begin
+      s = defaults();
+      s.period = ($urandom % 2) ? 6800 : 13600;
+      s.dt_rise = $urandom % 512;
+      s.dt_fall = $urandom % 512;
+      s.toff_min = s.dt_rise + s.dt_fall + ($urandom % (1024 - s.dt_rise - s.dt_fall));
+      s.ton_min = 64 + ($urandom % 900);
+      new_settings(s);
+      duty_walk(2 * 425, 0.0, 0.97);
+    end
+
+    phase_name = "closed loop";
+    s = defaults();
+    new_settings(s);
+    open_loop = 1'b0;
+    for (int i = 0; i < 60; i++) begin
+      duty = duty_t'(duty_of(real'($urandom % 900) / 1000.0));
+      duty_valid = 1'b1;
+      step(1);
+      duty_valid = 1'b0;
+      step(17 + ($urandom % 40));
+    end
+    open_loop = 1'b1;
+
+    phase_name = "dual edge";
+    s = defaults();
+    s.dual = 1'b1;
+    new_settings(s);
+    duty_walk(6 * 425, 0.0, 0.97);
+    s.period = 6800;
+    new_settings(s);
+    duty_walk(6 * 213, 0.0, 0.97);
+    phase_name = "dual edge period and count changes";
+    duty_ol = duty_t'(duty_of(0.85));
+    s.period = 13600;
+    new_settings(s);
+    periods(2);
+    s.cnt = (NP > 4) ? 5 : 2;
+    new_settings(s);
+    periods(2);
+    s.cnt = NP;
+    s.period = 6800;
+    new_settings(s);
+    periods(2);
+    for (int k = 0; k < NP; k++) s.trim[k] = int'($urandom % 4001) - 2000;
+    new_settings(s);
+    duty_walk(4 * 213, 0.0, 0.99);
+    phase_name = "mode changes";
+    s = defaults();
+    new_settings(s);
+    duty_walk(2 * 425, 0.3, 0.9);
+    s.dual = 1'b1;
+    new_settings(s);
+    duty_walk(2 * 425, 0.3, 0.9);
+    s.dual = 1'b0;
+    new_settings(s);
+    duty_walk(2 * 425, 0.3, 0.9);
+    s.dual = 1'b1;
+    s.dt_rise = 60;
+    s.dt_fall = 200;
+    s.toff_min = 300;
+    s.ton_min = 100;
+    new_settings(s);
+    duty_walk(3 * 425, 0.0, 0.99);
+
+    phase_name = "dither";
+    begin
+      real worst_plain;
+      real worst_dither;
+      s = defaults();
+      new_settings(s);
+      periods(1);
+      for (int k = 0; k < NP; k++) off_err_sum[k] = 0.0;
+      off_err_cnt = 0;
+      duty_walk(20 * 425, 0.05, 0.95);
+      worst_plain = 0.0;
+      for (int k = 0; k < NP; k++) if (-off_err_sum[k] > worst_plain) worst_plain = -off_err_sum[k];
+      s.dither = 1'b1;
+      new_settings(s);
+      periods(2);
+      for (int k = 0; k < NP; k++) off_err_sum[k] = 0.0;
+      off_err_cnt = 0;
+      duty_walk(20 * 425, 0.05, 0.95);
+      // the sigma-delta keeps every phase's summed turn-off error within one tap
+      worst_dither = 0.0;
+      for (int k = 0; k < NP; k++) begin
+        if (off_err_sum[k] > worst_dither) worst_dither = off_err_sum[k];
+        if (-off_err_sum[k] > worst_dither) worst_dither = -off_err_sum[k];
+      end
+      $display(
+          "high-side turn-off error summed per phase: up to %f taps plain, %f taps dithered (%0d edges)",
+          worst_plain, worst_dither, off_err_cnt);
+      if (off_err_cnt < 15 * NP) fail("too few dithered edges");
+      if (worst_dither > 1.0 + EPS)
+        fail($sformatf("dithered turn-off error sums to %f taps", worst_dither));
+      if (worst_plain < 2.0) fail("plain rounding shows no bias, the dither check is blind");
+      s.dual = 1'b1;
+      new_settings(s);
+      duty_walk(4 * 425, 0.05, 0.95);
+      // a full-scale line, so that a dithered turn-off can roll over to the next edge
+      s.dual = 1'b0;
+      new_settings(s);
+      loose();
+      run = 1'b0;
+      step(8);
+      set_scale(4095);
+      step(8);
+      run = 1'b1;
+      resync();
+      duty_walk(6 * 425, 0.05, 0.95);
+      loose();
+      run = 1'b0;
+      step(8);
+      set_scale(3224);
+      step(8);
+      run = 1'b1;
+      resync();
+      s = defaults();
+      new_settings(s);
+      periods(2);
+    end
+
+    phase_name = "diode emulation";
+    s = defaults();
+    s.diode_emu = 1'b1;
+    s.de_thr = 40;
+    new_settings(s);
+    periods(1);
+    loose();
+    for (int i = 0; i < 3000; i++) begin
+      for (int k = 0; k < NP; k++) begin
+        iph_valid[k] = (($urandom % 8) == 0);
+        iph[k] = cur_t'(int'($urandom % 200) - 60);
+      end
+      if (i == 1500) begin
+        s.diode_emu = 1'b0;
+        pend = s;
+        pre_bias = 1'b1;
+      end
+      if ((i % 100) == 0) duty_ol = duty_t'(duty_of(0.05 + real'($urandom % 500) / 1000.0));
+      step(1);
+    end
+    iph_valid = '0;
+    pre_bias  = 1'b0;
+    for (int k = 0; k < NP; k++) begin
+      tb_de_win[k]  = 1'b0;
+      tb_de_lock[k] = 1'b0;
+    end
+    s = defaults();
+    new_settings(s);
+    resync();
+
+    phase_name = "overrides";
+    loose();
+    for (int i = 0; i < 40; i++) begin
+      int which;
+      int width;
+      which   = $urandom % 6;
+      width   = 3 + ($urandom % 200);
+      duty_ol = duty_t'(duty_of(0.1 + real'($urandom % 800) / 1000.0));
+      step($urandom % 300);
+      case (which)
+        0: blank = 1'b1;
+        1: ocp[$urandom%NP] = 1'b1;
+        2: overlap_mask = ph_mask_t'($urandom);
+        3: fault = 1'b1;
+        4: run = 1'b0;
+        default: ocp = ph_mask_t'($urandom);
+      endcase
+      step(width);
+      clear_overrides();
+    end
+    resync();
+    phase_name = "after overrides";
+    periods(3);
+
+    if (checked_edges < 1000) fail($sformatf("only %0d edges checked", checked_edges));
+    if (locks_seen < 5) fail($sformatf("only %0d override releases inside a pulse", locks_seen));
+    if (de_trips < 5) fail($sformatf("only %0d diode-emulation turn-offs", de_trips));
+    if (truncs_seen < 2) fail($sformatf("only %0d OCP truncations", truncs_seen));
+    $display(
+        "override releases inside a pulse %0d, OCP truncations %0d, diode-emulation turn-offs %0d",
+        locks_seen, truncs_seen, de_trips);
+    $display("edges checked %0d, worst edge error %f fine steps", checked_edges, worst_err);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      tvr_tb_exit(0);
+    end else begin
+      $display("TEST FAILED: %0d errors, first: %s", errors, first_error);
+      tvr_tb_exit(1);
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("MAX_EDGES=%d", max_edges)) max_edges = 400000;
+    #(longint'(max_edges) * 10);
+    $display("TEST FAILED: watchdog");
+    tvr_tb_exit(1);
+  end
+
+endmodule

@@ -1,0 +1,164 @@
+// Multiphase digital PWM: time base, shared on-time multiplier, edge schedules and gate outputs.
+module tvr_dpwm
+  import tvr_pkg::*;
+  import tvr_dpwm_pkg::*;
+(
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  pwm_cfg_t                               i_cfg,
+    input  logic                                   i_commit,
+    input  ph_cnt_t                                i_active_cnt,
+    input  logic     [NUM_PHASES-1:0][ SPAN_W-1:0] i_offset,
+    input  logic     [NUM_PHASES-1:0][ TRIM_W-1:0] i_trim,
+    input  logic                                   i_duty_valid,
+    input  duty_t                                  i_duty,
+    input  logic                                   i_open_loop,
+    input  duty_t                                  i_duty_ol,
+    input  logic                                   i_run,
+    input  logic                                   i_pre_bias,
+    input  logic                                   i_fault,
+    input  ph_mask_t                               i_ocp,
+    input  logic                                   i_blank,
+    input  ph_mask_t                               i_overlap_mask,
+    input  ph_mask_t                               i_iph_valid,
+    input  logic     [NUM_PHASES-1:0][  CUR_W-1:0] i_iph,
+    input  logic     [NUM_PHASES-1:0][SCALE_W-1:0] i_scale,
+    output ph_mask_t                               o_hs_en,
+    output ph_mask_t                               o_ls_en,
+    output logic     [NUM_PHASES-1:0][  TAP_W-1:0] o_hs_tap,
+    output logic     [NUM_PHASES-1:0][  TAP_W-1:0] o_ls_tap,
+    output logic                                   o_commit_point,
+    output logic                                   o_period_tick,
+    output ph_mask_t                               o_phase_start,
+    output ph_mask_t                               o_isample_req,
+    output ph_mask_t                               o_edge_evt,
+    output ph_mask_t                               o_ocp_trunc_evt
+);
+
+  localparam int unsigned HALF_W = PERIOD_W / 2;
+  localparam int unsigned PP_W = DUTY_W + HALF_W;
+  localparam int unsigned PRODUCT_W = DUTY_W + PERIOD_W;
+  localparam int unsigned DUTY_SHIFT = 12;
+
+  // TIME BASE
+  coarse_t now;
+  coarse_t now_lead;
+  gen_t    arm_gen;
+  time_t   arm_t0;
+
+  tvr_dpwm_timebase u_timebase (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_period      (i_cfg.period),
+      .o_now         (now),
+      .o_now_lead    (now_lead),
+      .o_commit_point(o_commit_point),
+      .o_period_tick (o_period_tick),
+      .o_arm_gen     (arm_gen),
+      .o_arm_t0      (arm_t0)
+  );
+
+  // DUTY AND ON-TIME
+  // ton_raw = (duty * P) >> 12, split over two stages; each result carries its period.
+  duty_t                   duty_r;
+  logic    [     PP_W-1:0] pp_lo_r;
+  logic    [     PP_W-1:0] pp_hi_r;
+  period_t                 pp_period_r;
+  span_t                   ton_raw_r;
+  period_t                 ton_period_r;
+  logic    [PRODUCT_W-1:0] product;
+
+  assign product = PRODUCT_W'(pp_lo_r) + (PRODUCT_W'(pp_hi_r) << HALF_W);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      duty_r       <= '0;
+      pp_lo_r      <= '0;
+      pp_hi_r      <= '0;
+      pp_period_r  <= '0;
+      ton_raw_r    <= '0;
+      ton_period_r <= '0;
+    end else begin
+      if (i_open_loop) begin
+        duty_r <= i_duty_ol;
+      end else if (i_duty_valid) begin
+        duty_r <= i_duty;
+      end
+      pp_lo_r      <= PP_W'(duty_r) * PP_W'(i_cfg.period[HALF_W-1:0]);
+      pp_hi_r      <= PP_W'(duty_r) * PP_W'(i_cfg.period[PERIOD_W-1:HALF_W]);
+      pp_period_r  <= i_cfg.period;
+      ton_raw_r    <= span_t'(product >> DUTY_SHIFT);
+      ton_period_r <= pp_period_r;
+    end
+  end
+
+  // PHASES
+  for (genvar k = 0; k < NUM_PHASES; k++) begin : g_phase
+    gate_evt_t  hs_evt;
+    gate_evt_t  ls_evt;
+    pulse_cfg_t cfg;
+    logic       active;
+
+    assign active = (PH_CNT_W'(k) < i_active_cnt);
+
+    tvr_dpwm_edge u_edge (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_now       (now),
+        .i_now_lead  (now_lead),
+        .i_arm_gen   (arm_gen),
+        .i_arm_t0    (arm_t0),
+        .i_cfg       (i_cfg),
+        .i_active    (active),
+        .i_offset    (i_offset[k]),
+        .i_trim      (i_trim[k]),
+        .i_ton_raw   (ton_raw_r),
+        .i_ton_period(ton_period_r),
+        .o_hs_evt    (hs_evt),
+        .o_ls_evt    (ls_evt),
+        .o_cfg       (cfg),
+        .o_isample   (o_isample_req[k])
+    );
+
+    tvr_dpwm_phase u_phase (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_now          (now),
+        .i_hs_evt       (hs_evt),
+        .i_ls_evt       (ls_evt),
+        .i_cfg          (cfg),
+        .i_scale        (i_scale[k]),
+        .i_run          (i_run),
+        .i_pre_bias     (i_pre_bias),
+        .i_fault        (i_fault),
+        .i_ocp          (i_ocp[k]),
+        .i_blank        (i_blank),
+        .i_overlap      (i_overlap_mask[k]),
+        .i_iph_valid    (i_iph_valid[k]),
+        .i_iph          (i_iph[k]),
+        .o_hs_en        (o_hs_en[k]),
+        .o_ls_en        (o_ls_en[k]),
+        .o_hs_tap       (o_hs_tap[k]),
+        .o_ls_tap       (o_ls_tap[k]),
+        .o_phase_start  (o_phase_start[k]),
+        .o_edge_evt     (o_edge_evt[k]),
+        .o_ocp_trunc_evt(o_ocp_trunc_evt[k])
+    );
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // the active configuration changes only at a commit point
+  a_commit_at_point :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> o_commit_point);
+  a_cfg_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      i_commit
+  ) && $past(
+      i_rst_n
+  ) |-> $stable(
+      i_cfg
+  ));
+`endif
+
+endmodule

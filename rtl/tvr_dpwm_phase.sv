@@ -1,0 +1,487 @@
+// Gate output stage of one phase: tap conversion, overrides, interlock and the output register.
+module tvr_dpwm_phase
+  import tvr_pkg::*;
+  import tvr_dpwm_pkg::*;
+(
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  coarse_t    i_now,
+    input  gate_evt_t  i_hs_evt,
+    input  gate_evt_t  i_ls_evt,
+    /* verilator lint_off UNUSEDSIGNAL */  // edge times are fixed upstream
+    input  pulse_cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  scale_t     i_scale,
+    input  logic       i_run,
+    input  logic       i_pre_bias,
+    input  logic       i_fault,
+    input  logic       i_ocp,
+    input  logic       i_blank,
+    input  logic       i_overlap,
+    input  logic       i_iph_valid,
+    input  cur_t       i_iph,
+    output logic       o_hs_en,
+    output logic       o_ls_en,
+    output tap_t       o_hs_tap,
+    output tap_t       o_ls_tap,
+    output logic       o_phase_start,
+    output logic       o_edge_evt,
+    output logic       o_ocp_trunc_evt
+);
+
+  localparam int unsigned AGE_W = DT_W - FINE_W + 1;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
+  localparam int unsigned OFF_AT_W = POS_W + 1;
+  localparam logic [OFF_AT_W-1:0] OFF_AT_NEXT = OFF_AT_W'(1 << POS_W);
+  localparam int unsigned GAP_W = AGE_W + POS_W + 2;
+  localparam logic [PROD_W:0] CEIL_ADD = (PROD_W + 1)'((1 << TAP_SHIFT) - 1);  // wide enough to reach 64
+
+  // TAP PIPELINE
+  gate_evt_t hs1_r;
+  gate_evt_t ls1_r;
+  logic [PROD_W-1:0] hs1_prod_r;
+  logic [PROD_W-1:0] ls1_prod_r;
+  gate_evt_t hs2_r;
+  gate_evt_t ls2_r;
+  tap_t hs2_tap_r;
+  tap_t ls2_tap_r;
+  logic hs2_late_r;
+  logic ls2_late_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // the lead flag rides only on the low side
+  gate_evt_t hs3_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gate_evt_t ls3_r;
+  logic hs3_late_r;
+  logic ls3_late_r;
+
+  logic [PROD_W-TAP_SHIFT:0] hs_round;
+  logic [PROD_W-TAP_SHIFT:0] ls_round;
+  logic [PROD_W-TAP_SHIFT:0] hs_taps;
+  logic [TAP_SHIFT-1:0] dither_acc_r;
+  logic [TAP_SHIFT:0] dither_sum;
+  logic dither_hs;
+  logic dither_carry;
+  logic ls_bump_r;
+  logic ls_bump;
+  logic [PROD_W-TAP_SHIFT:0] ls_taps;
+
+  // OUTPUT STATE
+  logic hs_en_r;
+  logic ls_en_r;
+  tap_t hs_tap_r;
+  tap_t ls_tap_r;
+  logic hs_tap_ok_r;  // tap holds the code of the next scheduled transition
+  logic ls_tap_ok_r;
+  logic hs_def_r;  // scheduled transition moved one edge by a rounded-up tap
+  logic ls_def_r;
+  logic hs_def_on_r;
+  logic ls_def_on_r;
+  logic sched_hs_r;
+  logic sched_ls_r;
+  logic tri_r;
+  logic hs_lock_r;
+  logic de_lock_r;
+  logic de_win_r;
+  pulse_cfg_t cfg_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // edge times are fixed upstream
+  pulse_cfg_t cfg_use;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [AGE_W-1:0] hs_age_r;  // edges since the last low-side turn-off
+  logic [AGE_W-1:0] ls_age_r;  // edges since the last high-side turn-off
+  logic [OFF_AT_W-1:0] hs_off_at_r;  // position of the last turn-off, a full clock for an override
+  logic [OFF_AT_W-1:0] ls_off_at_r;
+  logic trunc_done_r;
+  logic edge_evt_r;
+  logic trunc_evt_r;
+
+  logic ev_hs;
+  logic ev_hs_on;
+  logic ev_ls;
+  logic ev_ls_on;
+  logic lead;
+  logic sched_hs_nxt;
+  logic sched_ls_nxt;
+  logic run_ok;
+  logic tri_nxt;
+  logic hs_force_off;
+  logic hs_lock_nxt;
+  logic de_active;
+  logic de_trip;
+  logic iph_low;
+  logic de_lock_nxt;
+  logic de_win_nxt;
+  logic want_hs;
+  logic want_ls;
+  logic ls_off_now;
+  logic ls_off_sched;
+  logic hs_pair;
+  logic hs_sched_on;
+  pos_t hs_on_pos;
+  pos_t ls_off_pos;
+  logic signed [GAP_W-1:0] hs_gap;
+  logic signed [GAP_W-1:0] hs_dead;
+  logic hs_gap_ok;
+  logic hs_nxt;
+  logic hs_off_now;
+  logic hs_off_sched;
+  logic ls_pair;
+  logic ls_sched_on;
+  pos_t ls_on_pos;
+  pos_t hs_off_pos;
+  logic signed [GAP_W-1:0] ls_gap;
+  logic signed [GAP_W-1:0] ls_dead;
+  logic ls_gap_ok;
+  logic ls_nxt;
+  logic hs_chg;
+  logic ls_chg;
+  logic trunc;
+
+  // PULSE SETTINGS
+  // taken over at each leading edge, so a pulse in flight keeps its own dead times
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r <= '0;
+    end else if (lead) begin
+      cfg_r <= i_cfg;
+    end
+  end
+
+  assign cfg_use = lead ? i_cfg : cfg_r;
+
+  // TAP CONVERSION
+  // ceil for turn-on edges, floor for turn-off edges; 64 and up move one edge later
+  assign hs_round = hs1_r.on ? (PROD_W-TAP_SHIFT+1)'(({1'b0, hs1_prod_r} + CEIL_ADD) >> TAP_SHIFT)
+                             : (PROD_W-TAP_SHIFT+1)'(hs1_prod_r >> TAP_SHIFT);
+  assign ls_round = ls1_r.on ? (PROD_W-TAP_SHIFT+1)'(({1'b0, ls1_prod_r} + CEIL_ADD) >> TAP_SHIFT)
+                             : (PROD_W-TAP_SHIFT+1)'(ls1_prod_r >> TAP_SHIFT);
+
+  // DITHER
+  // The tap remainder of each modulated high-side turn-off is summed per phase; a carry adds
+  // one tap. The low-side turn-on that follows takes the same extra tap to keep its dead time.
+  assign dither_hs = cfg_use.dither && hs1_r.valid && !hs1_r.on;
+  assign dither_sum = {1'b0, dither_acc_r} + {1'b0, hs1_prod_r[TAP_SHIFT-1:0]};
+  assign dither_carry = dither_hs && dither_sum[TAP_SHIFT];
+  assign ls_bump = ls1_r.valid && ls1_r.on && (dither_hs ? dither_carry : ls_bump_r);
+  assign hs_taps = hs_round + (PROD_W - TAP_SHIFT + 1)'(dither_carry);
+  assign ls_taps = ls_round + (PROD_W - TAP_SHIFT + 1)'(ls_bump);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dither_acc_r <= '0;
+      ls_bump_r    <= 1'b0;
+    end else begin
+      if (dither_hs) begin
+        dither_acc_r <= dither_sum[TAP_SHIFT-1:0];
+      end
+      if (ls1_r.valid && ls1_r.on) begin
+        ls_bump_r <= 1'b0;
+      end else if (dither_hs) begin
+        ls_bump_r <= dither_carry;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hs1_r      <= '0;
+      ls1_r      <= '0;
+      hs1_prod_r <= '0;
+      ls1_prod_r <= '0;
+      hs2_r      <= '0;
+      ls2_r      <= '0;
+      hs2_tap_r  <= '0;
+      ls2_tap_r  <= '0;
+      hs2_late_r <= 1'b0;
+      ls2_late_r <= 1'b0;
+      hs3_r      <= '0;
+      ls3_r      <= '0;
+      hs3_late_r <= 1'b0;
+      ls3_late_r <= 1'b0;
+    end else begin
+      hs1_r      <= i_hs_evt;
+      ls1_r      <= i_ls_evt;
+      hs1_prod_r <= PROD_W'(i_hs_evt.pos) * PROD_W'(i_scale);
+      ls1_prod_r <= PROD_W'(i_ls_evt.pos) * PROD_W'(i_scale);
+
+      hs2_r      <= hs1_r;
+      ls2_r      <= ls1_r;
+      hs2_tap_r  <= tap_t'(hs_taps);
+      ls2_tap_r  <= tap_t'(ls_taps);
+      hs2_late_r <= hs1_r.valid && hs_taps[TAP_W];
+      ls2_late_r <= ls1_r.valid && ls_taps[TAP_W];
+
+      hs3_r      <= hs2_r;
+      ls3_r      <= ls2_r;
+      hs3_late_r <= hs2_late_r;
+      ls3_late_r <= ls2_late_r;
+    end
+  end
+
+  // SCHEDULE AT THIS EDGE
+  assign ev_hs = (hs3_r.valid && !hs3_late_r) || hs_def_r;
+  assign ev_hs_on = hs_def_r ? hs_def_on_r : hs3_r.on;
+  assign ev_ls = (ls3_r.valid && !ls3_late_r) || ls_def_r;
+  assign ev_ls_on = ls_def_r ? ls_def_on_r : ls3_r.on;
+  assign lead = ls3_r.valid && ls3_r.lead;
+
+  assign sched_hs_nxt = ev_hs ? ev_hs_on : sched_hs_r;
+  assign sched_ls_nxt = ev_ls ? ev_ls_on : sched_ls_r;
+
+  // OVERRIDES
+  // A phase that stops switching restarts at its next leading edge; so does a high side
+  // that an override turned off or kept off.
+  assign run_ok = i_run && !i_fault;
+  assign tri_nxt = !run_ok || (tri_r && !lead);
+  assign hs_force_off = i_ocp || i_blank;
+  assign hs_lock_nxt = !tri_nxt && ((hs_lock_r && !lead) || (hs_force_off && sched_hs_nxt));
+  assign de_active = cfg_use.diode_emu || i_pre_bias;
+  assign iph_low = ($signed(i_iph) < $signed(cfg_use.de_thr));
+  assign de_trip = de_active && i_iph_valid && iph_low && de_win_nxt;
+  // diode emulation acts only after this pulse's high side has turned off
+  assign de_win_nxt = !lead && (de_win_r || (sched_hs_r && !sched_hs_nxt));
+  assign de_lock_nxt = !tri_nxt && ((de_lock_r && !lead) || de_trip);
+
+  always_comb begin
+    if (tri_nxt) begin
+      want_hs = 1'b0;
+      want_ls = 1'b0;
+    end else if (hs_force_off) begin
+      want_hs = 1'b0;
+      want_ls = 1'b1;
+    end else if (i_overlap) begin
+      want_hs = 1'b1;
+      want_ls = 1'b0;
+    end else if (hs_lock_nxt) begin
+      want_hs = 1'b0;
+      want_ls = !de_lock_nxt;
+    end else begin
+      want_hs = sched_hs_nxt;
+      want_ls = sched_ls_nxt && !de_lock_nxt;
+    end
+  end
+
+  // INTERLOCK
+  // Every turn-off is recorded as its edge age and position; an override turn-off counts from
+  // the next edge, position 0. A turn-on needs the recorded time plus the dead time of the
+  // pulse in force: a scheduled one is measured at its own position, any other at position 0,
+  // which the tap it happens to hold can only delay. The high side wins a conflicting request,
+  // so the two enables are never high together.
+  assign ls_off_now = ls_en_r && !want_ls;
+  assign ls_off_sched = ls_off_now && ev_ls && !ev_ls_on && ls_tap_ok_r;
+  assign ls_off_pos = ls_def_r ? pos_t'(0) : ls3_r.pos;
+  assign hs_sched_on = ev_hs && ev_hs_on && hs_tap_ok_r;
+  assign hs_on_pos = (hs_sched_on && !hs_def_r) ? hs3_r.pos : pos_t'(0);
+  assign hs_dead = GAP_W'({cfg_use.dt_rise, {SUB_W{1'b0}}});
+  assign hs_gap = ls_off_now ? (GAP_W'(hs_on_pos) - GAP_W'(ls_off_pos)) :
+      ((GAP_W'(hs_age_r) << POS_W) + GAP_W'(hs_on_pos) - GAP_W'(ls_off_at_r));
+  assign hs_gap_ok = (ls_off_now ? ls_off_sched : !ls_en_r) && (hs_gap >= hs_dead);
+  assign hs_pair = hs_sched_on && hs_gap_ok;
+  assign hs_nxt = want_hs && (hs_en_r || hs_gap_ok);
+
+  assign hs_off_now = hs_en_r && !hs_nxt;
+  assign hs_off_sched = hs_off_now && ev_hs && !ev_hs_on && hs_tap_ok_r;
+  assign hs_off_pos = hs_def_r ? pos_t'(0) : hs3_r.pos;
+  assign ls_sched_on = ev_ls && ev_ls_on && ls_tap_ok_r;
+  assign ls_on_pos = (ls_sched_on && !ls_def_r) ? ls3_r.pos : pos_t'(0);
+  assign ls_dead = GAP_W'({cfg_use.dt_fall, {SUB_W{1'b0}}});
+  assign ls_gap = hs_off_now ? (GAP_W'(ls_on_pos) - GAP_W'(hs_off_pos)) :
+      ((GAP_W'(ls_age_r) << POS_W) + GAP_W'(ls_on_pos) - GAP_W'(hs_off_at_r));
+  assign ls_gap_ok = (hs_off_now ? hs_off_sched : !hs_en_r) && (ls_gap >= ls_dead);
+  assign ls_pair = ls_sched_on && ls_gap_ok;
+  assign ls_nxt = want_ls && !hs_nxt && (ls_en_r || ls_gap_ok);
+
+  assign hs_chg = (hs_nxt != hs_en_r);
+  assign ls_chg = (ls_nxt != ls_en_r);
+
+  assign trunc = i_ocp && run_ok && sched_hs_nxt && !trunc_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hs_en_r      <= 1'b0;
+      ls_en_r      <= 1'b0;
+      hs_tap_r     <= '0;
+      ls_tap_r     <= '0;
+      hs_tap_ok_r  <= 1'b0;
+      ls_tap_ok_r  <= 1'b0;
+      hs_def_r     <= 1'b0;
+      ls_def_r     <= 1'b0;
+      hs_def_on_r  <= 1'b0;
+      ls_def_on_r  <= 1'b0;
+      sched_hs_r   <= 1'b0;
+      sched_ls_r   <= 1'b0;
+      tri_r        <= 1'b1;
+      hs_lock_r    <= 1'b0;
+      de_lock_r    <= 1'b0;
+      de_win_r     <= 1'b0;
+      hs_age_r     <= '0;
+      ls_age_r     <= '0;
+      hs_off_at_r  <= OFF_AT_NEXT;
+      ls_off_at_r  <= OFF_AT_NEXT;
+      trunc_done_r <= 1'b0;
+      edge_evt_r   <= 1'b0;
+      trunc_evt_r  <= 1'b0;
+    end else begin
+      hs_en_r     <= hs_nxt;
+      ls_en_r     <= ls_nxt;
+      sched_hs_r  <= sched_hs_nxt;
+      sched_ls_r  <= sched_ls_nxt;
+      tri_r       <= tri_nxt;
+      hs_lock_r   <= hs_lock_nxt;
+      de_lock_r   <= de_lock_nxt;
+      de_win_r    <= de_win_nxt;
+      hs_def_r    <= hs3_r.valid && hs3_late_r;
+      ls_def_r    <= ls3_r.valid && ls3_late_r;
+      hs_def_on_r <= hs3_r.on;
+      ls_def_on_r <= ls3_r.on;
+      edge_evt_r  <= hs_chg || ls_chg;
+
+      // tap of the next transition, loaded one edge ahead and held across its own edge
+      if (hs_chg || (hs3_r.valid && hs3_late_r)) begin
+        hs_tap_ok_r <= hs_tap_ok_r && !hs_chg;
+      end else if (hs2_r.valid) begin
+        hs_tap_r    <= hs2_tap_r;
+        hs_tap_ok_r <= 1'b1;
+      end else begin
+        hs_tap_r    <= '0;
+        hs_tap_ok_r <= 1'b0;
+      end
+      if (ls_chg || (ls3_r.valid && ls3_late_r)) begin
+        ls_tap_ok_r <= ls_tap_ok_r && !ls_chg;
+      end else if (ls2_r.valid) begin
+        ls_tap_r    <= ls2_tap_r;
+        ls_tap_ok_r <= 1'b1;
+      end else begin
+        ls_tap_r    <= '0;
+        ls_tap_ok_r <= 1'b0;
+      end
+
+      // dead-time bookkeeping
+      // The ages start at 0 in reset: a reset can cut a pulse short, so the first
+      // turn-on after it waits out the longest dead time.
+      if (ls_off_now) begin
+        hs_age_r    <= AGE_W'(1);
+        ls_off_at_r <= ls_off_sched ? OFF_AT_W'(ls_off_pos) : OFF_AT_NEXT;
+      end else if (hs_age_r != AGE_MAX) begin
+        hs_age_r <= hs_age_r + AGE_W'(1);
+      end
+      if (hs_off_now) begin
+        ls_age_r    <= AGE_W'(1);
+        hs_off_at_r <= hs_off_sched ? OFF_AT_W'(hs_off_pos) : OFF_AT_NEXT;
+      end else if (ls_age_r != AGE_MAX) begin
+        ls_age_r <= ls_age_r + AGE_W'(1);
+      end
+
+      // one truncation report per pulse
+      trunc_evt_r <= trunc;
+      if (lead) begin
+        trunc_done_r <= 1'b0;
+      end else if (trunc) begin
+        trunc_done_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_hs_en         = hs_en_r;
+  assign o_ls_en         = ls_en_r;
+  assign o_hs_tap        = hs_tap_r;
+  assign o_ls_tap        = ls_tap_r;
+  assign o_phase_start   = ls3_r.start;
+  assign o_edge_evt      = edge_evt_r;
+  assign o_ocp_trunc_evt = trunc_evt_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  localparam int unsigned ATIME_W = COARSE_W + POS_W;
+  typedef logic [ATIME_W-1:0] atime_t;
+
+  atime_t hs_off_time_r;
+  atime_t ls_off_time_r;
+  atime_t hs_on_at;
+  atime_t ls_on_at;
+  logic [COARSE_W-1:0] hs_on_cycles_r;
+  logic ovl_seen_r;
+  logic [1:0] hs_ons_r;
+  coarse_t target1_r;  // edge each committed event was issued for
+  coarse_t target2_r;
+  coarse_t target3_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // whole cycles only
+  period_t max_on;
+  /* verilator lint_on UNUSEDSIGNAL */
+  coarse_t max_on_cycles;
+
+  assign max_on = cfg_use.period - period_t'(cfg_use.toff_min);
+  assign max_on_cycles = coarse_t'(max_on[PERIOD_W-1:FINE_W]) + coarse_t'(2);
+
+  assign hs_on_at = {i_now, (hs_pair && !hs_def_r) ? hs3_r.pos : pos_t'(0)};
+  assign ls_on_at = {i_now, (ls_pair && !ls_def_r) ? ls3_r.pos : pos_t'(0)};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hs_off_time_r  <= '0;
+      ls_off_time_r  <= '0;
+      hs_on_cycles_r <= '0;
+      ovl_seen_r     <= 1'b0;
+      hs_ons_r       <= '0;
+      target1_r      <= '0;
+      target2_r      <= '0;
+      target3_r      <= '0;
+    end else begin
+      target1_r <= i_now + coarse_t'(COMMIT_LEAD - 1);
+      target2_r <= target1_r;
+      target3_r <= target2_r;
+      if (hs_off_now) begin
+        hs_off_time_r <= hs_off_sched ? {i_now, hs3_r.pos} : {i_now + coarse_t'(1), pos_t'(0)};
+      end
+      if (ls_off_now) begin
+        ls_off_time_r <= ls_off_sched ? {i_now, ls3_r.pos} : {i_now + coarse_t'(1), pos_t'(0)};
+      end
+      hs_on_cycles_r <= hs_nxt ? hs_on_cycles_r + coarse_t'(1) : '0;
+      if (!hs_nxt) begin
+        ovl_seen_r <= 1'b0;
+      end else if (i_overlap) begin
+        ovl_seen_r <= 1'b1;
+      end
+      if (lead) begin
+        hs_ons_r <= '0;
+      end else if (ev_hs && ev_hs_on && (hs_ons_r != 2'd3)) begin
+        hs_ons_r <= hs_ons_r + 2'd1;
+      end
+    end
+  end
+
+  // every committed edge reaches the output register at its own coarse time
+  a_commit_lead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hs3_r.valid || ls3_r.valid) && $past(
+      i_rst_n, 3
+  ) |-> (target3_r == i_now));
+  a_never_both :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hs_en_r && ls_en_r));
+  a_hs_tap_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(hs_en_r) |-> $stable(hs_tap_r));
+  a_ls_tap_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(ls_en_r) |-> $stable(ls_tap_r));
+  // dead time in fine time from every turn-off to the complementary turn-on
+  a_dead_time_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hs_nxt && !hs_en_r && !ls_off_now) |->
+      ((hs_on_at - ls_off_time_r) >= atime_t'({cfg_use.dt_rise, {SUB_W{1'b0}}})));
+  a_dead_time_fall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ls_nxt && !ls_en_r && !hs_off_now) |->
+      ((ls_on_at - hs_off_time_r) >= atime_t'({cfg_use.dt_fall, {SUB_W{1'b0}}})));
+  // high side never on past the maximum on-time unless an overlap holds it
+  a_max_on :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hs_en_r && !ovl_seen_r && !i_overlap) |->
+      (hs_on_cycles_r <= max_on_cycles));
+  // one scheduled high-side pulse per leading edge
+  a_one_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hs_ons_r <= 2'd1);
+  // pipeline keeps one edge between transitions of one output
+  a_hs_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hs_def_r |-> !(hs3_r.valid && !hs3_late_r));
+  a_ls_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ls_def_r |-> !(ls3_r.valid && !ls3_late_r));
+`endif
+
+endmodule

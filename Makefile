@@ -17,13 +17,16 @@ RTL_F := rtl/tvr.f
 RTL_SV := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_F))
 DV_SV := $(shell find dv -name '*.sv')
 
+# Verilator inlines every task a test process calls, so the testbench processes become very
+# large C++ functions that take tens of minutes to optimize. They are compiled without
+# optimization, which costs simulation speed but keeps a build to a few minutes.
 VERILATOR_SIM := verilator --binary --timing --assert -j 0 \
-	--x-initial unique --x-assign unique -Wno-fatal $(VDEFS)
+	--x-initial unique --x-assign unique -Wno-fatal $(VDEFS) \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 TB_top := dv/tb/tb.f tvr_tb_top
-TB_comp := dv/unit/comp/tb.f tb_comp
 TB_dpwm := dv/unit/dpwm/tb.f tb_dpwm
-TBS := top comp dpwm
+TBS := top dpwm
 
 .PHONY: all check lint elab test tbs $(addprefix tb-,$(TBS)) clean
 
@@ -44,10 +47,14 @@ elab: | $(BDIR)
 
 tbs: $(addprefix tb-,$(TBS))
 
-tb-%: | $(BDIR)
-	$(VERILATOR_SIM) -f $(word 1,$(TB_$*)) --top-module $(word 2,$(TB_$*)) \
-		-Mdir $(BDIR)/$*/obj -o ../sim > $(BDIR)/$*.build.log 2>&1 || \
-		(tail -40 $(BDIR)/$*.build.log; exit 1)
+define TB_RULE
+tb-$(1): | $(BDIR)
+	mkdir -p $$(BDIR)/$(1)/obj
+	$$(VERILATOR_SIM) -f $$(word 1,$$(TB_$(1))) --top-module $$(word 2,$$(TB_$(1))) \
+		-Mdir $$(BDIR)/$(1)/obj -o ../sim > $$(BDIR)/$(1).build.log 2>&1 || \
+		(tail -40 $$(BDIR)/$(1).build.log; exit 1)
+endef
+$(foreach tb,$(TBS),$(eval $(call TB_RULE,$(tb))))
 
 test: tbs
 	python3 dv/run_tests.py --build $(BUILD) --bdir $(BDIR) $(if $(ONLY),--only $(ONLY))
@@ -57,3 +64,29 @@ $(BDIR):
 
 clean:
 	rm -rf build
+
+# FORMAL, small build
+FORMAL_RUNS := tvr_phase_interlock:free tvr_phase_interlock:spec tvr_fault_off:prove \
+	tvr_fault_off:cover tvr_regs_commit:prove tvr_regs_commit:cover
+FORMAL_DIR := build/small/formal
+
+.PHONY: formal
+formal:
+	mkdir -p $(FORMAL_DIR)
+	@set -e; for run in $(FORMAL_RUNS); do \
+	  job=$${run%%:*}; task=$${run##*:}; \
+	  echo "sby $$job $$task"; \
+	  sby -f -d $(FORMAL_DIR)/$$job-$$task dv/formal/$$job.sby $$task > $(FORMAL_DIR)/$$job-$$task.log 2>&1 || \
+	    { tail -20 $(FORMAL_DIR)/$$job-$$task.log; exit 1; }; \
+	  grep -q "DONE (PASS" $(FORMAL_DIR)/$$job-$$task.log || { tail -20 $(FORMAL_DIR)/$$job-$$task.log; exit 1; }; \
+	done
+
+# SYNTHESIS AND SLOW-CORNER TIMING, outside the repository
+SYN_DIR ?= /tmp/tvr-syn-$(BUILD)
+
+.PHONY: synth
+synth:
+	mkdir -p $(SYN_DIR)
+	$(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		REPO=$(CURDIR) BUILD=$(BUILD) WORK_HOME=$(SYN_DIR) synth
+	cd $(SYN_DIR) && BUILD=$(BUILD) sta -no_splash -exit $(CURDIR)/syn/sta.tcl

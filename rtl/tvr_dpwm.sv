@@ -148,6 +148,39 @@ module tvr_dpwm
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // one leading edge per active phase in every master period
+  ph_mask_t lead_due_r;
+  ph_mask_t lead_seen_r;
+  ph_mask_t lead_active;
+  logic     lead_started_r;
+
+  always_comb begin
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      lead_active[k] = PH_CNT_W'(k) < i_active_cnt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_due_r     <= '0;
+      lead_seen_r    <= '0;
+      lead_started_r <= 1'b0;
+    end else begin
+      lead_seen_r <= (o_period_tick ? '0 : lead_seen_r) | o_phase_start;
+      if (o_period_tick) begin
+        lead_due_r     <= lead_active;
+        lead_started_r <= 1'b1;
+      end
+    end
+  end
+
+  a_one_lead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_period_tick |-> ((lead_seen_r & o_phase_start) == '0));
+  a_lead_per_period :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_period_tick && lead_started_r) |-> (lead_seen_r == lead_due_r));
+
   // the active configuration changes only at a commit point
   a_commit_at_point :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> o_commit_point);

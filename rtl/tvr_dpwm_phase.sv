@@ -391,6 +391,9 @@ module tvr_dpwm_phase
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_fault_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fault |=> !hs_en_r && !ls_en_r);
+
   localparam int unsigned ATIME_W = COARSE_W + POS_W;
   typedef logic [ATIME_W-1:0] atime_t;
 

@@ -611,6 +611,11 @@ module tvr_regs
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_active_takes_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> (active_r == $past(
+      shadow_r
+  )));
+
   a_penable_with_psel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
 

@@ -35,7 +35,7 @@ all: check
 # Everything CI runs, for both builds
 check:
 	$(MAKE) lint elab test BUILD=large
-	$(MAKE) lint elab test BUILD=small
+	$(MAKE) lint elab test formal BUILD=small
 
 lint:
 	verilator --lint-only -Wall $(VDEFS) -f $(RTL_F) --top-module tvr_top

@@ -363,8 +363,10 @@ The slew uses a per-cycle accumulator and no divider. While the ramp code
 ``R`` differs from ``T``, every cycle adds the slew to the accumulator. When
 the sum reaches 425 the code steps one LSB toward ``T`` and 425 is subtracted.
 The accumulator is cleared when a ramp starts from rest and kept when ``T``
-moves during a ramp. ``RAMP_DONE`` is set in the cycle the last code lands, or
-in the cycle after a target write that equals ``R``.
+moves during a ramp. In soft start and run, ``RAMP_DONE`` is set in the cycle
+the last code lands, or in the cycle after a target write that equals ``R``.
+In the other states nothing ramps, ``R`` holds, and ``RAMP_DONE`` is not
+raised.
 
 The reference code output is
 

@@ -199,7 +199,8 @@ refused. A refused write changes nothing. ``i_pprot`` is ignored.
 
 Reads never fail on a mapped address. Per-phase registers of phases the build
 lacks read as zero and ignore writes without an error. Bits outside the defined
-fields are ignored on write and read as zero.
+fields are ignored on write and read as zero. A range check applies to the
+field value.
 
 DVFS
 ~~~~

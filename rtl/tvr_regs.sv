@@ -100,11 +100,6 @@ module tvr_regs
     pwm_reset.bal_trim_max = BAL_TRIM_MAX_RESET[TRIM_W-1:0];
   endfunction
 
-  // A range-checked value that does not fit its field is out of range.
-  function automatic logic overflows(input logic [31:0] value, input int unsigned width);
-    overflows = (value >> width) != '0;
-  endfunction
-
   function automatic ctrl_t ctrl_from_bits(input logic [CTRL_W-1:0] bits);
     ctrl_from_bits.en        = bits[CTRL_EN];
     ctrl_from_bits.hold      = bits[CTRL_HOLD];
@@ -181,37 +176,35 @@ module tvr_regs
     range_err = 1'b0;
     case (setup_reg)
       REG_VID_TARGET, REG_BOOT_VID: begin
-        range_err = overflows(i_pwdata, VID_W) || (i_pwdata[VID_W-1:0] > sp_cfg_r.vid_max);
+        range_err = (i_pwdata[VID_W-1:0] > sp_cfg_r.vid_max);
       end
       REG_VID_MAX: begin
-        range_err = overflows(i_pwdata, VID_W) || (i_pwdata[VID_W-1:0] < sp_cfg_r.boot_vid);
+        range_err = (i_pwdata[VID_W-1:0] < sp_cfg_r.boot_vid);
       end
       REG_VID_SLEW, REG_SS_SLEW: begin
-        range_err = overflows(i_pwdata, SLEW_W) || (i_pwdata[SLEW_W-1:0] == '0) ||
-            (i_pwdata[SLEW_W-1:0] > SLEW_W'(SLEW_MAX));
+        range_err = (i_pwdata[SLEW_W-1:0] == '0) || (i_pwdata[SLEW_W-1:0] > SLEW_W'(SLEW_MAX));
       end
       REG_PERIOD: begin
-        range_err = overflows(i_pwdata, PERIOD_W) || (i_pwdata[PERIOD_W-1:0] < PERIOD_LOW) ||
-            (i_pwdata[PERIOD_W-1:0] > PERIOD_HIGH);
+        range_err = (i_pwdata[PERIOD_W-1:0] < PERIOD_LOW) || (i_pwdata[PERIOD_W-1:0] > PERIOD_HIGH);
       end
       REG_PHASE_CNT: begin
-        range_err = overflows(i_pwdata, PH_CNT_W) || (i_pwdata[PH_CNT_W-1:0] == '0) ||
+        range_err = (i_pwdata[PH_CNT_W-1:0] == '0) ||
             (i_pwdata[PH_CNT_W-1:0] > PH_CNT_W'(NUM_PHASES));
       end
-      REG_DT_RISE: range_err = overflows(i_pwdata, DT_W) || dt_rise_err;
-      REG_DT_FALL: range_err = overflows(i_pwdata, DT_W) || dt_fall_err;
-      REG_TOFF_MIN: range_err = overflows(i_pwdata, TOFF_MIN_W) || toff_min_err;
+      REG_DT_RISE: range_err = dt_rise_err;
+      REG_DT_FALL: range_err = dt_fall_err;
+      REG_TOFF_MIN: range_err = toff_min_err;
       REG_DUTY_MIN: begin
-        range_err = overflows(i_pwdata, DUTY_W) || (i_pwdata[DUTY_W-1:0] > comp_cfg_r.duty_max);
+        range_err = (i_pwdata[DUTY_W-1:0] > comp_cfg_r.duty_max);
       end
       REG_DUTY_MAX: begin
-        range_err = overflows(i_pwdata, DUTY_W) || (i_pwdata[DUTY_W-1:0] < comp_cfg_r.duty_min);
+        range_err = (i_pwdata[DUTY_W-1:0] < comp_cfg_r.duty_min);
       end
       REG_IFILT_SHIFT: begin
-        range_err = overflows(i_pwdata, 4) || (i_pwdata[3:0] > 4'(IFILT_SHIFT_MAX));
+        range_err = (i_pwdata[3:0] > 4'(IFILT_SHIFT_MAX));
       end
       REG_BAL_TRIM_MAX: begin
-        range_err = overflows(i_pwdata, TRIM_MAX_W) || (i_pwdata[TRIM_MAX_W-1:0] > TRIM_MAX_HIGH);
+        range_err = (i_pwdata[TRIM_MAX_W-1:0] > TRIM_MAX_HIGH);
       end
       REG_COEF: range_err = (comp_cfg_r.coef_sel == setup_bank) || (i_comp_bank == setup_bank);
       default: range_err = 1'b0;

@@ -1,0 +1,871 @@
+// REGISTER TABLE
+typedef enum {
+  ACC_RW,
+  ACC_RO,
+  ACC_W1C,
+  ACC_WO
+} access_e;
+
+typedef struct {
+  string name;
+  logic [31:0] reset;
+  logic [31:0] mask;
+  access_e access;
+} reg_entry_t;
+
+reg_entry_t reg_table[$];
+
+function automatic void reg_add(string name, logic [31:0] reset, logic [31:0] mask,
+                                access_e access);
+  reg_entry_t entry;
+  entry.name   = name;
+  entry.reset  = reset;
+  entry.mask   = mask;
+  entry.access = access;
+  reg_table.push_back(entry);
+endfunction
+
+// Calibration registers come first so that they are read before the first line answers.
+function automatic void reg_table_build();
+  logic [31:0] phase_mask;
+  phase_mask = (32'd1 << NUM_PHASES) - 1;
+  reg_table.delete();
+  reg_add("CAL_STATUS", 0, phase_mask, ACC_RO);
+  reg_add("CAL_ERR", 0, phase_mask, ACC_W1C);
+  for (int k = 0; k < MAX_PHASES; k++)
+  reg_add($sformatf("DL_SCALE[%0d]", k), k < NUM_PHASES ? 2048 : 0, 32'hFFF, ACC_RO);
+  reg_add("STATUS", 0, 32'hFF, ACC_RO);
+  reg_add("IRQ_STATUS", 0, 32'h1FF, ACC_W1C);
+  reg_add("ID", ID_VALUE, 32'hFFFF_FFFF, ACC_RO);
+  reg_add("BUILD", {16'h0, VERSION, 4'h0, 4'(NUM_PHASES)}, 32'h0000_FF0F, ACC_RO);
+  reg_add("CTRL", CTRL_RESET, 32'hFF, ACC_RW);
+  reg_add("IRQ_ENABLE", 0, 32'h1FF, ACC_RW);
+  reg_add("ACTIVE_PH", NUM_PHASES, 32'hF, ACC_RO);
+  reg_add("ACTIVE_PERIOD", PERIOD_RESET, 32'hFFFF, ACC_RO);
+  reg_add("VID_TARGET", VID_TARGET_RESET, 32'hFFF, ACC_RW);
+  reg_add("VID_SLEW", VID_SLEW_RESET, 32'h1FF, ACC_RW);
+  reg_add("BOOT_VID", BOOT_VID_RESET, 32'hFFF, ACC_RW);
+  reg_add("SS_SLEW", SS_SLEW_RESET, 32'h1FF, ACC_RW);
+  reg_add("VID_MAX", VID_MAX_RESET, 32'hFFF, ACC_RW);
+  reg_add("VID_STATUS", 0, 32'h0FFF_0FFF, ACC_RO);
+  reg_add("LOADLINE", LOADLINE_RESET, 32'h3FF, ACC_RW);
+  reg_add("PERIOD", PERIOD_RESET, 32'hFFFF, ACC_RW);
+  reg_add("PHASE_CNT", NUM_PHASES, 32'hF, ACC_RW);
+  reg_add("PWM_MODE", PWM_MODE_RESET, 32'h7, ACC_RW);
+  reg_add("DT_RISE", DT_RISE_RESET, 32'h1FF, ACC_RW);
+  reg_add("DT_FALL", DT_FALL_RESET, 32'h1FF, ACC_RW);
+  reg_add("TON_MIN", TON_MIN_RESET, 32'h3FF, ACC_RW);
+  reg_add("TOFF_MIN", TOFF_MIN_RESET, 32'h3FF, ACC_RW);
+  reg_add("DE_THR", DE_THR_RESET, 32'hFFFF, ACC_RW);
+  reg_add("DUTY_OL", DUTY_OL_RESET, 32'hFFFF, ACC_RW);
+  reg_add("DUTY_MIN", DUTY_MIN_RESET, 32'hFFFF, ACC_RW);
+  reg_add("DUTY_MAX", DUTY_MAX_RESET, 32'hFFFF, ACC_RW);
+  reg_add("BAL_KP", BAL_KP_RESET, 32'hFF, ACC_RW);
+  reg_add("BAL_KI", BAL_KI_RESET, 32'hFF, ACC_RW);
+  reg_add("BAL_TRIM_MAX", BAL_TRIM_MAX_RESET, 32'h1FFF, ACC_RW);
+  reg_add("COEF_SEL", 0, 32'h1, ACC_RW);
+  for (int b = 0; b < 2; b++)
+  for (int i = 0; i < 7; i++) reg_add($sformatf("COEF[%0d]", 8 * b + i), 0, 32'hFF_FFFF, ACC_RW);
+  reg_add("COMP_STATUS", 0, 32'hFFFF_0001, ACC_RO);
+  reg_add("PH_DWELL", PH_DWELL_RESET, 32'hFF, ACC_RW);
+  reg_add("PH_ADD_THR", PH_ADD_THR_RESET, 32'hFFFF, ACC_RW);
+  reg_add("PH_DROP_THR", PH_DROP_THR_RESET, 32'hFFFF, ACC_RW);
+  reg_add("IADC_BLANK", IADC_BLANK_RESET, 32'hFF, ACC_RW);
+  reg_add("IFILT_SHIFT", IFILT_SHIFT_RESET, 32'hF, ACC_RW);
+  reg_add("ISAT", 0, phase_mask, ACC_W1C);
+  reg_add("ITOTAL", 0, 32'hF_FFFF, ACC_RO);
+  for (int k = 0; k < MAX_PHASES; k++) begin
+    bit built;
+    built = k < NUM_PHASES;
+    reg_add($sformatf("IOFFSET[%0d]", k), 0, built ? 32'h3FF : 32'h0, ACC_RW);
+    reg_add($sformatf("IGAIN[%0d]", k), built ? IGAIN_RESET : 0, built ? 32'hFFFF : 32'h0, ACC_RW);
+    reg_add($sformatf("IPHASE[%0d]", k), 0, 32'hFFFF, ACC_RO);
+  end
+  reg_add("PROT_EN", PROT_EN_RESET, 32'h1F, ACC_RW);
+  reg_add("OVP_CFG", OVP_CFG_RESET, 32'hFF7F, ACC_RW);
+  reg_add("UVP_CFG", UVP_CFG_RESET, 32'hFF7F, ACC_RW);
+  reg_add("AOCP_THR", AOCP_THR_RESET, 32'h7_FFFF, ACC_RW);
+  reg_add("AOCP_DEB", AOCP_DEB_RESET, 32'hFFFF, ACC_RW);
+  reg_add("OTP_CFG", OTP_CFG_RESET, 32'hFF_FFFF, ACC_RW);
+  reg_add("OCP_CNT", OCP_CNT_RESET, 32'hFF, ACC_RW);
+  reg_add("HICCUP_CFG", HICCUP_CFG_RESET, 32'hFF_FFFF, ACC_RW);
+  reg_add("FAULT_LOG", 0, 32'h1_0F0F, ACC_RO);
+  reg_add("FAULT_TIME", 0, 32'hFFFF_FFFF, ACC_RO);
+  reg_add("FAULT_CLR", 0, 32'hFFFF_FFFF, ACC_WO);
+  reg_add("PG_WIN", PG_WIN_RESET, 32'h7F, ACC_RW);
+  reg_add("PROT_STATUS", 0, 32'h1FF, ACC_RO);
+  reg_add("TR_UP_LVL", TR_UP_LVL_RESET, 32'h7F, ACC_RW);
+  reg_add("TR_UP_SLOPE", TR_UP_SLOPE_RESET, 32'hFF, ACC_RW);
+  reg_add("TR_DN_LVL", TR_DN_LVL_RESET, 32'h7F, ACC_RW);
+  reg_add("TR_DN_SLOPE", TR_DN_SLOPE_RESET, 32'hFF, ACC_RW);
+  reg_add("TR_OVL_WIDTH", TR_OVL_WIDTH_RESET, 32'hFFF, ACC_RW);
+  reg_add("TR_BLANK_WIDTH", TR_BLANK_WIDTH_RESET, 32'hFFF, ACC_RW);
+  reg_add("TELEM_CFG", TELEM_CFG_RESET, 32'hF, ACC_RW);
+  reg_add("CAL_INTERVAL", CAL_INTERVAL_RESET, 32'hFFFF, ACC_RW);
+endfunction
+
+function automatic addr_t slot(addr_t base, int index);
+  return addr_t'(32'(base) + 32'(4 * index));
+endfunction
+
+// Word addresses of the map, including per-phase slots of phases the build lacks.
+function automatic bit addr_mapped(addr_t addr);
+  addr_t base[7] = '{
+      ADDR_IOFFSET_BASE,
+      ADDR_IGAIN_BASE,
+      ADDR_IPHASE_BASE,
+      ADDR_TELEM_PH_I_BASE,
+      ADDR_TELEM_PH_MIN_BASE,
+      ADDR_TELEM_PH_MAX_BASE,
+      ADDR_DL_SCALE_BASE
+  };
+  if (addr[1:0] != 0) return 0;
+  if (addr <= ADDR_ACTIVE_PERIOD) return 1;
+  if (addr >= ADDR_VID_TARGET && addr <= ADDR_LOADLINE) return 1;
+  if (addr >= ADDR_PERIOD && addr <= ADDR_BAL_TRIM_MAX) return 1;
+  if (addr == ADDR_COEF_SEL || addr == ADDR_COMP_STATUS) return 1;
+  if (addr >= ADDR_COEF_BASE && addr < ADDR_COEF_BASE + 64) return addr[4:2] != 3'd7;
+  if (addr >= ADDR_PH_DWELL && addr <= ADDR_PH_DROP_THR) return 1;
+  if (addr >= ADDR_IADC_BLANK && addr <= ADDR_ITOTAL) return 1;
+  if (addr >= ADDR_PROT_EN && addr <= ADDR_PROT_STATUS) return 1;
+  if (addr >= ADDR_TR_UP_LVL && addr <= ADDR_TR_BLANK_WIDTH) return 1;
+  if (addr >= ADDR_TELEM_CFG && addr <= ADDR_TELEM_VOUT_MAX) return 1;
+  if (addr == ADDR_ENERGY_LO || addr == ADDR_ENERGY_HI) return 1;
+  if (addr >= ADDR_CAL_INTERVAL && addr <= ADDR_CAL_ERR) return 1;
+  foreach (base[i]) if (addr >= base[i] && addr < slot(base[i], MAX_PHASES)) return 1;
+  return 0;
+endfunction
+
+// APB ACCESS WITH AN EXPECTED RESPONSE
+task automatic wr_expect(input addr_t addr, input logic [31:0] data, input bit expect_err,
+                         input string what);
+  bit err;
+  u_apb.write(addr, data, err);
+  if (err !== expect_err)
+    tb_error($sformatf(
+             "%s: write 0x%08h to 0x%03h gave PSLVERR %0d, expected %0d",
+             what,
+             data,
+             addr,
+             err,
+             expect_err
+             ));
+endtask
+
+task automatic rd_expect(input addr_t addr, input logic [31:0] value, input logic [31:0] mask,
+                         input bit expect_err, input string what);
+  bit err;
+  logic [31:0] data;
+  u_apb.read(addr, data, err);
+  if (err !== expect_err)
+    tb_error($sformatf(
+             "%s: read of 0x%03h gave PSLVERR %0d, expected %0d", what, addr, err, expect_err));
+  else if (!expect_err && (data & mask) !== (value & mask))
+    tb_error($sformatf(
+             "%s: 0x%03h reads 0x%08h, expected 0x%08h", what, addr, data & mask, value & mask));
+endtask
+
+// Legal value of a read-write register inside its field, for the access pass.
+function automatic logic [31:0] legal_value(string name, logic [31:0] mask);
+  logic [31:0] value;
+  value = $urandom & mask;
+  case (name)
+    "CTRL": value = value & 32'hF6;  // EN and CAL_EN stay as they are
+    "VID_TARGET": value = value % 1600;
+    "VID_SLEW", "SS_SLEW": value = 1 + value % 424;
+    "BOOT_VID": value = value % 1600;
+    "VID_MAX": value = 1600 + value % 2496;
+    "PERIOD": value = 6800 + value % 47601;
+    "PHASE_CNT": value = 1 + value % NUM_PHASES;
+    "DT_RISE", "DT_FALL": value = value % 272;
+    "TOFF_MIN": value = 544 + value % 480;
+    "DUTY_MIN": value = value % 32'hE000;
+    "DUTY_MAX": value = 32'hE000 + value % 32'h2000;
+    "IFILT_SHIFT": value = value % 11;
+    "BAL_TRIM_MAX": value = value % (TRIM_MAX_LIMIT + 1);
+    "COEF_SEL": value = 0;
+    default: ;
+  endcase
+  return value;
+endfunction
+
+// REGISTER TESTS
+task automatic test_main_reg_reset();
+  reg_table_build();
+  if (!$value$plusargs("APB_GAP=%d", u_apb.gap)) u_apb.gap = 0;
+  for (int k = 0; k < NUM_PHASES; k++) dl_meas_latency[k] = 128;
+  apply_reset(4);
+  foreach (reg_table[i]) begin
+    reg_entry_t entry;
+    entry = reg_table[i];
+    expect_reg(entry.name, entry.access == ACC_WO ? 0 : entry.reset & entry.mask, '1);
+  end
+  for (int k = 0; k < MAX_PHASES; k++) begin
+    rd_expect(slot(ADDR_TELEM_PH_I_BASE, k), 0, '1, 0, "reset");
+    rd_expect(slot(ADDR_TELEM_PH_MIN_BASE, k), 0, '1, 0, "reset");
+    rd_expect(slot(ADDR_TELEM_PH_MAX_BASE, k), 0, '1, 0, "reset");
+  end
+  rd_expect(ADDR_ENERGY_LO, 0, '1, 0, "reset");
+  rd_expect(ADDR_ENERGY_HI, 0, '1, 0, "reset");
+endtask
+
+task automatic test_main_reg_access();
+  reg_table_build();
+  u_apb.gap = 1;
+
+  // read-write fields hold what was written and ignore the other bits
+  foreach (reg_table[i]) begin
+    reg_entry_t entry;
+    logic [31:0] value;
+    addr_t addr;
+    entry = reg_table[i];
+    addr  = addr_of(entry.name);
+    if (entry.access != ACC_RW) continue;
+    if (entry.name.substr(0, 3) == "COEF" && entry.name.len() > 4 && entry.name[4] == "[") begin
+      if (entry.name.substr(5, entry.name.len() - 2).atoi() < 8) continue;  // bank in use
+    end
+    if (entry.mask == 0) continue;
+    value = legal_value(entry.name, entry.mask);
+    wr_expect(addr, value, 0, entry.name);
+    rd_expect(addr, value, '1, 0, entry.name);
+    if (entry.name == "CTRL") wr_expect(addr, CTRL_RESET, 0, entry.name);
+  end
+
+  // bits outside the fields are ignored, also where the field has a range
+  foreach (reg_table[i]) begin
+    reg_entry_t entry;
+    logic [31:0] value;
+    addr_t addr;
+    entry = reg_table[i];
+    if (entry.access != ACC_RW || entry.mask == 0 || entry.mask == '1) continue;
+    if (entry.name.substr(0, 3) == "COEF" && entry.name[4] == "[") continue;
+    addr = addr_of(entry.name);
+    rd(entry.name, value);
+    wr_expect(addr, value | ~entry.mask, 0, {entry.name, " with bits outside the field"});
+    rd_expect(addr, value, '1, 0, {entry.name, " with bits outside the field"});
+  end
+
+  // read-only registers refuse writes and keep their value
+  foreach (reg_table[i]) begin
+    reg_entry_t entry;
+    addr_t addr;
+    entry = reg_table[i];
+    if (entry.access != ACC_RO) continue;
+    addr = addr_of(entry.name);
+    wr_expect(addr, 32'hFFFF_FFFF, 1, {entry.name, " (read-only)"});
+  end
+  rd_expect(ADDR_ID, ID_VALUE, '1, 0, "ID after write");
+  for (int k = 0; k < MAX_PHASES; k++) begin
+    wr_expect(slot(ADDR_TELEM_PH_I_BASE, k), '1, 1, "TELEM_PH_I (read-only)");
+    wr_expect(slot(ADDR_DL_SCALE_BASE, k), '1, 1, "DL_SCALE (read-only)");
+  end
+  for (addr_t a = ADDR_TELEM_IOUT; a <= ADDR_TELEM_VOUT_MAX; a += 4)
+    wr_expect(a, '1, 1, "telemetry (read-only)");
+  wr_expect(ADDR_ENERGY_LO, '1, 1, "ENERGY_LO (read-only)");
+  wr_expect(ADDR_ENERGY_HI, '1, 1, "ENERGY_HI (read-only)");
+
+  // write-only register reads zero
+  wr_expect(ADDR_FAULT_CLR, 32'h3, 0, "FAULT_CLR");
+  rd_expect(ADDR_FAULT_CLR, 0, '1, 0, "FAULT_CLR");
+
+  // per-phase slots of phases the build lacks
+  for (int k = NUM_PHASES; k < MAX_PHASES; k++) begin
+    wr_expect(slot(ADDR_IOFFSET_BASE, k), 32'h155, 0, "IOFFSET of a missing phase");
+    rd_expect(slot(ADDR_IOFFSET_BASE, k), 0, '1, 0, "IOFFSET of a missing phase");
+    wr_expect(slot(ADDR_IGAIN_BASE, k), 32'h1234, 0, "IGAIN of a missing phase");
+    rd_expect(slot(ADDR_IGAIN_BASE, k), 0, '1, 0, "IGAIN of a missing phase");
+    rd_expect(slot(ADDR_IPHASE_BASE, k), 0, '1, 0, "IPHASE of a missing phase");
+    rd_expect(slot(ADDR_DL_SCALE_BASE, k), 0, '1, 0, "DL_SCALE of a missing phase");
+  end
+endtask
+
+task automatic test_main_reg_pslverr();
+  logic [31:0] data;
+  bit err;
+  if (!$value$plusargs("APB_GAP=%d", u_apb.gap)) u_apb.gap = 0;
+
+  // unmapped and misaligned addresses, reads and writes
+  for (int a = 0; a < 4096; a += 4) begin
+    if (addr_mapped(addr_t'(a))) continue;
+    rd_expect(addr_t'(a), 0, 0, 1, "unmapped");
+    wr_expect(addr_t'(a), 32'hFFFF_FFFF, 1, "unmapped");
+  end
+  for (int i = 0; i < 64; i++) begin
+    addr_t a;
+    a = addr_t'($urandom) | addr_t'(1 + $urandom_range(2));
+    rd_expect(a, 0, 0, 1, "misaligned");
+    wr_expect(a, 0, 1, "misaligned");
+  end
+  wr_expect(ADDR_VID_SLEW | 12'h1, 32'd50, 1, "misaligned");
+  rd_expect(ADDR_VID_SLEW, VID_SLEW_RESET, '1, 0, "misaligned write changed VID_SLEW");
+
+  // partial strobes change nothing
+  for (int s = 0; s < 15; s++) begin
+    u_apb.write_strb(ADDR_VID_SLEW, 32'd77, 4'(s), err);
+    if (!err) tb_error($sformatf("write with PSTRB %h accepted", s));
+  end
+  rd_expect(ADDR_VID_SLEW, VID_SLEW_RESET, '1, 0, "partial-strobe write changed VID_SLEW");
+
+  // out-of-range values are refused and change nothing
+  wr_expect(ADDR_VID_TARGET, VID_MAX_RESET + 1, 1, "VID_TARGET above VID_MAX");
+  wr_expect(ADDR_VID_TARGET, VID_MAX_RESET, 0, "VID_TARGET at VID_MAX");
+  wr_expect(ADDR_VID_SLEW, 0, 1, "VID_SLEW 0");
+  wr_expect(ADDR_VID_SLEW, 425, 1, "VID_SLEW 425");
+  wr_expect(ADDR_VID_SLEW, 424, 0, "VID_SLEW 424");
+  wr_expect(ADDR_SS_SLEW, 0, 1, "SS_SLEW 0");
+  wr_expect(ADDR_SS_SLEW, 425, 1, "SS_SLEW 425");
+  wr_expect(ADDR_SS_SLEW, 1, 0, "SS_SLEW 1");
+  wr_expect(ADDR_BOOT_VID, VID_MAX_RESET + 1, 1, "BOOT_VID above VID_MAX");
+  wr_expect(ADDR_VID_MAX, BOOT_VID_RESET - 1, 1, "VID_MAX below BOOT_VID");
+  wr_expect(ADDR_VID_MAX, BOOT_VID_RESET, 0, "VID_MAX at BOOT_VID");
+  wr_expect(ADDR_VID_TARGET, BOOT_VID_RESET + 1, 1, "VID_TARGET above a lowered VID_MAX");
+  wr_expect(ADDR_VID_MAX, 4095, 0, "VID_MAX 4095");
+  wr_expect(ADDR_BOOT_VID, 4095, 0, "BOOT_VID 4095");
+  wr_expect(ADDR_VID_MAX, 4094, 1, "VID_MAX below a raised BOOT_VID");
+  wr_expect(ADDR_BOOT_VID, BOOT_VID_RESET, 0, "BOOT_VID back");
+  wr_expect(ADDR_PERIOD, PERIOD_MIN - 1, 1, "PERIOD below range");
+  wr_expect(ADDR_PERIOD, PERIOD_MAX + 1, 1, "PERIOD above range");
+  wr_expect(ADDR_PERIOD, PERIOD_MIN, 0, "PERIOD at minimum");
+  wr_expect(ADDR_PERIOD, PERIOD_MAX, 0, "PERIOD at maximum");
+  wr_expect(ADDR_PERIOD, PERIOD_RESET, 0, "PERIOD back");
+  wr_expect(ADDR_PHASE_CNT, 0, 1, "PHASE_CNT 0");
+  wr_expect(ADDR_PHASE_CNT, NUM_PHASES + 1, 1, "PHASE_CNT above the build");
+  wr_expect(ADDR_PHASE_CNT, 1, 0, "PHASE_CNT 1");
+  wr_expect(ADDR_PHASE_CNT, NUM_PHASES, 0, "PHASE_CNT back");
+  wr_expect(ADDR_TOFF_MIN, DT_RISE_RESET + DT_FALL_RESET - 1, 1, "TOFF_MIN below the dead times");
+  wr_expect(ADDR_TOFF_MIN, DT_RISE_RESET + DT_FALL_RESET, 0, "TOFF_MIN at the dead times");
+  wr_expect(ADDR_DT_RISE, DT_RISE_RESET + 1, 1, "DT_RISE past TOFF_MIN");
+  wr_expect(ADDR_DT_FALL, DT_FALL_RESET + 1, 1, "DT_FALL past TOFF_MIN");
+  wr_expect(ADDR_DT_RISE, DT_RISE_RESET - 1, 0, "DT_RISE lower");
+  wr_expect(ADDR_DT_FALL, DT_FALL_RESET + 1, 0, "DT_FALL into the freed step");
+  wr_expect(ADDR_TOFF_MIN, TOFF_MIN_RESET, 0, "TOFF_MIN back");
+  wr_expect(ADDR_DUTY_MIN, 32'hE001, 1, "DUTY_MIN above DUTY_MAX");
+  wr_expect(ADDR_DUTY_MIN, 32'h1000, 0, "DUTY_MIN");
+  wr_expect(ADDR_DUTY_MAX, 32'h0FFF, 1, "DUTY_MAX below DUTY_MIN");
+  wr_expect(ADDR_DUTY_MAX, 32'h1000, 0, "DUTY_MAX at DUTY_MIN");
+  wr_expect(ADDR_IFILT_SHIFT, 11, 1, "IFILT_SHIFT 11");
+  wr_expect(ADDR_IFILT_SHIFT, 10, 0, "IFILT_SHIFT 10");
+  rd_expect(ADDR_VID_TARGET, VID_MAX_RESET, '1, 0, "VID_TARGET after refused writes");
+  rd_expect(ADDR_VID_SLEW, 424, '1, 0, "VID_SLEW after refused writes");
+  rd_expect(ADDR_SS_SLEW, 1, '1, 0, "SS_SLEW after refused writes");
+  rd_expect(ADDR_VID_MAX, 4095, '1, 0, "VID_MAX after refused writes");
+  rd_expect(ADDR_PERIOD, PERIOD_RESET, '1, 0, "PERIOD after refused writes");
+  rd_expect(ADDR_PHASE_CNT, NUM_PHASES, '1, 0, "PHASE_CNT after refused writes");
+  rd_expect(ADDR_DT_RISE, DT_RISE_RESET - 1, '1, 0, "DT_RISE after refused writes");
+  rd_expect(ADDR_DT_FALL, DT_FALL_RESET + 1, '1, 0, "DT_FALL after refused writes");
+  rd_expect(ADDR_TOFF_MIN, TOFF_MIN_RESET, '1, 0, "TOFF_MIN after refused writes");
+  rd_expect(ADDR_DUTY_MIN, 32'h1000, '1, 0, "DUTY_MIN after refused writes");
+  rd_expect(ADDR_DUTY_MAX, 32'h1000, '1, 0, "DUTY_MAX after refused writes");
+  rd_expect(ADDR_IFILT_SHIFT, 10, '1, 0, "IFILT_SHIFT after refused writes");
+
+  // coefficient bank in use
+  for (int i = 0; i < 7; i++) begin
+    wr_expect(slot(ADDR_COEF_BASE, i), 32'h12_3456, 1, "coefficient of bank 0 in use");
+    wr_expect(slot(ADDR_COEF_BASE, 8 + i), 32'h12_3456, 0, "coefficient of idle bank 1");
+  end
+  wr_expect(ADDR_COEF_SEL, 1, 0, "COEF_SEL 1");
+  wait_cycles(64);
+  for (int i = 0; i < 7; i++) begin
+    wr_expect(slot(ADDR_COEF_BASE, 8 + i), 0, 1, "coefficient of bank 1 in use");
+    wr_expect(slot(ADDR_COEF_BASE, i), 32'hFF_FFFE, 0, "coefficient of idle bank 0");
+    rd_expect(slot(ADDR_COEF_BASE, i), 32'hFF_FFFE, '1, 0, "coefficient of bank 0");
+    rd_expect(slot(ADDR_COEF_BASE, 8 + i), 32'h12_3456, '1, 0, "coefficient of bank 1");
+  end
+  rd_expect(ADDR_COMP_STATUS, 1, 32'h1, 0, "COMP_STATUS bank");
+endtask
+
+task automatic test_main_reg_irq();
+  logic [31:0] data;
+  u_apb.gap = 0;
+
+  // RAMP_DONE from a target write equal to the ramp code of an idle rail
+  wr("IRQ_ENABLE", 0);
+  wr("VID_TARGET", 0);
+  wait_cycles(4);
+  expect_reg("IRQ_STATUS", 32'h1, 32'h1);
+  if (irq !== 1'b0) tb_error("IRQ high with every enable clear");
+  wr("IRQ_ENABLE", 32'h1);
+  wait_cycles(2);
+  if (irq !== 1'b1) tb_error("IRQ low with RAMP_DONE set and enabled");
+
+  // W1C: writing zero keeps, writing one clears
+  wr("IRQ_STATUS", 32'h1FE);
+  expect_reg("IRQ_STATUS", 32'h1, 32'h1);
+  wr("IRQ_STATUS", 32'h1);
+  expect_reg("IRQ_STATUS", 32'h0, 32'h1);
+  wait_cycles(2);
+  if (irq !== 1'b0) tb_error("IRQ still high after the clear");
+
+  // enable follows
+  wr("VID_TARGET", 0);
+  wait_cycles(4);
+  if (irq !== 1'b1) tb_error("IRQ low after a second RAMP_DONE");
+  wr("IRQ_ENABLE", 32'h1FE);
+  wait_cycles(2);
+  if (irq !== 1'b0) tb_error("IRQ high with RAMP_DONE disabled");
+  expect_reg("IRQ_STATUS", 32'h1, 32'h1);
+  wr("IRQ_STATUS", 32'h1FF);
+  expect_reg("IRQ_STATUS", 32'h0, 32'h1FF);
+
+  // CAL_ERR from lines that never answer, summarized in IRQ_STATUS
+  for (int k = 0; k < NUM_PHASES; k++) dl_meas_override[k] = -2;
+  wait_cycles(2 * NUM_PHASES * (CAL_TIMEOUT + CAL_INTERVAL_RESET + 8) + 64);
+  expect_reg("CAL_ERR", (32'd1 << NUM_PHASES) - 1, '1);
+  expect_reg("IRQ_STATUS", 32'h10, 32'h10);
+  for (int k = 0; k < NUM_PHASES; k++) dl_meas_override[k] = -1;
+endtask
+
+task automatic test_main_reg_hold();
+  logic [31:0] data;
+  int period_cycles;
+  int new_count;
+  period_cycles = PERIOD_RESET / 32 + 1;
+  new_count = (NUM_PHASES > 1) ? NUM_PHASES - 1 : 1;
+
+  // a write without HOLD lands within two periods
+  wr("PERIOD", 20000);
+  expect_reg("PERIOD", 20000, '1);
+  wait_cycles(2 * period_cycles + 32);
+  expect_reg("ACTIVE_PERIOD", 20000, '1);
+
+  // HOLD keeps the active copy across many boundaries
+  wr("CTRL", CTRL_RESET | (1 << CTRL_HOLD));
+  wr("PERIOD", PERIOD_RESET);
+  wr("PHASE_CNT", new_count);
+  wr("LOADLINE", 55);
+  wait_cycles(6 * 20000 / 32);
+  expect_reg("ACTIVE_PERIOD", 20000, '1);
+  expect_reg("ACTIVE_PH", NUM_PHASES, '1);
+  expect_reg("PERIOD", PERIOD_RESET, '1);
+  expect_reg("PHASE_CNT", new_count, '1);
+  expect_reg("LOADLINE", 55, '1);
+
+  // the group lands together after the release
+  wr("CTRL", CTRL_RESET);
+  for (int waited = 0; waited < 3 * 20000 / 32; waited += 8) begin
+    rd("ACTIVE_PERIOD", data);
+    if (data == PERIOD_RESET) break;
+    wait_cycles(4);
+  end
+  expect_reg("ACTIVE_PERIOD", PERIOD_RESET, '1);
+  expect_reg("ACTIVE_PH", new_count, '1);
+endtask
+
+// FIRMWARE BRING-UP
+// Current-sense errors of the ADC models, and the correction firmware would program for them.
+function automatic void iadc_errors_set();
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    iadc_offset[k]   = real'((k % 5) - 2);
+    iadc_gain_err[k] = 0.01 * real'((k % 3) - 1);
+  end
+endfunction
+
+task automatic iadc_correction_write();
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    int offset;
+    int gain;
+    offset = IADC_ZERO + int'(iadc_offset[k]);
+    // 0.1 A per code is 6.4 LSB of 1/64 A
+    gain   = int'(4096.0 * 6.4 / (1.0 + iadc_gain_err[k]));
+    wr($sformatf("IOFFSET[%0d]", k), offset);
+    wr($sformatf("IGAIN[%0d]", k), gain);
+  end
+endtask
+
+task automatic loop_report(input string what);
+  logic [31:0] comp;
+  logic [31:0] vid;
+  logic [31:0] total;
+  rd("COMP_STATUS", comp);
+  rd("VID_STATUS", vid);
+  rd("ITOTAL", total);
+  tb_info($sformatf(
+          "%s: bank %0d, duty %0d, ramp %0d, reference %0d, ITOTAL %.2f A, output %.1f mV",
+          what,
+          comp[0],
+          comp[31:16],
+          vid[11:0],
+          vid[27:16],
+          real'(signed'(total[19:0])) / 64.0,
+          vout * 1000.0
+          ));
+endtask
+
+task automatic bring_up(input int ss_slew, input int max_wait, output bit ok);
+  int state;
+  iadc_errors_set();
+  iadc_correction_write();
+  run_case(repo_path($sformatf("dv/tests/cases/main_comp_n%0d.txt", NUM_PHASES)));
+  wr("SS_SLEW", ss_slew);
+  wr("IRQ_STATUS", 32'h1FF);
+  wr("IRQ_ENABLE", 32'h1 << IRQ_RAMP_DONE | 32'h1 << IRQ_FAULT);
+  wait_cycles(64);
+  loop_report("before enable");
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN));
+  wait_rail(RAIL_RUN, max_wait, ok);
+  loop_report("after soft start");
+  if (!ok) begin
+    rail_state(state);
+    tb_error(
+        $sformatf(
+        "rail not in run after %0d cycles (state %0d, vout %.1f mV)", max_wait, state, vout * 1000.0
+        ));
+  end
+endtask
+
+// Measures the output over a window and checks it against a band around the expected level.
+task automatic regulation_check(input real expect_mv, input real band_mv, input int cycles,
+                                input string what);
+  real sum;
+  real low;
+  real high;
+  sum  = 0.0;
+  low  = 1.0e9;
+  high = -1.0e9;
+  for (int i = 0; i < cycles; i++) begin
+    @(posedge clk);
+    sum += vout;
+    if (vout < low) low = vout;
+    if (vout > high) high = vout;
+  end
+  tb_info($sformatf(
+          "%s: mean %.2f mV, min %.2f mV, max %.2f mV, expected %.2f mV",
+          what,
+          sum / cycles * 1000.0,
+          low * 1000.0,
+          high * 1000.0,
+          expect_mv
+          ));
+  if (low * 1000.0 < expect_mv - band_mv || high * 1000.0 > expect_mv + band_mv)
+    tb_error($sformatf(
+             "%s: output %.2f..%.2f mV outside %.2f +/- %.1f mV",
+             what,
+             low * 1000.0,
+             high * 1000.0,
+             expect_mv,
+             band_mv
+             ));
+endtask
+
+task automatic test_main_bringup();
+  bit ok;
+  logic [31:0] data;
+  int steps[$];
+  int last_code;
+  int start_cycle;
+  int irq_cycle;
+  real per_phase;
+  int itotal;
+  int ramp;
+  int reference;
+  int droop;
+
+  per_phase = 5.0;
+  load_set(per_phase * NUM_PHASES);
+  stats_clear();
+  bring_up(40, 400_000, ok);
+  if (!ok) return;
+  expect_reg("IRQ_STATUS", 32'h1, 32'h3);
+  expect_reg("VID_STATUS", BOOT_VID_RESET, 32'hFFF);
+  tb_info($sformatf(
+          "soft start done: min inductor current %.2f A, output %.1f mV", il_min[0], vout * 1000.0
+          ));
+
+  // steady state at the boot level
+  wait_us(40.0);
+  regulation_check(800.0, 10.0, 20 * 425, "regulation at 800 mV");
+
+  // RAMP 800 TO 900 MV AT 10 MV/US
+  wr("IRQ_STATUS", 32'h1FF);
+  wait_cycles(2);
+  if (irq !== 1'b0) tb_error("IRQ high after clearing every status bit");
+  last_code = int'(ref_code);
+  wr("VID_TARGET", 32'h0708);
+  wr("VID_SLEW", 20);
+  start_cycle = cycle;
+  irq_cycle   = -1;
+  while (cycle - start_cycle < 8000) begin
+    @(posedge clk);
+    if (int'(ref_code) != last_code) begin
+      if (int'(ref_code) != last_code + 1)
+        tb_error($sformatf("reference code jumped from %0d to %0d", last_code, ref_code));
+      steps.push_back(cycle);
+      last_code = int'(ref_code);
+    end
+    if (irq === 1'b1 && irq_cycle < 0) irq_cycle = cycle;
+  end
+  if (steps.size() != 200) begin
+    tb_error($sformatf("ramp took %0d code steps, expected 200", steps.size()));
+  end else begin
+    // step n lands ceil(21.25 n) cycles after the ramp starts, so the spacing is fixed exactly
+    int mismatches;
+    mismatches = 0;
+    for (int n = 2; n <= 200; n++) begin
+      int expect_gap;
+      expect_gap = (425 * n + 19) / 20 - (425 + 19) / 20;
+      if (steps[n-1] - steps[0] != expect_gap) mismatches++;
+    end
+    tb_info($sformatf(
+            "ramp: 200 steps over %0d cycles, %.3f cycles per code, %0d off the accumulator pattern",
+            steps[199] - steps[0],
+            real'(steps[199] - steps[0]) / 199.0,
+            mismatches
+            ));
+    if (mismatches != 0)
+      tb_error($sformatf("%0d ramp steps off the 21.25-cycle pattern", mismatches));
+    if (irq_cycle < 0) tb_error("RAMP_DONE did not raise the interrupt");
+    else begin
+      tb_info($sformatf("interrupt %0d cycles after the last reference step", irq_cycle - steps[199]
+              ));
+      if (irq_cycle < steps[199] - 6 || irq_cycle > steps[199] + 6)
+        tb_error($sformatf("interrupt at %0d, last code at %0d", irq_cycle, steps[199]));
+    end
+  end
+  expect_reg("IRQ_STATUS", 32'h1, 32'h1);
+  expect_reg("VID_STATUS", 32'h0708_0708, 32'h0FFF_0FFF);
+
+  // steady state at the new level
+  wait_us(30.0);
+  regulation_check(900.0, 10.0, 20 * 425, "regulation at 900 mV");
+
+  // LOAD LINE
+  wr("LOADLINE", 80);
+  load_ramp(per_phase * 3.0 * NUM_PHASES, 40 * 425);
+  wait_us(100.0);
+  rd("ITOTAL", data);
+  itotal = int'(signed'(data[19:0]));
+  rd("VID_STATUS", data);
+  ramp = int'(data[11:0]);
+  reference = int'(data[27:16]);
+  droop = (itotal > 0 ? itotal : 0) * 80 * 1311 >>> 22;
+  tb_info($sformatf(
+          "load line: load %.1f A, ITOTAL %.2f A, ramp %0d, reference %0d, droop %0d codes (%.1f mV)",
+          load_now,
+          itotal / 64.0,
+          ramp,
+          reference,
+          droop,
+          droop * 0.5
+          ));
+  if (reference < ramp - droop - 2 || reference > ramp - droop + 2)
+    tb_error($sformatf("reference %0d, expected %0d - %0d", reference, ramp, droop));
+  if (itotal / 64.0 < load_now * 0.95 || itotal / 64.0 > load_now * 1.05)
+    tb_error($sformatf("ITOTAL %.2f A for a %.2f A load", itotal / 64.0, load_now));
+  regulation_check((ramp - droop) * 0.5, 10.0, 10 * 425, "regulation with load line");
+  if (shoot_through != 0) tb_error("shoot-through seen");
+endtask
+
+// RESET TESTS
+task automatic test_main_rst_first_cycle();
+  logic [31:0] data;
+  bit err;
+
+  // setup phase in the last reset cycle, access phase right after edge 0
+  rst_n <= 0;
+  wait_cycles(5);
+  fork
+    begin
+      rst_n <= 1;
+      u_apb.read(ADDR_ID, data, err);
+    end
+  join
+  if (err || data !== ID_VALUE)
+    tb_error($sformatf("first read after reset: err %0d data %h", err, data));
+  if (u_apb.last_end != 1)
+    tb_error($sformatf("first transfer ended at edge %0d, expected 1", u_apb.last_end));
+
+  // write in the first cycle after reset
+  rst_n <= 0;
+  wait_cycles(5);
+  rst_n <= 1;
+  u_apb.write(ADDR_VID_SLEW, 99, err);
+  if (err) tb_error("first write after reset refused");
+  expect_reg("VID_SLEW", 99, '1);
+
+  // DVFS request valid at edge 0
+  rst_n <= 0;
+  wait_cycles(5);
+  fork
+    rst_n <= 1;
+    u_dvfs.request(12'd1234);
+  join
+  if (u_dvfs.last_accept != 0)
+    tb_error($sformatf("DVFS accepted at edge %0d, expected 0", u_dvfs.last_accept));
+  expect_reg("VID_TARGET", 1234, '1);
+  expect_reg("VID_SLEW", VID_SLEW_RESET, '1);
+endtask
+
+task automatic test_main_rst_traffic();
+  bit ok;
+  bit err;
+  logic [31:0] data;
+
+  load_set(3.0 * NUM_PHASES);
+  bring_up(100, 300_000, ok);
+  if (!ok) return;
+  wr("VID_TARGET", 1900);
+
+  // reset mid-ramp with a write in its access phase and a DVFS request waiting
+  wait_cycles(1000);
+  u_dvfs.max_wait = 1000;
+  fork
+    begin
+      u_apb.write(ADDR_VID_SLEW, 300, err);
+      if (!u_apb.aborted) tb_error("APB write finished across the reset");
+    end
+    begin
+      @(posedge clk);
+      u_dvfs.request(12'd1000);
+    end
+    begin
+      @(posedge clk);
+      rst_n <= 0;
+      repeat (20) @(posedge clk);
+      rst_n <= 1;
+    end
+  join
+  if (hs_en !== '0 || ls_en !== '0) tb_error("gates on after the reset");
+  expect_reg("VID_SLEW", VID_SLEW_RESET, '1);
+  expect_reg("CTRL", CTRL_RESET, '1);
+  rd("VID_TARGET", data);
+  if (data != 1000)
+    tb_error($sformatf("DVFS request held across reset not taken after it, VID_TARGET %0d", data));
+  wait_cycles(2000);
+  if (hs_en !== '0 || ls_en !== '0) tb_error("gates on with the rail off after reset");
+  u_dvfs.max_wait = 64;
+endtask
+
+// DVFS TESTS
+task automatic test_main_dvfs_race();
+  bit err;
+  int target;
+  int apb_end;
+  logic [31:0] data;
+  wr("IRQ_STATUS", 32'h1FF);
+
+  // the DVFS request raised in the setup cycle of the write meets it at the access edge
+  fork
+    u_apb.write(ADDR_VID_TARGET, 700, err);
+    begin
+      @(posedge clk);
+      u_dvfs.request(12'd555);
+    end
+  join
+  if (err) tb_error("APB write refused in the race");
+  if (u_apb.last_end != u_dvfs.last_accept)
+    tb_error($sformatf(
+             "write ended at %0d, request accepted at %0d", u_apb.last_end, u_dvfs.last_accept));
+  expect_reg("VID_TARGET", 555, '1);
+  expect_reg("IRQ_STATUS", 32'h1 << IRQ_DVFS_CONFLICT, 32'h1 << IRQ_DVFS_CONFLICT);
+
+  // one edge apart: the later one wins, no conflict
+  wr("IRQ_STATUS", 32'h1FF);
+  fork
+    u_apb.write(ADDR_VID_TARGET, 701, err);
+    begin
+      @(posedge clk);
+      @(posedge clk);
+      u_dvfs.request(12'd556);
+    end
+  join
+  expect_reg("VID_TARGET", 556, '1);
+  fork
+    u_dvfs.request(12'd557);
+    begin
+      @(posedge clk);
+      u_apb.write(ADDR_VID_TARGET, 702, err);
+    end
+  join
+  expect_reg("VID_TARGET", 702, '1);
+  expect_reg("IRQ_STATUS", 0, 32'h1 << IRQ_DVFS_CONFLICT);
+
+  // clamp to VID_MAX
+  u_dvfs.request(12'd4000);
+  expect_reg("VID_TARGET", VID_MAX_RESET, '1);
+endtask
+
+task automatic test_main_dvfs_softstart();
+  bit ok;
+  int state;
+  logic [31:0] data;
+  load_set(2.0 * NUM_PHASES);
+  iadc_errors_set();
+  iadc_correction_write();
+  run_case(repo_path($sformatf("dv/tests/cases/main_comp_n%0d.txt", NUM_PHASES)));
+  wr("SS_SLEW", 40);
+  wr("IRQ_STATUS", 32'h1FF);
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN));
+  wait_rail(RAIL_SOFT, 100_000, ok);
+  if (!ok) begin
+    tb_error("rail never reached soft start");
+    return;
+  end
+  wait_us(10.0);
+  u_dvfs.request(12'd1400);
+  wait_rail(RAIL_RUN, 200_000, ok);
+  if (!ok) begin
+    tb_error("rail never reached run");
+    return;
+  end
+  expect_reg("VID_STATUS", 1400, 32'hFFF);
+  expect_reg("VID_TARGET", 1400, '1);
+  expect_reg("IRQ_STATUS", 32'h1, 32'h3);
+  wait_us(30.0);
+  regulation_check(700.0, 10.0, 10 * 425, "regulation after a DVFS request in soft start");
+endtask
+
+// ENABLE INTO A CHARGED OUTPUT
+task automatic prebias_run(input real volts, input int ss_slew, input real per_phase);
+  bit ok;
+  logic [31:0] data;
+  real low;
+  apply_reset(10);
+  plant_precharge(volts);
+  load_set(per_phase * NUM_PHASES);
+  stats_clear();
+  bring_up(ss_slew, 400_000, ok);
+  rd("STATUS", data);
+  if (data[STATUS_FAULT]) tb_error($sformatf("fault at a %.2f V start", volts));
+  low = 1.0e9;
+  for (int k = 0; k < NUM_PHASES; k++) if (il_min[k] < low) low = il_min[k];
+  tb_info($sformatf(
+          "start into %.2f V: lowest inductor current %.2f A, lowest output %.1f mV",
+          volts,
+          low,
+          vout_min * 1000.0
+          ));
+  if (low < -6.0) tb_error($sformatf("reverse current %.2f A at a %.2f V start", low, volts));
+  if (volts > 0.1 && vout_min < (volts < 0.8 ? volts : 0.8) - 0.05)
+    tb_error($sformatf("output pulled from %.2f V to %.1f mV at start", volts, vout_min * 1000.0));
+  if (ok) begin
+    wait_us(20.0);
+    regulation_check(800.0, 10.0, 10 * 425, $sformatf("regulation after a %.2f V start", volts));
+  end
+endtask
+
+task automatic test_main_prebias();
+  prebias_run(0.0, 40, 0.5);
+  prebias_run(0.6, 40, 0.5);
+
+  // The ramp down from above BOOT_VID is slow enough for the load alone to discharge the output.
+  prebias_run(0.95, 4, 1.0);
+endtask
+
+// DISPATCH
+task automatic run_main_test(input string name, output bit found);
+  found = 1;
+  case (name)
+    "main_reg_reset": test_main_reg_reset();
+    "main_reg_access": test_main_reg_access();
+    "main_reg_pslverr": test_main_reg_pslverr();
+    "main_reg_irq": test_main_reg_irq();
+    "main_reg_hold": test_main_reg_hold();
+    "main_bringup": test_main_bringup();
+    "main_rst_first_cycle": test_main_rst_first_cycle();
+    "main_rst_traffic": test_main_rst_traffic();
+    "main_dvfs_race": test_main_dvfs_race();
+    "main_dvfs_softstart": test_main_dvfs_softstart();
+    "main_prebias": test_main_prebias();
+    default: found = 0;
+  endcase
+endtask

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run the tests of dv/tests.list for one build and print the tally."""
 import argparse
+import concurrent.futures
 import pathlib
 import subprocess
 import sys
@@ -31,6 +32,7 @@ def main():
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--only", default="")
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
 
     tests = load(args.list, args.build)
@@ -41,31 +43,39 @@ def main():
 
     logdir = pathlib.Path(args.bdir) / "logs"
     logdir.mkdir(parents=True, exist_ok=True)
-    passed = failed = known = 0
-    for name, status, command in tests:
+
+    def run(test):
+        name, status, command = test
         command = command.format(build=args.build, bdir=args.bdir)
         start = time.time()
-        log = logdir / f"{name}.log"
         try:
             result = subprocess.run(command, shell=True, stdout=subprocess.PIPE,
                                     stderr=subprocess.STDOUT, text=True,
                                     timeout=args.timeout)
             output, code = result.stdout, result.returncode
         except subprocess.TimeoutExpired as error:
-            output, code = (error.stdout or "") + "\nwall-clock time-out\n", 124
-        log.write_text(output)
+            output = (error.stdout or b"")
+            if isinstance(output, bytes):
+                output = output.decode(errors="replace")
+            output, code = output + "\nwall-clock time-out\n", 124
+        (logdir / f"{name}.log").write_text(output)
         lines = [l for l in output.splitlines() if l.strip()]
         ok = code == 0 and bool(lines) and lines[-1].strip() == "TEST PASSED"
-        verdict = "PASS" if ok else "FAIL"
-        if status == "known":
-            verdict = "KNOWN-PASS" if ok else "KNOWN"
-            known += 1
-        elif ok:
-            passed += 1
-        else:
-            failed += 1
         tail = "" if ok else f"  ({lines[-1].strip() if lines else 'no output'})"
-        print(f"{verdict:10s} {name} [{time.time() - start:.0f}s]{tail}", flush=True)
+        return name, status, ok, time.time() - start, tail
+
+    passed = failed = known = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for name, status, ok, seconds, tail in pool.map(run, tests):
+            verdict = "PASS" if ok else "FAIL"
+            if status == "known":
+                verdict = "KNOWN-PASS" if ok else "KNOWN"
+                known += 1
+            elif ok:
+                passed += 1
+            else:
+                failed += 1
+            print(f"{verdict:10s} {name} [{seconds:.0f}s]{tail}", flush=True)
     if known:
         print(f"{known} known issues run, not counted")
     print(f"{passed} passed, {failed} failed")

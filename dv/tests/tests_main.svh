@@ -136,6 +136,22 @@ function automatic bit addr_mapped(addr_t addr);
   return 0;
 endfunction
 
+// Per-phase slot of a phase the build lacks.
+function automatic bit phase_absent(addr_t addr);
+  addr_t base[7] = '{
+      ADDR_IOFFSET_BASE,
+      ADDR_IGAIN_BASE,
+      ADDR_IPHASE_BASE,
+      ADDR_TELEM_PH_I_BASE,
+      ADDR_TELEM_PH_MIN_BASE,
+      ADDR_TELEM_PH_MAX_BASE,
+      ADDR_DL_SCALE_BASE
+  };
+  foreach (base[i])
+    if (addr >= slot(base[i], NUM_PHASES) && addr < slot(base[i], MAX_PHASES)) return 1;
+  return 0;
+endfunction
+
 // APB ACCESS WITH AN EXPECTED RESPONSE
 task automatic wr_expect(input addr_t addr, input logic [31:0] data, input bit expect_err,
                          input string what);
@@ -252,12 +268,14 @@ task automatic test_main_reg_access();
     entry = reg_table[i];
     if (entry.access != ACC_RO) continue;
     addr = addr_of(entry.name);
-    wr_expect(addr, 32'hFFFF_FFFF, 1, {entry.name, " (read-only)"});
+    wr_expect(addr, 32'hFFFF_FFFF, !phase_absent(addr), {entry.name, " (read-only)"});
   end
   rd_expect(ADDR_ID, ID_VALUE, '1, 0, "ID after write");
+
+  // registers of phases the build lacks ignore writes without an error
   for (int k = 0; k < MAX_PHASES; k++) begin
-    wr_expect(slot(ADDR_TELEM_PH_I_BASE, k), '1, 1, "TELEM_PH_I (read-only)");
-    wr_expect(slot(ADDR_DL_SCALE_BASE, k), '1, 1, "DL_SCALE (read-only)");
+    wr_expect(slot(ADDR_TELEM_PH_I_BASE, k), '1, k < NUM_PHASES, "TELEM_PH_I (read-only)");
+    wr_expect(slot(ADDR_DL_SCALE_BASE, k), '1, k < NUM_PHASES, "DL_SCALE (read-only)");
   end
   for (addr_t a = ADDR_TELEM_IOUT; a <= ADDR_TELEM_VOUT_MAX; a += 4)
     wr_expect(a, '1, 1, "telemetry (read-only)");

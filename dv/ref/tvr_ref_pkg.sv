@@ -1,0 +1,488 @@
+package tvr_ref_pkg;
+  import tvr_pkg::*;
+  import tvr_reg_pkg::*;
+
+  // Model times count 1/16 fine step from edge 0, so one clock is 512 units.
+  localparam longint UNITS_PER_CYCLE = 512;
+  localparam longint HIST_DEPTH = 64;
+
+  // signed copies of the package constants
+  localparam longint LEAD = longint'(COMMIT_LEAD);
+  localparam longint ADVANCE = longint'(COMMIT_ADVANCE);
+  localparam longint LAT = longint'(ONTIME_LAT);
+  localparam longint TABLE_TIME = longint'(NUM_PHASES) + 6;
+  localparam int SLEW_STEP = int'(SLEW_DEN);
+
+  // IDEAL GATE EVENTS
+  typedef struct {
+    int          phase;
+    bit          hs;
+    bit          level;
+    longint      t;
+    longint      start;      // leading edge of the owning pulse
+    int unsigned index;      // master period of the owning pulse
+    longint      period;     // fine steps
+    int          active;     // active phase count
+    longint      dead;       // programmed dead time before a turn-on
+    longint      max_on;     // longest high-side on-time
+    bit          dual_edge;
+  } ref_event_t;
+
+  // PER-EDGE SAMPLE OF THE DUT INPUTS
+  typedef struct {
+    bit apb_write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    bit dvfs_accept;
+    logic [11:0] dvfs_code;
+    bit eadc_valid;
+    logic signed [7:0] eadc_data;
+  } ref_sample_t;
+
+  typedef struct {
+    longint period;
+    int phase_cnt;
+    bit dual_edge;
+    longint dt_rise;
+    longint dt_fall;
+    longint ton_min;
+    longint toff_min;
+    int loadline;
+  } ref_cfg_t;
+
+  typedef struct {
+    int phase;
+    int unsigned index;
+    longint start;
+    ref_cfg_t cfg;
+    longint ton_raw;
+    bit next_known;
+    longint next_start;
+    int stage;  // dual edge: 0 LS off, 1 HS on, 2 HS off pending
+    longint ls_off;
+  } ref_pulse_t;
+
+  // SHARED STATE
+  ref_event_t events[$];  // committed ideal edges, drained by tvr_edge_checker
+  longint ref_cycle;  // index of the newest edge, -1 in reset
+
+  // edge checker control and results
+  bit chk_armed;
+  longint chk_arm_cycle;
+  longint chk_edges;
+  real chk_worst_fs;
+  int chk_errors;
+  string chk_first_error;
+  longint chk_spacing_checks;
+  longint chk_dead_checks;
+
+  function automatic longint recip(int n);
+    return longint'(recip_of(ph_cnt_t'(n)));
+  endfunction
+
+  // Offset of phase k in 1/16 fs.
+  function automatic longint offset(int k, longint period, int n);
+    return (longint'(k) * period * recip(n) + (64'sd1 <<< 19)) >>> 20;
+  endfunction
+
+  class tvr_ref_model;
+
+    // REGISTER COPIES
+    ref_cfg_t shadow;
+    ref_cfg_t active;
+    bit en;
+    bit hold;
+    bit open_loop;
+    int duty_ol;
+    int vid_slew;
+    int ss_slew;
+    int boot_vid;
+    int vid_max;
+
+    // TIME BASE
+    longint n;
+    int unsigned index;  // newest master period with known pulses
+    longint t0_next;  // start of the period after it, fine steps
+    longint commit_cycle;
+    longint table_write;  // edge of the newest PERIOD or PHASE_CNT write
+    int commits;
+    int skipped;
+    int ambiguous;
+    longint commit_edges[$];
+
+    // DUTY REGISTER, value after each edge
+    int duty_after[int'(HIST_DEPTH)];
+    longint open_since;  // first edge of the present open-loop stretch
+
+    // PULSES WAITING FOR THEIR HIGH-SIDE TURN-OFF
+    ref_pulse_t pending[$];
+    int unsigned clamped_to_lead;  // turn-offs placed at c + LEAD
+    int unsigned clamped_to_next;  // turn-offs held by the next leading edge
+
+    // SETPOINT
+    bit sp_valid;
+    bit sp_soft;
+    int sp_r;
+    int sp_t;
+    int sp_acc;
+    longint sp_done_next;
+    longint sp_done[$];  // edges at which RAMP_DONE is set
+    int r_after[int'(HIST_DEPTH)];
+    longint dvfs_conflicts;
+
+    // ERROR SAMPLES
+    longint capture_edges[$];
+    int capture_values[$];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      shadow.period = longint'(PERIOD_RESET);
+      shadow.phase_cnt = int'(NUM_PHASES);
+      shadow.dual_edge = 0;
+      shadow.dt_rise = longint'(DT_RISE_RESET);
+      shadow.dt_fall = longint'(DT_FALL_RESET);
+      shadow.ton_min = longint'(TON_MIN_RESET);
+      shadow.toff_min = longint'(TOFF_MIN_RESET);
+      shadow.loadline = int'(LOADLINE_RESET);
+      active = shadow;
+      en = CTRL_RESET[CTRL_EN];
+      hold = CTRL_RESET[CTRL_HOLD];
+      open_loop = CTRL_RESET[CTRL_OPEN_LOOP];
+      duty_ol = int'(DUTY_OL_RESET);
+      vid_slew = int'(VID_SLEW_RESET);
+      ss_slew = int'(SS_SLEW_RESET);
+      boot_vid = int'(BOOT_VID_RESET);
+      vid_max = int'(VID_MAX_RESET);
+      n = -1;
+      index = 0;
+      table_write = -1000;
+      commits = 0;
+      skipped = 0;
+      ambiguous = 0;
+      commit_edges.delete();
+      foreach (duty_after[i]) duty_after[i] = 0;
+      open_since = -1;
+      pending.delete();
+      clamped_to_lead = 0;
+      clamped_to_next = 0;
+      sp_valid = 0;
+      sp_soft = 0;
+      sp_done.delete();
+      sp_done_next   = -1;
+      dvfs_conflicts = 0;
+      capture_edges.delete();
+      capture_values.delete();
+      events.delete();
+    endfunction
+
+    // PERIOD 0, set up at edge 0
+    function void start();
+      longint t0 = longint'(FIRST_START) * 32;
+      add_pulses(0, t0);
+      t0_next = t0 + active.period;
+      commit_cycle = (t0_next >>> 5) - ADVANCE;
+    endfunction
+
+    // The on-time at decision edge c is known only in open loop.
+    function bit duty_known(longint c);
+      return open_since >= 0 && c - LAT >= open_since;
+    endfunction
+
+    function int duty_used(longint c);
+      if (c - LAT < 0) return 0;
+      return duty_after[int'((c-LAT)%HIST_DEPTH)];
+    endfunction
+
+    function longint ton_raw_of(longint c, longint period);
+      return (longint'(duty_used(c)) * period) >>> 12;
+    endfunction
+
+    function void push_event(ref_pulse_t p, bit hs, bit level, longint t, longint dead);
+      ref_event_t e;
+      e.phase = p.phase;
+      e.hs = hs;
+      e.level = level;
+      e.t = t;
+      e.start = p.start;
+      e.index = p.index;
+      e.period = p.cfg.period;
+      e.active = p.cfg.phase_cnt;
+      e.dead = dead;
+      e.max_on = 16 * (p.cfg.period - p.cfg.toff_min);
+      e.dual_edge = p.cfg.dual_edge;
+      events.push_back(e);
+    endfunction
+
+    // New pulses of period m starting at t0 (fine steps), with the active configuration.
+    function void add_pulses(int unsigned m, longint t0);
+      for (int k = 0; k < active.phase_cnt; k++) begin
+        ref_pulse_t p;
+        p.phase = k;
+        p.index = m;
+        p.start = 16 * t0 + offset(k, active.period, active.phase_cnt);
+        p.cfg = active;
+        p.ton_raw = ton_raw_of(n + 1, active.period);
+        p.next_known = 0;
+        p.next_start = 0;
+        p.stage = 0;
+        p.ls_off = 0;
+        foreach (pending[i]) begin
+          if (pending[i].phase == k && pending[i].index + 1 == m) begin
+            pending[i].next_known = 1;
+            pending[i].next_start = p.start;
+          end
+        end
+        if (!active.dual_edge) begin
+          push_event(p, 0, 0, p.start, 0);
+          push_event(p, 1, 1, p.start + 16 * active.dt_rise, 16 * active.dt_rise);
+        end
+        pending.push_back(p);
+      end
+      // a phase dropped by this commit keeps S + 16P as its bound
+      foreach (pending[i]) begin
+        if (pending[i].index + 1 == m && pending[i].phase >= active.phase_cnt) begin
+          pending[i].next_known = 1;
+          pending[i].next_start = pending[i].start + 16 * pending[i].cfg.period;
+        end
+      end
+    endfunction
+
+    // COMMIT RULE, trailing-edge mode
+    function void decide(longint c);
+      int i = 0;
+      while (i < pending.size()) begin
+        ref_pulse_t p = pending[i];
+        longint ton;
+        longint e;
+        longint bound;
+        longint h;
+        if (active.period == p.cfg.period) p.ton_raw = ton_raw_of(c, p.cfg.period);
+        pending[i].ton_raw = p.ton_raw;
+        ton = p.ton_raw;
+        if (ton > 16 * (p.cfg.period - p.cfg.toff_min)) ton = 16 * (p.cfg.period - p.cfg.toff_min);
+        if (ton < 16 * p.cfg.ton_min) ton = 16 * p.cfg.ton_min;
+        if (ton > 16 * (p.cfg.period - p.cfg.toff_min)) ton = 16 * (p.cfg.period - p.cfg.toff_min);
+        e = p.start + 16 * p.cfg.dt_rise + ton;
+        bound = p.start + 16 * p.cfg.period;
+        if (p.next_known && p.next_start < bound) bound = p.next_start;
+        bound += 16 * (p.cfg.dt_rise - p.cfg.toff_min);
+        if (e > bound) e = bound;
+        if (p.cfg.dual_edge) begin
+          if (decide_dual(c, i, ton)) pending.delete(i);
+          else i++;
+          continue;
+        end
+        if ((e >>> 9) <= c + LEAD && duty_known(c)) begin
+          h = e;
+          if (h == bound && p.next_known && p.next_start < p.start + 16 * p.cfg.period)
+            clamped_to_next++;
+          if (h < (c + LEAD) * UNITS_PER_CYCLE) begin
+            h = (c + LEAD) * UNITS_PER_CYCLE;
+            clamped_to_lead++;
+          end
+          push_event(p, 1, 0, h, 0);
+          push_event(p, 0, 1, h + 16 * p.cfg.dt_fall, 16 * p.cfg.dt_fall);
+          pending.delete(i);
+        end else if ((e >>> 9) <= c + LEAD) begin
+          pending.delete(i);
+        end else begin
+          i++;
+        end
+      end
+    endfunction
+
+    // Dual edge: every edge is decided on its own with the newest on-time, and the
+    // interlock holds the high-side turn-on until DT_RISE after the low-side turn-off.
+    function bit decide_dual(longint c, int i, longint ton);
+      ref_pulse_t p = pending[i];
+      longint half = ton >>> 1;
+      longint centre = p.start + 8 * p.cfg.period;
+      longint e;
+      longint bound;
+      longint floor_time = (c + LEAD) * UNITS_PER_CYCLE;
+      if (!duty_known(c)) return 0;
+      if (p.stage == 0) begin
+        e = centre - half - 16 * p.cfg.dt_rise;
+        if ((e >>> 9) > c + LEAD) return 0;
+        if (e < floor_time) begin
+          e = floor_time;
+          clamped_to_lead++;
+        end
+        pending[i].ls_off = e;
+        pending[i].stage  = 1;
+        push_event(p, 0, 0, e, 0);
+        return 0;
+      end
+      if (p.stage == 1) begin
+        e = centre - half;
+        if ((e >>> 9) > c + LEAD) return 0;
+        if (e < floor_time) begin
+          e = floor_time;
+          clamped_to_lead++;
+        end
+        if (e < p.ls_off + 16 * p.cfg.dt_rise) e = p.ls_off + 16 * p.cfg.dt_rise;
+        pending[i].stage = 2;
+        push_event(p, 1, 1, e, 16 * p.cfg.dt_rise);
+        return 0;
+      end
+      e = centre + ton - half;
+      bound = p.start + 16 * p.cfg.period;
+      if (p.next_known && p.next_start < bound) bound = p.next_start;
+      bound -= 8 * p.cfg.toff_min;
+      if (e > bound) e = bound;
+      if ((e >>> 9) > c + LEAD) return 0;
+      if (e == bound && p.next_known && p.next_start < p.start + 16 * p.cfg.period)
+        clamped_to_next++;
+      if (e < floor_time) begin
+        e = floor_time;
+        clamped_to_lead++;
+      end
+      push_event(p, 1, 0, e, 0);
+      push_event(p, 0, 1, e + 16 * p.cfg.dt_fall, 16 * p.cfg.dt_fall);
+      return 1;
+    endfunction
+
+    function void commit(longint c);
+      bit busy;
+      busy = 0;
+      if (c > table_write && c <= table_write + TABLE_TIME + 2) begin
+        ambiguous++;
+        $display(
+            "tvr_ref_model: commit at edge %0d lies within the table time of a write at edge %0d",
+            c, table_write);
+      end
+      if (hold || busy) begin
+        skipped++;
+      end else begin
+        active = shadow;
+        commits++;
+        commit_edges.push_back(c);
+      end
+      index++;
+      add_pulses(index, t0_next);
+      t0_next += active.period;
+      commit_cycle = (t0_next >>> 5) - ADVANCE;
+    endfunction
+
+    // REGISTER WRITES, effective after the edge at which the access ends
+    function void write(longint c, logic [11:0] addr, logic [31:0] data);
+      case (addr)
+        ADDR_CTRL: begin
+          en = data[CTRL_EN];
+          hold = data[CTRL_HOLD];
+          open_loop = data[CTRL_OPEN_LOOP];
+        end
+        ADDR_PERIOD: begin
+          shadow.period = longint'(data[15:0]);
+          table_write   = c;
+        end
+        ADDR_PHASE_CNT: begin
+          shadow.phase_cnt = int'(data[3:0]);
+          table_write = c;
+        end
+        ADDR_PWM_MODE: shadow.dual_edge = data[MODE_DUAL_EDGE];
+        ADDR_DT_RISE: shadow.dt_rise = longint'(data[8:0]);
+        ADDR_DT_FALL: shadow.dt_fall = longint'(data[8:0]);
+        ADDR_TON_MIN: shadow.ton_min = longint'(data[9:0]);
+        ADDR_TOFF_MIN: shadow.toff_min = longint'(data[9:0]);
+        ADDR_LOADLINE: shadow.loadline = int'(data[9:0]);
+        ADDR_DUTY_OL: duty_ol = int'(data[15:0]);
+        ADDR_VID_SLEW: vid_slew = int'(data[8:0]);
+        ADDR_SS_SLEW: ss_slew = int'(data[8:0]);
+        ADDR_BOOT_VID: boot_vid = int'(data[11:0]);
+        ADDR_VID_MAX: vid_max = int'(data[11:0]);
+        default: ;
+      endcase
+    endfunction
+
+    // SETPOINT RAMP, from a synchronised rest point
+    function void sp_sync(int code, bit in_soft_start);
+      sp_valid = 1;
+      sp_soft = in_soft_start;
+      sp_r = code;
+      sp_t = code;
+      sp_acc = 0;
+      sp_done.delete();
+      sp_done_next = -1;
+      foreach (r_after[i]) r_after[i] = code;
+    endfunction
+
+    function void sp_step(longint c, ref_sample_t s);
+      int r_pre = sp_r;
+      int t_pre = sp_t;
+      bit target_write = 0;
+      int target = 0;
+      if (!sp_valid) return;
+      if (sp_r != sp_t) begin
+        int sum = sp_acc + (sp_soft ? ss_slew : vid_slew);
+        if (sum >= SLEW_STEP) begin
+          sp_r += (sp_t > sp_r) ? 1 : -1;
+          sp_acc = sum - SLEW_STEP;
+          if (sp_r == sp_t) begin
+            sp_done.push_back(c);
+            sp_soft = 0;
+          end
+        end else begin
+          sp_acc = sum;
+        end
+      end
+      if (sp_done_next == c) sp_done.push_back(c);
+      if (s.apb_write && s.addr == ADDR_VID_TARGET) begin
+        target_write = 1;
+        target = int'(s.wdata[11:0]);
+      end
+      if (s.dvfs_accept) begin
+        if (target_write) dvfs_conflicts++;
+        target_write = 1;
+        target = int'(s.dvfs_code);
+      end
+      if (target > vid_max) target = vid_max;
+      if (target_write) begin
+        if (r_pre == t_pre) sp_acc = 0;
+        sp_t = target;
+        if (sp_t == sp_r) sp_done_next = c + 1;
+      end
+      r_after[int'(c%HIST_DEPTH)] = sp_r;
+    endfunction
+
+    // R after edge c
+    function int sp_code(longint c);
+      return r_after[int'(c%HIST_DEPTH)];
+    endfunction
+
+    // ONE CLOCK EDGE
+    function void step(ref_sample_t s);
+      n++;
+      if (n == 0) start();
+
+      // duty register, open loop
+      duty_after[int'(n%HIST_DEPTH)] = open_loop ? duty_ol : duty_after[int'((n+HIST_DEPTH-1)%HIST_DEPTH)];
+      if (!open_loop) open_since = -1;
+      else if (open_since < 0) open_since = n;
+
+      decide(n);
+      if (n == commit_cycle) commit(n);
+
+      // setpoint uses the slews of the previous edge
+      sp_step(n, s);
+
+      if (s.apb_write) write(n, s.addr, s.wdata);
+      if (s.eadc_valid) begin
+        capture_edges.push_back(n);
+        capture_values.push_back(int'(s.eadc_data));
+      end
+    endfunction
+
+    // Edge at which the next commit point falls.
+    function longint next_commit();
+      return commit_cycle;
+    endfunction
+
+  endclass
+
+  tvr_ref_model model;
+
+endpackage

@@ -1,0 +1,265 @@
+module tvr_edge_checker
+  import tvr_pkg::*;
+  import tvr_ref_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  // Pin edges are handled this many cycles after the edge that launched them, so every
+  // delayed transition of a phase has arrived and they can be taken in time order.
+  localparam longint SETTLE = 4;
+  localparam real TOL = 1.0 / 32.0;  // one fine step, in cycles
+  // Calibration counts carry 6 fraction bits, so a scaled tap can land up to
+  // 1/64 tap early; this is the largest effect of that on a dead time.
+  localparam real SCALE_EPS = 1.0 / (64.0 * 40.0);
+
+  ref_event_t expect_q[NUM_PHASES][2][$];
+  tvr_tb_pkg::pin_edge_t pins[$];
+
+  bit hs_pin[NUM_PHASES];
+  bit ls_pin[NUM_PHASES];
+  bit started[NUM_PHASES];
+  longint first_start[NUM_PHASES];
+  real last_ls_off[NUM_PHASES];
+  real last_hs_off[NUM_PHASES];
+  real last_hs_on[NUM_PHASES];
+  real max_on[NUM_PHASES];
+  real lead_time[NUM_PHASES];
+  int unsigned lead_index[NUM_PHASES];
+  bit lead_valid[NUM_PHASES];
+  bit was_armed;
+
+  function automatic void fail(string msg);
+    if (chk_errors == 0) chk_first_error = msg;
+    chk_errors++;
+    if (chk_errors <= 10) $display("tvr_edge_checker: %s", msg);
+  endfunction
+
+  function automatic void clear_state();
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      expect_q[k][0].delete();
+      expect_q[k][1].delete();
+      started[k] = 0;
+      lead_valid[k] = 0;
+      last_ls_off[k] = -1.0e9;
+      last_hs_off[k] = -1.0e9;
+      last_hs_on[k] = -1.0e9;
+      max_on[k] = 1.0e9;
+    end
+  endfunction
+
+  // EXPECTED EDGES, kept in time order per phase and switch
+  function automatic void take_event(ref_event_t e);
+    int pos;
+    if (e.start < chk_arm_cycle * UNITS_PER_CYCLE) return;
+    if (!started[e.phase] || e.start < first_start[e.phase]) begin
+      started[e.phase] = 1;
+      first_start[e.phase] = e.start;
+    end
+    pos = expect_q[e.phase][e.hs].size();
+    while (pos > 0 && expect_q[e.phase][e.hs][pos-1].t > e.t) pos--;
+    expect_q[e.phase][e.hs].insert(pos, e);
+  endfunction
+
+  // ONE PIN EDGE, in time order
+  function automatic void take_pin(tvr_tb_pkg::pin_edge_t p, bit armed);
+    int k = p.phase;
+    real t = p.t_cyc;
+    ref_event_t e;
+    real error;
+    bit matched = 0;
+
+    // interlock at the pins
+    if (p.level && p.hs && ls_pin[k])
+      fail($sformatf("shoot-through: phase %0d high side on at %.4f", k, t));
+    if (p.level && !p.hs && hs_pin[k])
+      fail($sformatf("shoot-through: phase %0d low side on at %.4f", k, t));
+    if (p.hs) hs_pin[k] = p.level;
+    else ls_pin[k] = p.level;
+
+    if (!armed || !started[k]) return;
+    if (t * UNITS_PER_CYCLE < real'(first_start[k]) - 16.0) return;
+
+    // match against the model
+    while (expect_q[k][p.hs].size() > 0) begin
+      e = expect_q[k][p.hs][0];
+      error = t - real'(e.t) / UNITS_PER_CYCLE;
+      if (error > TOL + 1.0e-9) begin
+        fail($sformatf(
+             "phase %0d %s %s missing at %.4f (period %0d)",
+             k,
+             p.hs ? "HS" : "LS",
+             e.level ? "on" : "off",
+             real'(e.t) / UNITS_PER_CYCLE,
+             e.index
+             ));
+        void'(expect_q[k][p.hs].pop_front());
+        continue;
+      end
+      if (error < -TOL - 1.0e-9) break;
+      matched = 1;
+      void'(expect_q[k][p.hs].pop_front());
+      break;
+    end
+    if (!matched) begin
+      fail($sformatf(
+           "phase %0d %s %s at %.4f not in the schedule",
+           k,
+           p.hs ? "HS" : "LS",
+           p.level ? "on" : "off",
+           t
+           ));
+      return;
+    end
+    if (e.level != p.level) begin
+      fail($sformatf(
+           "phase %0d %s level %0d at %.4f, schedule has %0d",
+           k,
+           p.hs ? "HS" : "LS",
+           p.level,
+           t,
+           e.level
+           ));
+    end
+    chk_edges++;
+    if ((error < 0 ? -error : error) * 32.0 > chk_worst_fs)
+      chk_worst_fs = (error < 0 ? -error : error) * 32.0;
+
+    // dead time, on-time and spacing
+    if (p.level && p.hs) begin
+      chk_dead_checks++;
+      if (t - last_ls_off[k] < real'(e.dead) / UNITS_PER_CYCLE - SCALE_EPS)
+        fail($sformatf(
+             "phase %0d dead time %.4f before HS on at %.4f, programmed %.4f",
+             k,
+             t - last_ls_off[k],
+             t,
+             real'(e.dead) / UNITS_PER_CYCLE
+             ));
+      last_hs_on[k] = t;
+      max_on[k] = real'(e.max_on) / UNITS_PER_CYCLE;
+    end
+    if (p.level && !p.hs) begin
+      chk_dead_checks++;
+      if (t - last_hs_off[k] < real'(e.dead) / UNITS_PER_CYCLE - SCALE_EPS)
+        fail($sformatf(
+             "phase %0d dead time %.4f before LS on at %.4f, programmed %.4f",
+             k,
+             t - last_hs_off[k],
+             t,
+             real'(e.dead) / UNITS_PER_CYCLE
+             ));
+    end
+    if (!p.level && p.hs) begin
+      last_hs_off[k] = t;
+      if (t - last_hs_on[k] > max_on[k] + SCALE_EPS)
+        fail($sformatf(
+             "phase %0d HS on for %.4f cycles up to %.4f, maximum %.4f",
+             k,
+             t - last_hs_on[k],
+             t,
+             max_on[k]
+             ));
+    end
+    if (!p.level && !p.hs) begin
+      last_ls_off[k] = t;
+      lead_time[k]   = t;
+      lead_index[k]  = e.index;
+      lead_valid[k]  = 1;
+      // in dual-edge mode the low side turns off at an on-time dependent time
+      if (k > 0 && lead_valid[k-1] && lead_index[k-1] == e.index && !e.dual_edge) begin
+        real spacing = t - lead_time[k-1];
+        real ideal = real'(e.period) / (32.0 * e.active);
+        chk_spacing_checks++;
+        if (spacing - ideal > TOL + 1.0e-9 || ideal - spacing > TOL + 1.0e-9)
+          fail($sformatf(
+               "phases %0d and %0d lead %.4f apart in period %0d, P/N is %.4f",
+               k - 1,
+               k,
+               spacing,
+               e.index,
+               ideal
+               ));
+      end
+    end
+  endfunction
+
+  // Edges left over once the horizon has passed them.
+  function automatic void sweep(real horizon);
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      for (int hs = 0; hs < 2; hs++) begin
+        while (expect_q[k][hs].size() > 0 &&
+               real'(expect_q[k][hs][0].t) / UNITS_PER_CYCLE < horizon - TOL - 1.0e-9) begin
+          ref_event_t e = expect_q[k][hs].pop_front();
+          fail($sformatf(
+               "phase %0d %s %s missing at %.4f (period %0d)",
+               k,
+               hs != 0 ? "HS" : "LS",
+               e.level ? "on" : "off",
+               real'(e.t) / UNITS_PER_CYCLE,
+               e.index
+               ));
+        end
+      end
+    end
+  endfunction
+
+  // MAIN LOOP
+  ref_event_t stash[$];
+
+  function automatic void drain_pins(real horizon, bit armed);
+    while (tvr_tb_pkg::pin_edges.size() > 0) pins.push_back(tvr_tb_pkg::pin_edges.pop_front());
+    pins.sort() with (item.t_cyc);
+    while (pins.size() > 0 && pins[0].t_cyc < horizon) take_pin(pins.pop_front(), armed);
+  endfunction
+
+  always @(posedge clk) begin
+    real horizon;
+    horizon = real'(ref_cycle - SETTLE);
+    while (events.size() > 0) stash.push_back(events.pop_front());
+    if (!rst_n) begin
+      was_armed = 0;
+      clear_state();
+      stash.delete();
+      tvr_tb_pkg::pin_edges.delete();
+      for (int k = 0; k < NUM_PHASES; k++) begin
+        hs_pin[k] = 0;
+        ls_pin[k] = 0;
+      end
+    end else if (!chk_armed) begin
+      if (was_armed) begin
+        drain_pins(horizon, 1);
+        sweep(horizon - 1.0);
+        was_armed = 0;
+        clear_state();
+      end
+      drain_pins(horizon, 0);
+      stash = stash.find(item) with (item.start >= ref_cycle * UNITS_PER_CYCLE);
+    end else begin
+      if (!was_armed) begin
+        clear_state();
+        was_armed = 1;
+      end
+      while (stash.size() > 0) take_event(stash.pop_front());
+      drain_pins(horizon, 1);
+      sweep(horizon - 1.0);
+    end
+  end
+
+  initial begin
+    chk_armed = 0;
+    chk_errors = 0;
+    chk_edges = 0;
+    chk_worst_fs = 0.0;
+    chk_spacing_checks = 0;
+    chk_dead_checks = 0;
+    chk_first_error = "";
+    was_armed = 0;
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      hs_pin[k] = 0;
+      ls_pin[k] = 0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,1601 @@
+// PROTECTION TEST STATE
+logic signed [7:0] prot_err_value;  // forced error sample
+ph_mask_t prot_flag;  // forced comparator flags
+bit prot_flag_forced;
+int prot_tr_dn_lvl = 60;
+int prot_tr_dn_slope = 40;
+int prot_tr_up_lvl = 60;
+int prot_tr_up_slope = 40;
+
+// PULSE MONITOR
+typedef struct {
+  int  phase;
+  int  fall_edge;
+  real width;
+} prot_pulse_t;
+
+bit prot_mon_on;
+ph_mask_t prot_hs_q;
+ph_mask_t prot_ls_q;
+logic [NUM_PHASES-1:0][TAP_W-1:0] prot_hs_tap_q;
+logic [NUM_PHASES-1:0][TAP_W-1:0] prot_ls_tap_q;
+real prot_hs_on_pin[NUM_PHASES];
+real prot_hs_off_pin[NUM_PHASES];
+int prot_hs_rise_edge[NUM_PHASES];
+int prot_hs_fall_edge[NUM_PHASES];
+int prot_ls_fall_edge[NUM_PHASES];
+int prot_ls_rise_edge[NUM_PHASES];
+int prot_lead_edge[NUM_PHASES];  // newest LS fall that led an HS turn-on
+int prot_pulses[NUM_PHASES];
+real prot_width_min;
+prot_pulse_t prot_short[$];  // pulses below TON_MIN, classified at the end
+real prot_ton_min_cyc = 272.0 / 32.0;
+ph_mask_t prot_act_mask;
+int prot_all_hs_run;
+int prot_all_hs_longest;
+int prot_any_gate_edge;  // newest edge with a gate enable high
+int prot_off_since;  // first edge of the present stretch with every gate enable low
+int prot_hs_rise_count;
+int prot_flag_edge[NUM_PHASES];  // newest edge with the forced flag high
+int prot_flag_hist[NUM_PHASES][$];
+int prot_fault_rise[$];
+int prot_fault_fall[$];
+bit prot_fault_q;
+
+// ERROR CAPTURES
+int prot_err_hist[$];
+int prot_capture_edge[$];
+int prot_release_edge[$];  // captures that meet the release rule
+int prot_stepup_edge[$];  // captures that meet the step-up rule
+
+always @(posedge clk) begin
+  if (started && eadc_valid === 1'b1) begin
+    int e;
+    int n;
+    e = int'(eadc_data);
+    prot_err_hist.push_back(e);
+    prot_capture_edge.push_back(int'(cycle));
+    n = prot_err_hist.size();
+    if (e <= -prot_tr_dn_lvl || (n >= 3 && e - prot_err_hist[n-3] <= -prot_tr_dn_slope))
+      prot_release_edge.push_back(int'(cycle));
+    if (e >= prot_tr_up_lvl || (n >= 3 && e - prot_err_hist[n-3] >= prot_tr_up_slope))
+      prot_stepup_edge.push_back(int'(cycle));
+    if (n > 4096) begin
+      void'(prot_err_hist.pop_front());
+      void'(prot_capture_edge.pop_front());
+    end
+  end
+end
+
+function automatic real prot_pin(int k, int c, logic [TAP_W-1:0] tap);
+  return real'(c) + real'(tap) / dl_tpc[k];
+endfunction
+
+always @(negedge clk) begin
+  int c;
+  c = int'(cycle);
+  if (prot_mon_on && started) begin
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      if (prot_flag_forced && prot_flag[k]) begin
+        prot_flag_edge[k] = c;
+        prot_flag_hist[k].push_back(c);
+      end
+      if (ls_en[k] !== prot_ls_q[k]) begin
+        if (ls_en[k]) prot_ls_rise_edge[k] = c;
+        else prot_ls_fall_edge[k] = c;
+      end
+      if (hs_en[k] !== prot_hs_q[k]) begin
+        if (hs_en[k]) begin
+          prot_hs_rise_edge[k] = c;
+          prot_hs_on_pin[k] = prot_pin(k, c, prot_hs_tap_q[k]);
+          prot_hs_rise_count++;
+          if (c - prot_ls_fall_edge[k] <= 12) prot_lead_edge[k] = prot_ls_fall_edge[k];
+        end else begin
+          real width;
+          prot_hs_fall_edge[k] = c;
+          prot_hs_off_pin[k] = prot_pin(k, c, prot_hs_tap_q[k]);
+          width = prot_hs_off_pin[k] - prot_hs_on_pin[k];
+          prot_pulses[k]++;
+          if (width < prot_width_min) prot_width_min = width;
+          if (width < prot_ton_min_cyc - 1.0 / 32.0) begin
+            prot_pulse_t p;
+            p.phase = k;
+            p.fall_edge = c;
+            p.width = width;
+            prot_short.push_back(p);
+          end
+        end
+      end
+    end
+    if ((hs_en | ls_en) != '0) begin
+      prot_any_gate_edge = c;
+      prot_off_since = -1;
+    end else if (prot_off_since < 0) begin
+      prot_off_since = c;
+    end
+    if (prot_act_mask != '0 && (hs_en & prot_act_mask) == prot_act_mask) begin
+      prot_all_hs_run++;
+      if (prot_all_hs_run > prot_all_hs_longest) prot_all_hs_longest = prot_all_hs_run;
+    end else begin
+      prot_all_hs_run = 0;
+    end
+    if (fault === 1'b1 && !prot_fault_q) prot_fault_rise.push_back(c);
+    if (fault !== 1'b1 && prot_fault_q) prot_fault_fall.push_back(c);
+  end
+  prot_fault_q = (fault === 1'b1);
+  prot_hs_q = hs_en;
+  prot_ls_q = ls_en;
+  prot_hs_tap_q = hs_tap;
+  prot_ls_tap_q = ls_tap;
+end
+
+function automatic void prot_mon_clear();
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    prot_pulses[k] = 0;
+    prot_flag_edge[k] = -1000;
+    prot_flag_hist[k].delete();
+    prot_lead_edge[k] = -1000;
+    prot_hs_rise_edge[k] = -1000;
+    prot_hs_fall_edge[k] = -1000;
+    prot_ls_rise_edge[k] = -1000;
+    prot_ls_fall_edge[k] = -1000;
+    prot_hs_on_pin[k] = 0.0;
+    prot_hs_off_pin[k] = 0.0;
+  end
+  prot_any_gate_edge = -1000;
+  prot_off_since = -1;
+  prot_width_min = 1.0e9;
+  prot_short.delete();
+  prot_all_hs_run = 0;
+  prot_all_hs_longest = 0;
+  prot_hs_rise_count = 0;
+  prot_fault_rise.delete();
+  prot_fault_fall.delete();
+  prot_mon_on = 1;
+endfunction
+
+// Short pulses that no fault, OCP flag or release blank explains.
+function automatic int prot_runts(input bit report);
+  int count;
+  count = 0;
+  foreach (prot_short[i]) begin
+    prot_pulse_t p;
+    bit explained;
+    p = prot_short[i];
+    explained = 0;
+    foreach (prot_flag_hist[p.phase][j])
+    if (p.fall_edge - prot_flag_hist[p.phase][j] >= 0 && p.fall_edge - prot_flag_hist[p.phase][j] <= 5)
+      explained = 1;
+    foreach (prot_fault_rise[j])
+    if (p.fall_edge - prot_fault_rise[j] >= -4 && p.fall_edge - prot_fault_rise[j] <= 4)
+      explained = 1;
+    foreach (prot_release_edge[j])
+    if (p.fall_edge - prot_release_edge[j] >= 0 && p.fall_edge - prot_release_edge[j] <= 4)
+      explained = 1;
+    if (!explained) begin
+      count++;
+      if (report && count <= 4)
+        tb_info($sformatf(
+                "prot: phase %0d HS pulse of %.3f cycles ending at edge %0d",
+                p.phase,
+                p.width,
+                p.fall_edge
+                ));
+    end
+  end
+  return count;
+endfunction
+
+// HELPERS
+function automatic ph_mask_t prot_mask(input int count);
+  return ph_mask_t'((64'd1 << count) - 1);
+endfunction
+
+function automatic int prot_ceil_div(input int a, input int b);
+  return (a + b - 1) / b;
+endfunction
+
+task automatic prot_flags_take();
+  prot_flag = '0;
+  prot_flag_forced = 1;
+  force ocp_flag = prot_flag;
+endtask
+
+// Raises or drops one comparator flag 100 ps after the next rising edge.
+task automatic prot_flag_set(input int k, input bit level);
+  @(posedge clk);
+  #(100ps);
+  prot_flag[k] = level;
+endtask
+
+task automatic prot_state(output int state, output logic [31:0] status);
+  rd("STATUS", status);
+  state = int'(status[2:0]);
+endtask
+
+task automatic prot_bring_up(input logic [31:0] ctrl_extra, input int ss_slew, input real amps,
+                             input int max_wait, output bit ok);
+  int state;
+  u_apb.gap = 1;
+  load_set(amps * NUM_PHASES);
+  iadc_errors_set();
+  iadc_correction_write();
+  run_case(repo_path($sformatf("dv/tests/cases/main_comp_n%0d.txt", NUM_PHASES)));
+  wr("SS_SLEW", ss_slew);
+  wr("IRQ_STATUS", 32'h1FF);
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | ctrl_extra);
+  wait_rail(RAIL_RUN, max_wait, ok);
+  if (!ok) begin
+    rail_state(state);
+    tb_error(
+        $sformatf(
+        "rail not in run after %0d cycles (state %0d, vout %.1f mV)", max_wait, state, vout * 1000.0
+        ));
+  end
+endtask
+
+// Forces the error sample for the given number of captures and returns the last capture edge.
+task automatic prot_inject(input int value, input int count, output int last_e0);
+  int seen;
+  prot_err_value = 8'(value);
+  force eadc_data = prot_err_value;
+  seen = 0;
+  last_e0 = -1;
+  while (seen < count) begin
+    @(posedge clk);
+    if (eadc_valid === 1'b1) begin
+      seen++;
+      last_e0 = int'(cycle);
+    end
+  end
+  @(negedge clk);
+  release eadc_data;
+endtask
+
+// Edges from the qualifying edge q (edge 1) until every gate enable is low for good, taken
+// from the monitor once the window has passed. Zero or less means low before q.
+task automatic prot_off_edges(input int q, input int window, output int edges);
+  while (int'(cycle) < q + window) @(negedge clk);
+  if ((hs_en | ls_en) != '0 || prot_off_since < 0) edges = -1000;
+  else edges = prot_off_since - q + 1;
+endtask
+
+task automatic prot_expect_fault(input int source, input int phase, input string what);
+  logic [31:0] data;
+  int state;
+  prot_state(state, data);
+  if (state != int'(RAIL_FAULT))
+    tb_error($sformatf("%s: rail state %0d after the fault", what, state));
+  if (!data[STATUS_FAULT]) tb_error($sformatf("%s: STATUS.FAULT clear after the fault", what));
+  if (fault !== 1'b1) tb_error($sformatf("%s: o_fault low after the fault", what));
+  rd("FAULT_LOG", data);
+  if (!data[16] || int'(data[3:0]) != source)
+    tb_error($sformatf("%s: FAULT_LOG 0x%05h, expected source %0d", what, data, source));
+  else if (phase >= 0 && int'(data[11:8]) != phase)
+    tb_error($sformatf("%s: FAULT_LOG phase %0d, expected %0d", what, data[11:8], phase));
+endtask
+
+task automatic prot_check_timing(input int q, input int limit, input string what);
+  int edges;
+  prot_off_edges(q, 40, edges);
+  tb_info($sformatf(
+          "prot: %s, every gate enable low %0d edges from the qualifying edge %0d", what, edges, q
+          ));
+  if (edges == -1000)
+    tb_error($sformatf("%s: gate enables still switching 40 edges after edge %0d", what, q));
+  else if (edges < 1)
+    tb_error($sformatf(
+             "%s: gates low from edge %0d, before the qualifying edge %0d", what, q + edges - 1, q
+             ));
+  else if (edges > limit)
+    tb_error($sformatf("%s: gates low after %0d edges, at most %0d allowed", what, edges, limit));
+endtask
+
+// Waits for an HS turn-on of phase k and returns its edge.
+task automatic prot_wait_hs_rise(input int k, input int max_wait, output int edge_index);
+  int prior;
+  prior = prot_hs_rise_edge[k];
+  edge_index = -1;
+  for (int i = 0; i < max_wait; i++) begin
+    @(negedge clk);
+    if (prot_hs_rise_edge[k] != prior && hs_en[k]) begin
+      edge_index = prot_hs_rise_edge[k];
+      return;
+    end
+  end
+endtask
+
+task automatic prot_settle(input real us);
+  wait_us(us);
+endtask
+
+// FAULT SOURCES
+task automatic test_prot_ovp_timing();
+  bit ok;
+  int q;
+  int first;
+  int edges;
+  prot_bring_up(0, 100, 5.0, 300_000, ok);
+  if (!ok) return;
+  prot_settle(10.0);
+  prot_mon_clear();
+
+  // one sample alone is below the debounce
+  prot_inject(-110, 1, first);
+  wait_cycles(30);
+  if (fault !== 1'b0) tb_error("OVP: fault after one sample with a debounce of 2");
+  prot_settle(5.0);
+  prot_inject(-101, 1, first);
+  prot_inject(-100, 1, q);
+  prot_check_timing(q, 4, "OVP");
+  prot_expect_fault(int'(FLT_OVP), -1, "OVP");
+endtask
+
+task automatic test_prot_uvp_timing();
+  bit ok;
+  int q;
+  int first;
+  prot_bring_up(0, 100, 5.0, 300_000, ok);
+  if (!ok) return;
+  prot_settle(10.0);
+  prot_mon_clear();
+  wr("UVP_CFG", (3 << 8) | 90);
+  prot_inject(95, 2, first);
+  wait_cycles(30);
+  if (fault !== 1'b0) tb_error("UVP: fault after two samples with a debounce of 3");
+  prot_settle(5.0);
+  prot_inject(90, 3, q);
+  prot_check_timing(q, 4, "UVP");
+  prot_expect_fault(int'(FLT_UVP), -1, "UVP");
+endtask
+
+task automatic test_prot_otp_timing();
+  bit ok;
+  int k;
+  int seen;
+  int q;
+  int last;
+  k = NUM_PHASES - 1;
+  prot_bring_up(0, 100, 5.0, 300_000, ok);
+  if (!ok) return;
+  prot_mon_clear();
+  temp_interval = 300;
+  prot_settle(5.0);
+  tvr_tb_pkg::temp_code[k] = 200;
+  seen = 0;
+  q = -1;
+  last = -1;
+  while (seen < 2) begin
+    @(posedge clk);
+    if (temp_valid[k] === 1'b1 && int'(temp_code[k]) >= 200) begin
+      seen++;
+      if (seen == 1) last = int'(cycle);
+      q = int'(cycle);
+    end
+  end
+  // the first sample alone does not trip
+  if (prot_any_gate_edge < q - 2) tb_error("OTP: gates low after a single hot sample");
+  prot_check_timing(q, 4, "OTP");
+  prot_expect_fault(int'(FLT_OTP), k, "OTP");
+  tvr_tb_pkg::temp_code[k] = 60;
+endtask
+
+task automatic test_prot_aocp_timing();
+  bit ok;
+  int w;
+  int edges;
+  logic [31:0] data;
+  int debounce;
+  debounce = 20;
+  prot_bring_up(0, 100, 5.0, 300_000, ok);
+  if (!ok) return;
+  prot_settle(10.0);
+  prot_mon_clear();
+  rd("ITOTAL", data);
+  tb_info($sformatf(
+          "prot: ITOTAL %.2f A before the threshold drop", real'(signed'(data[19:0])) / 64.0));
+  wr("AOCP_DEB", debounce);
+  wr("AOCP_THR", 64 * NUM_PHASES);
+  w = int'(u_apb.last_end);
+  prot_off_edges(w, 60, edges);
+  tb_info($sformatf(
+          "prot: average OCP, debounce %0d, every gate enable low %0d edges after the threshold write",
+          debounce,
+          edges - 1
+          ));
+  if (edges == -1000) tb_error("average OCP: gates still switching");
+  else if (edges - 1 > debounce + 3)
+    tb_error($sformatf(
+             "average OCP: gates low %0d edges after the write, at most %0d allowed",
+             edges - 1,
+             debounce + 3
+             ));
+  else if (edges - 1 < debounce)
+    tb_error(
+        $sformatf(
+        "average OCP: gates low %0d edges after the write, debounce is %0d", edges - 1, debounce));
+  prot_expect_fault(int'(FLT_AOCP), -1, "average OCP");
+
+  // a debounce of 0 acts as 1
+  wr("AOCP_THR", 32'h7FFFF);
+  wr("FAULT_CLR", 3);
+  wait_rail(RAIL_RUN, 200_000, ok);
+  if (!ok) begin
+    tb_error("average OCP: no restart after FAULT_CLR");
+    return;
+  end
+  prot_settle(10.0);
+  wr("AOCP_DEB", 0);
+  wr("AOCP_THR", 64 * NUM_PHASES);
+  w = int'(u_apb.last_end);
+  prot_off_edges(w, 60, edges);
+  tb_info($sformatf(
+          "prot: average OCP, debounce 0, every gate enable low %0d edges after the threshold write",
+          edges - 1
+          ));
+  if (edges == -1000 || edges - 1 > 4 || edges - 1 < 1)
+    tb_error($sformatf(
+             "average OCP with debounce 0: gates low %0d edges after the write, expected 1 to 4",
+             edges - 1
+             ));
+  prot_expect_fault(int'(FLT_AOCP), -1, "average OCP, debounce 0");
+endtask
+
+// Cuts count pulses of phase k with the comparator flag, each raised delay cycles after the
+// HS turn-on, and returns the edge of the last HS turn-off.
+task automatic prot_ocp_cut(input int k, input int count, input int delay, output int last_cut,
+                            output int worst);
+  int rise;
+  int flag_edge;
+  int off;
+  worst = 0;
+  last_cut = -1;
+  for (int i = 0; i < count; i++) begin
+    prot_wait_hs_rise(k, 4000, rise);
+    if (rise < 0) begin
+      tb_error($sformatf("OCP: phase %0d stopped switching", k));
+      return;
+    end
+    while (int'(cycle) < rise + delay - 1) @(posedge clk);
+    prot_flag_set(k, 1);
+    flag_edge = int'(cycle) + 1;  // first synchronizer edge
+    off = -1;
+    for (int j = 0; j < 12; j++) begin
+      @(negedge clk);
+      if (!hs_en[k]) begin
+        off = int'(cycle);
+        break;
+      end
+    end
+    if (off < 0 || prot_hs_rise_edge[k] != rise) begin
+      tb_error($sformatf("OCP: phase %0d HS still on 12 edges after the flag", k));
+    end else begin
+      if (off - flag_edge + 1 > worst) worst = off - flag_edge + 1;
+      if (off - flag_edge + 1 > 3)
+        tb_error($sformatf(
+                 "OCP: phase %0d HS off %0d edges after the first synchronizer edge %0d",
+                 k,
+                 off - flag_edge + 1,
+                 flag_edge
+                 ));
+      last_cut = off;
+    end
+    wait_cycles(4);
+    prot_flag_set(k, 0);
+  end
+endtask
+
+task automatic test_prot_ocp_cycle();
+  bit  ok;
+  int  k;
+  int  last;
+  int  worst;
+  int  total_worst;
+  int  rise;
+  int  release_edge;
+  int  lead_before;
+  int  period_cycles;
+  real dead;
+  k = 1;
+  period_cycles = int'(PERIOD_RESET) / 32;
+  prot_flags_take();
+  prot_bring_up(0, 100, 5.0, 300_000, ok);
+  if (!ok) return;
+  wr("OCP_CNT", 255);
+  prot_settle(10.0);
+  prot_mon_clear();
+  stats_clear();
+
+  // cuts at several points of the on-time
+  total_worst = 0;
+  for (int delay = 2; delay <= 7; delay++) begin
+    prot_ocp_cut(k, 1, delay, last, worst);
+    if (worst > total_worst) total_worst = worst;
+  end
+  tb_info($sformatf(
+          "prot: cycle-by-cycle OCP, HS off at most %0d edges from the first synchronizer edge",
+          total_worst
+          ));
+  if (fault !== 1'b0) tb_error("OCP: fault with OCP_CNT at 255");
+  dead = dead_fall_min[k];
+  tb_info($sformatf("prot: phase %0d shortest HS-off to LS-on %.3f cycles", k, dead));
+  if (dead < 136.0 / 32.0 - 1.0 / 64.0)
+    tb_error($sformatf("OCP: LS on %.3f cycles after the cut, DT_FALL is %.3f", dead, 136.0 / 32.0
+             ));
+
+  // a flag held over two periods keeps the HS off
+  prot_wait_hs_rise(k, 4000, rise);
+  wait_cycles(3);
+  prot_flag_set(k, 1);
+  begin
+    int count_before;
+    count_before = prot_pulses[k];
+    wait_cycles(2 * period_cycles + 10);
+    if (hs_en[k] || prot_hs_rise_edge[k] != rise)
+      tb_error("OCP: HS turned on while the flag was high");
+    if (ls_en[k] !== 1'b1) tb_error("OCP: LS not on while the flag holds the HS off");
+  end
+
+  // release in the middle of a scheduled on-time: no runt before the next leading edge
+  lead_before = prot_lead_edge[k];
+  while (((int'(cycle) - lead_before) % period_cycles) != 8) @(posedge clk);
+  prot_flag_set(k, 0);
+  release_edge = int'(cycle);
+  prot_wait_hs_rise(k, 2 * period_cycles, rise);
+  if (rise < 0) tb_error("OCP: HS never turned on after the flag dropped");
+  else begin
+    int lead;
+    lead = prot_lead_edge[k];
+    tb_info($sformatf(
+            "prot: flag dropped at edge %0d, next HS on at %0d after the leading edge at %0d",
+            release_edge,
+            rise,
+            lead
+            ));
+    if (lead < 0 || rise - lead > 8 || prot_ls_fall_edge[k] != lead)
+      tb_error($sformatf("OCP: HS on at edge %0d without a leading edge", rise));
+    else if (((lead - lead_before) % period_cycles) > 1 && ((lead - lead_before) % period_cycles) < period_cycles - 1)
+      tb_error($sformatf(
+               "OCP: HS on at edge %0d off the schedule (leading edge %0d, earlier %0d)",
+               rise,
+               lead,
+               lead_before
+               ));
+  end
+  wait_cycles(period_cycles);
+  if (prot_runts(1) != 0) tb_error("OCP: HS pulse shorter than TON_MIN without a cut");
+  if (fault !== 1'b0) tb_error("OCP: fault with OCP_CNT at 255");
+  release ocp_flag;
+endtask
+
+task automatic test_prot_ocp_count();
+  bit ok;
+  int k;
+  int last;
+  int worst;
+  k = 1;
+  prot_flags_take();
+  prot_bring_up(0, 100, 5.0, 300_000, ok);
+  if (!ok) return;
+  prot_settle(10.0);
+  prot_mon_clear();
+
+  // three cuts stay below the count
+  prot_ocp_cut(k, 3, 4, last, worst);
+  wait_cycles(30);
+  if (fault !== 1'b0) tb_error("OCP count: fault after three truncated periods with OCP_CNT 4");
+
+  // an untruncated period restarts the count
+  begin
+    int rise;
+    prot_wait_hs_rise(k, 4000, rise);
+    wait_cycles(60);
+  end
+  prot_ocp_cut(k, 3, 4, last, worst);
+  wait_cycles(30);
+  if (fault !== 1'b0) tb_error("OCP count: count not restarted by an untruncated period");
+  prot_ocp_cut(k, 1, 4, last, worst);
+  if (last < 0) return;
+  prot_check_timing(last, 4, "OCP count");
+  prot_expect_fault(int'(FLT_OCP), k, "OCP count");
+  release ocp_flag;
+endtask
+
+// FAULT LOG, CLEAR AND INTERRUPT
+task automatic test_prot_fault_log();
+  bit ok;
+  int q;
+  int fault_edge;
+  logic [31:0] data;
+  logic [31:0] stamp;
+  int k;
+  k = NUM_PHASES > 2 ? 2 : 1;
+  prot_bring_up(0, 100, 5.0, 300_000, ok);
+  if (!ok) return;
+  prot_settle(5.0);
+  prot_mon_clear();
+  wr("IRQ_STATUS", 32'h1FF);
+  wr("IRQ_ENABLE", 1 << IRQ_FAULT);
+  expect_reg("FAULT_LOG", 0, 32'h1_0F0F);
+  expect_reg("PROT_STATUS", 0, 32'h1FF);
+
+  // UVP, then the log, the time stamp and the interrupt
+  prot_inject(110, 2, q);
+  wait_cycles(8);
+  if (prot_fault_rise.size() == 0) begin
+    tb_error("fault log: o_fault never rose");
+    return;
+  end
+  fault_edge = prot_fault_rise[0];
+  if (irq !== 1'b1) tb_error("fault log: IRQ low with IRQ_STATUS.FAULT enabled");
+  prot_expect_fault(int'(FLT_UVP), -1, "fault log");
+  expect_reg("IRQ_STATUS", 1 << IRQ_FAULT, 1 << IRQ_FAULT);
+  rd("FAULT_TIME", stamp);
+  tb_info(
+      $sformatf(
+      "prot: FAULT_TIME %0d, qualifying edge %0d, o_fault high after edge %0d", stamp, q, fault_edge
+      ));
+  if (int'(stamp) < q - 1 || int'(stamp) > fault_edge + 1)
+    tb_error($sformatf(
+             "fault log: FAULT_TIME %0d outside edges %0d to %0d", stamp, q - 1, fault_edge + 1));
+  expect_reg("PROT_STATUS", 0, 32'h1FF);
+
+  // W1C of the status bit drops the interrupt, the latch stays
+  wr("IRQ_STATUS", 1 << IRQ_FAULT);
+  wait_cycles(3);
+  if (irq !== 1'b0) tb_error("fault log: IRQ still high after the W1C");
+  expect_reg("IRQ_STATUS", 0, 1 << IRQ_FAULT);
+  if (fault !== 1'b1) tb_error("fault log: W1C of IRQ_STATUS cleared the latch");
+
+  // the latch clear restarts the rail and keeps the log
+  wr("FAULT_CLR", 1 << FAULT_CLR_LATCH);
+  wait_cycles(3);
+  if (fault !== 1'b0) tb_error("fault log: o_fault high after FAULT_CLR.LATCH");
+  wait_rail(RAIL_RUN, 200_000, ok);
+  if (!ok) begin
+    tb_error("fault log: no restart after FAULT_CLR.LATCH");
+    return;
+  end
+  expect_reg("FAULT_LOG", 32'h1_0000 | 32'(FLT_UVP), 32'h1_000F);
+  expect_reg("FAULT_TIME", stamp, '1);
+
+  // a second fault leaves the first in the log
+  prot_settle(10.0);
+  prot_inject(-110, 2, q);
+  wait_cycles(8);
+  if (fault !== 1'b1) tb_error("fault log: second fault (OVP) did not latch");
+  expect_reg("FAULT_LOG", 32'h1_0000 | 32'(FLT_UVP), 32'h1_000F);
+  expect_reg("FAULT_TIME", stamp, '1);
+  expect_reg("IRQ_STATUS", 1 << IRQ_FAULT, 1 << IRQ_FAULT);
+
+  // log clear, then a new fault is logged with its phase
+  wr("FAULT_CLR", 1 << FAULT_CLR_LOG);
+  expect_reg("FAULT_LOG", 0, 32'h1_0F0F);
+  if (fault !== 1'b1) tb_error("fault log: FAULT_CLR.LOG cleared the latch");
+  wr("FAULT_CLR", 1 << FAULT_CLR_LATCH);
+  wait_rail(RAIL_RUN, 200_000, ok);
+  if (!ok) begin
+    tb_error("fault log: no restart after the second clear");
+    return;
+  end
+  temp_interval = 200;
+  tvr_tb_pkg::temp_code[k] = 230;
+  wait_cycles(2000);
+  tvr_tb_pkg::temp_code[k] = 60;
+  prot_expect_fault(int'(FLT_OTP), k, "fault log, OTP");
+  rd("FAULT_TIME", data);
+  if (data == stamp) tb_error("fault log: FAULT_TIME not updated after the log clear");
+
+  // clearing EN clears the latch and keeps the log
+  wr("CTRL", CTRL_RESET);
+  wait_cycles(3);
+  if (fault !== 1'b0) tb_error("fault log: latch still set after EN cleared");
+  expect_reg("FAULT_LOG", 32'h1_0000 | 32'(FLT_OTP) | (k << 8), 32'h1_0F0F);
+  expect_reg("STATUS", RAIL_OFF, 32'h0F);
+endtask
+
+// HICCUP
+task automatic test_prot_hiccup_restart();
+  bit ok;
+  int q;
+  int fault_edge;
+  int clear_edge;
+  int first_gate;
+  int retries_seen;
+  int state;
+  logic [31:0] data;
+  real v_restart;
+  real il_low;
+  int hiccup_units;
+  hiccup_units = 8;
+  prot_bring_up(1 << CTRL_HICCUP_EN, 100, 0.5, 300_000, ok);
+  if (!ok) return;
+  wr("HICCUP_CFG", (3 << 16) | hiccup_units);
+  prot_settle(10.0);
+  prot_mon_clear();
+
+  prot_inject(-110, 2, q);
+  wait_cycles(8);
+  if (prot_fault_rise.size() == 0) begin
+    tb_error("hiccup: OVP did not latch");
+    return;
+  end
+  fault_edge = prot_fault_rise[0];
+  expect_reg("PROT_STATUS", 0, 32'h1FF);
+
+  // the latch clears after HICCUP_TIME * 1024 cycles
+  while (prot_fault_fall.size() == 0 && int'(cycle) < fault_edge + hiccup_units * 1024 + 200)
+    @(negedge clk);
+  if (prot_fault_fall.size() == 0) begin
+    tb_error("hiccup: latch not cleared after HICCUP_TIME");
+    return;
+  end
+  clear_edge = prot_fault_fall[0];
+  v_restart  = vout;
+  tb_info($sformatf(
+          "prot: hiccup latch set at edge %0d, cleared at %0d (%0d cycles), output %.1f mV",
+          fault_edge,
+          clear_edge,
+          clear_edge - fault_edge,
+          v_restart * 1000.0
+          ));
+  if (clear_edge - fault_edge < hiccup_units * 1024 - 4 || clear_edge - fault_edge > hiccup_units * 1024 + 8)
+    tb_error($sformatf(
+             "hiccup: latch held %0d cycles, HICCUP_TIME gives %0d",
+             clear_edge - fault_edge,
+             hiccup_units * 1024
+             ));
+
+  // restart through the search with the output still charged
+  stats_clear();
+  retries_seen = 0;
+  first_gate   = -1;
+  for (int waited = 0; waited < 200_000; waited += 40) begin
+    prot_state(state, data);
+    if ((state == RAIL_WAIT_CAL || state == RAIL_SEARCH) && prot_any_gate_edge > clear_edge) begin
+      if (first_gate < 0) tb_error($sformatf("hiccup: gates switching in rail state %0d", state));
+      first_gate = prot_any_gate_edge;
+    end
+    if (state == RAIL_SOFT) begin
+      rd("PROT_STATUS", data);
+      if (int'(data[7:0]) > retries_seen) retries_seen = int'(data[7:0]);
+    end
+    if (state == RAIL_RUN) break;
+    if (state == RAIL_FAULT) begin
+      tb_error("hiccup: fault during the restart");
+      return;
+    end
+    wait_cycles(36);
+  end
+  if (state != RAIL_RUN) begin
+    tb_error($sformatf("hiccup: rail in state %0d, not run, after the restart", state));
+    return;
+  end
+  rd("VID_STATUS", data);
+  il_low = 1.0e9;
+  for (int k = 0; k < NUM_PHASES; k++) if (il_min[k] < il_low) il_low = il_min[k];
+  tb_info($sformatf(
+          "prot: restart from %.1f mV, lowest output %.1f mV, highest %.1f mV, lowest inductor current %.2f A, retries seen %0d",
+          v_restart * 1000.0,
+          vout_min * 1000.0,
+          vout_max * 1000.0,
+          il_low,
+          retries_seen
+          ));
+  if (retries_seen != 1)
+    tb_error($sformatf("hiccup: PROT_STATUS retries %0d in soft start, expected 1", retries_seen));
+  if (il_low < -3.0) tb_error($sformatf("hiccup: reverse current %.2f A at the restart", il_low));
+  if (vout_min < v_restart - 0.05)
+    tb_error($sformatf(
+             "hiccup: output pulled from %.1f to %.1f mV", v_restart * 1000.0, vout_min * 1000.0));
+  expect_reg("PROT_STATUS", 0, 32'h1FF);
+  prot_settle(20.0);
+  if (fault !== 1'b0 || prot_fault_rise.size() != 1)
+    tb_error("hiccup: spurious fault after the restart");
+  regulation_check(800.0, 10.0, 10 * 425, "regulation after the hiccup restart");
+endtask
+
+task automatic test_prot_hiccup_lock();
+  bit ok;
+  int q;
+  logic [31:0] data;
+  int hiccup_units;
+  int state;
+  hiccup_units = 2;
+  prot_bring_up(1 << CTRL_HICCUP_EN, 100, 0.5, 300_000, ok);
+  if (!ok) return;
+  wr("HICCUP_CFG", (3 << 16) | hiccup_units);
+  prot_settle(5.0);
+  prot_mon_clear();
+
+  // a persistent overvoltage trips every restart once pre-bias ends
+  prot_err_value = -8'sd110;
+  force eadc_data = prot_err_value;
+  for (int waited = 0; waited < 400_000; waited += 500) begin
+    wait_cycles(500);
+    if (prot_fault_rise.size() >= 5) break;
+    if (prot_fault_rise.size() == 4 && int'(cycle) > prot_fault_rise[3] + 3 * hiccup_units * 1024)
+      break;
+  end
+  tb_info($sformatf(
+          "prot: %0d faults and %0d latch clears under a persistent overvoltage",
+          prot_fault_rise.size(),
+          prot_fault_fall.size()
+          ));
+  if (prot_fault_rise.size() != 4 || prot_fault_fall.size() != 3)
+    tb_error($sformatf(
+             "hiccup lock: %0d faults and %0d clears, expected 4 and 3 with RETRY_MAX 3",
+             prot_fault_rise.size(),
+             prot_fault_fall.size()
+             ));
+  expect_reg("PROT_STATUS", 32'h103, 32'h1FF);
+  if (fault !== 1'b1) tb_error("hiccup lock: latch not held after the retry limit");
+  prot_state(state, data);
+  if (state != int'(RAIL_FAULT)) tb_error($sformatf("hiccup lock: rail state %0d", state));
+
+  // software clear
+  release eadc_data;
+  wr("FAULT_CLR", 1 << FAULT_CLR_LATCH);
+  wait_cycles(3);
+  expect_reg("PROT_STATUS", 0, 32'h1FF);
+  if (fault !== 1'b0) tb_error("hiccup lock: latch held after FAULT_CLR.LATCH");
+  wait_rail(RAIL_RUN, 200_000, ok);
+  if (!ok) tb_error("hiccup lock: no restart after FAULT_CLR.LATCH");
+  expect_reg("PROT_STATUS", 0, 32'h1FF);
+endtask
+
+task automatic test_prot_hiccup_off();
+  bit ok;
+  int q;
+  logic [31:0] data;
+  prot_bring_up(0, 100, 0.5, 300_000, ok);
+  if (!ok) return;
+  wr("HICCUP_CFG", (3 << 16) | 2);
+  prot_settle(5.0);
+  prot_inject(-110, 2, q);
+  wait_cycles(10 * 1024);
+  if (fault !== 1'b1) tb_error("hiccup off: latch cleared without FAULT_CLR");
+  expect_reg("STATUS", RAIL_FAULT | (1 << STATUS_FAULT), 32'h0F);
+  expect_reg("PROT_STATUS", 0, 32'h1FF);
+  if ((hs_en | ls_en) != '0) tb_error("hiccup off: gates on in the fault");
+  wr("FAULT_CLR", 1 << FAULT_CLR_LATCH);
+  wait_rail(RAIL_RUN, 200_000, ok);
+  if (!ok) tb_error("hiccup off: no restart after FAULT_CLR.LATCH");
+endtask
+
+// FAULTS IN SPECIAL STATES
+task automatic test_prot_fault_softstart();
+  bit ok;
+  int q;
+  int state;
+  int code;
+  logic [31:0] data;
+  u_apb.gap = 1;
+  load_set(2.0 * NUM_PHASES);
+  iadc_errors_set();
+  iadc_correction_write();
+  run_case(repo_path($sformatf("dv/tests/cases/main_comp_n%0d.txt", NUM_PHASES)));
+  wr("SS_SLEW", 10);
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN));
+  wait_rail(RAIL_SOFT, 100_000, ok);
+  if (!ok) begin
+    tb_error("soft start never reached");
+    return;
+  end
+  prot_mon_clear();
+  wait_us(20.0);
+
+  // UVP is masked in soft start
+  prot_inject(110, 3, q);
+  wait_cycles(20);
+  if (fault !== 1'b0) tb_error("UVP tripped in soft start");
+
+  // OVP is active after pre-bias
+  wait_us(2.0);
+  rd("VID_STATUS", data);
+  code = int'(data[11:0]);
+  rail_state(state);
+  if (state != RAIL_SOFT) begin
+    tb_error($sformatf("rail left soft start early (state %0d)", state));
+    return;
+  end
+  prot_inject(-110, 2, q);
+  prot_check_timing(q, 4, $sformatf("OVP in soft start at ramp code %0d", code));
+  prot_expect_fault(int'(FLT_OVP), -1, "OVP in soft start");
+endtask
+
+task automatic test_prot_fault_phase_change();
+  bit ok;
+  int w;
+  int edges;
+  int commit_edge;
+  int target;
+  int period_cycles;
+  period_cycles = int'(PERIOD_RESET) / 32;
+  prot_bring_up(0, 100, 3.0, 300_000, ok);
+  if (!ok) return;
+  wr("AOCP_DEB", 1);
+  prot_settle(10.0);
+  prot_mon_clear();
+
+  // halve the count and trip average OCP in the last pulse of the highest dropped phase,
+  // which starts 425/N cycles before the next period
+  wr("PHASE_CNT", NUM_PHASES / 2);
+  commit_edge = int'(tvr_ref_pkg::model.next_commit());
+  if (commit_edge - int'(cycle) < 120) commit_edge += period_cycles;
+  target = commit_edge + int'(COMMIT_ADVANCE) - period_cycles / NUM_PHASES + 10;
+  while (int'(cycle) < target - 2) @(posedge clk);
+  wr("AOCP_THR", 64);
+  w = int'(u_apb.last_end);
+  prot_off_edges(w, 60, edges);
+  tb_info($sformatf(
+          "prot: average OCP %0d edges after the commit at %0d: gates low %0d edges after the write",
+          w - commit_edge,
+          commit_edge,
+          edges - 1
+          ));
+  if (edges == -1000 || edges - 1 > 1 + 3)
+    tb_error($sformatf("fault at a phase-count change: gates low after %0d edges", edges - 1));
+  prot_expect_fault(int'(FLT_AOCP), -1, "fault at a phase-count change");
+  wait_cycles(2 * period_cycles);
+  if (prot_any_gate_edge > w + 4)
+    tb_error("fault at a phase-count change: a gate switched after the fault");
+endtask
+
+task automatic test_prot_fault_overlap();
+  bit ok;
+  int q;
+  int w;
+  int edges;
+  int e0;
+  int width;
+  width = 400;
+  prot_bring_up(1 << CTRL_TR_EN, 100, 3.0, 300_000, ok);
+  if (!ok) return;
+  wr("TR_OVL_WIDTH", width);
+  wr("TR_UP_SLOPE", 255);
+  wr("TR_DN_SLOPE", 255);
+  wr("TR_DN_LVL", 127);
+  wr("AOCP_DEB", 1);
+  prot_settle(10.0);
+  prot_mon_clear();
+  prot_act_mask = prot_mask(NUM_PHASES);
+
+  // a single sample above TR_UP_LVL starts the overlap
+  prot_inject(70, 1, e0);
+  wait_cycles(60);
+  if ((hs_en & prot_act_mask) != prot_act_mask)
+    tb_error($sformatf("no overlap 60 edges after a step-up sample (HS %h)", hs_en));
+  wr("AOCP_THR", 64);
+  w = int'(u_apb.last_end);
+  prot_off_edges(w, 60, edges);
+  tb_info($sformatf(
+          "prot: average OCP %0d edges into the overlap: gates low %0d edges after the write",
+          w - e0,
+          edges - 1
+          ));
+  if (edges == -1000 || edges - 1 > 1 + 3)
+    tb_error($sformatf("fault in an overlap: gates low after %0d edges", edges - 1));
+  prot_expect_fault(int'(FLT_AOCP), -1, "fault in an overlap");
+  wait_cycles(width);
+  if (prot_any_gate_edge > w + 4) tb_error("fault in an overlap: a gate switched after the fault");
+  prot_act_mask = '0;
+endtask
+
+// OCP ON A PHASE BEING DROPPED
+task automatic test_prot_ocp_drop();
+  bit ok;
+  int k;
+  int rise;
+  int worst;
+  int last;
+  int period_cycles;
+  logic [31:0] data;
+  int pulses_after;
+  k = NUM_PHASES - 1;
+  period_cycles = int'(PERIOD_RESET) / 32;
+  prot_flags_take();
+  prot_bring_up(0, 100, 3.0, 300_000, ok);
+  if (!ok) return;
+  wr("OCP_CNT", 8);
+  prot_settle(10.0);
+  prot_mon_clear();
+  stats_clear();
+
+  // the dropped phase's comparator trips on its pulses around the commit
+  wr("PHASE_CNT", NUM_PHASES - 1);
+  prot_ocp_cut(k, 1, 3, last, worst);
+  prot_flag_set(k, 1);
+  wait_cycles(3 * period_cycles);
+  rd("ACTIVE_PH", data);
+  if (int'(data[3:0]) != NUM_PHASES - 1)
+    tb_error($sformatf("ACTIVE_PH %0d after the drop", data[3:0]));
+  tb_info($sformatf(
+          "prot: dropped phase cut %0d edges from the first synchronizer edge, last gate activity at edge %0d",
+          worst,
+          prot_any_gate_edge
+          ));
+  if (hs_en[k] || ls_en[k]) tb_error("dropped phase not tri-stated");
+  pulses_after = prot_pulses[k];
+  wait_cycles(4 * period_cycles);
+  if (prot_pulses[k] != pulses_after || hs_en[k] || ls_en[k])
+    tb_error("dropped phase switched after the drop");
+  if (fault !== 1'b0) tb_error("fault with a comparator tripping on a dropped phase");
+  prot_flag_set(k, 0);
+  if (prot_runts(1) != 0) tb_error("HS pulse shorter than TON_MIN without a cut");
+  for (int j = 0; j < NUM_PHASES - 1; j++)
+    if (prot_pulses[j] < 6)
+      tb_error($sformatf("phase %0d stopped switching (%0d pulses)", j, prot_pulses[j]));
+  release ocp_flag;
+endtask
+
+// LOAD STEPS
+task automatic prot_load_step(input bit tr_on, input real low_amps, input real high_amps,
+                              input int ramp_cycles, output real dip, output real rise_mv);
+  real v_before;
+  real v_min;
+  real v_max;
+  int  step_edge;
+  int  last_out;
+  int  recovery;
+  v_before = 0.0;
+  for (int i = 0; i < 2000; i++) begin
+    @(negedge clk);
+    v_before += vout;
+  end
+  v_before /= 2000.0;
+
+  // step up
+  v_min = 1.0e9;
+  step_edge = int'(cycle);
+  last_out = step_edge;
+  load_ramp(high_amps * NUM_PHASES, ramp_cycles);
+  for (int i = 0; i < 60 * 425; i++) begin
+    @(negedge clk);
+    if (vout < v_min) v_min = vout;
+    if (vout < v_before - 0.010 || vout > v_before + 0.010) last_out = int'(cycle);
+  end
+  recovery = last_out - step_edge;
+  dip = (v_before - v_min) * 1000.0;
+  tb_info($sformatf(
+          "prot: transient responder %s, step %.0f to %.0f A in %0d cycles: dip %.1f mV, back within 10 mV after %.2f us",
+          tr_on ? "on" : "off",
+          low_amps * NUM_PHASES,
+          high_amps * NUM_PHASES,
+          ramp_cycles,
+          dip,
+          recovery / 425.0
+          ));
+  if (recovery >= 59 * 425)
+    tb_error($sformatf("output not back within 10 mV 60 us after the step-up (TR %0d)", tr_on));
+
+  // release
+  v_max = -1.0e9;
+  step_edge = int'(cycle);
+  last_out = step_edge;
+  load_ramp(low_amps * NUM_PHASES, ramp_cycles);
+  for (int i = 0; i < 60 * 425; i++) begin
+    @(negedge clk);
+    if (vout > v_max) v_max = vout;
+    if (vout < v_before - 0.010 || vout > v_before + 0.010) last_out = int'(cycle);
+  end
+  recovery = last_out - step_edge;
+  rise_mv  = (v_max - v_before) * 1000.0;
+  tb_info($sformatf(
+          "prot: transient responder %s, release %.0f to %.0f A: overshoot %.1f mV, back within 10 mV after %.2f us",
+          tr_on ? "on" : "off",
+          high_amps * NUM_PHASES,
+          low_amps * NUM_PHASES,
+          rise_mv,
+          recovery / 425.0
+          ));
+  if (recovery >= 59 * 425)
+    tb_error($sformatf("output not back within 10 mV 60 us after the release (TR %0d)", tr_on));
+endtask
+
+task automatic test_prot_load_step();
+  bit  ok;
+  real dip_off;
+  real rise_off;
+  real dip_on;
+  real rise_on;
+  int  overlap_longest;
+  int  release_count;
+  int  ovl_width;
+  int  blank_width;
+  bit  retriggered;
+  retriggered = 0;
+  ovl_width   = 128;
+  blank_width = 128;
+  prot_bring_up(0, 100, 5.0, 300_000, ok);
+  if (!ok) return;
+  prot_settle(20.0);
+
+  // responder off
+  prot_mon_clear();
+  prot_load_step(0, 5.0, 15.0, 200, dip_off, rise_off);
+  if (prot_runts(1) != 0) tb_error("load step, responder off: HS pulse shorter than TON_MIN");
+  if (fault !== 1'b0) begin
+    tb_error("load step, responder off: fault");
+    return;
+  end
+
+  // responder on
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (1 << CTRL_TR_EN));
+  wr("IRQ_STATUS", 32'h1FF);
+  prot_settle(10.0);
+  prot_mon_clear();
+  prot_release_edge.delete();
+  prot_stepup_edge.delete();
+  prot_act_mask = prot_mask(NUM_PHASES);
+  prot_load_step(1, 5.0, 15.0, 200, dip_on, rise_on);
+  overlap_longest = prot_all_hs_longest;
+  release_count   = prot_release_edge.size();
+  prot_act_mask   = '0;
+  tb_info($sformatf(
+          "prot: longest all-phase HS overlap %0d cycles (TR_OVL_WIDTH %0d), %0d step-up and %0d release captures",
+          overlap_longest,
+          ovl_width,
+          prot_stepup_edge.size(),
+          release_count
+          ));
+  for (int i = 1; i < prot_stepup_edge.size(); i++)
+    if (prot_stepup_edge[i] - prot_stepup_edge[i-1] <= ovl_width + 3) retriggered = 1;
+  if (overlap_longest == 0) tb_error("load step: no overlap with the transient responder on");
+  else if ((overlap_longest > ovl_width + 1 && !retriggered) || overlap_longest < ovl_width - 136 / 32 - 3)
+    tb_error($sformatf(
+             "load step: overlap held every HS on for %0d cycles, TR_OVL_WIDTH %0d",
+             overlap_longest,
+             ovl_width
+             ));
+  if (prot_runts(1) != 0) tb_error("load step, responder on: HS pulse shorter than TON_MIN");
+  expect_reg("IRQ_STATUS", 1 << IRQ_TRANSIENT, 1 << IRQ_TRANSIENT);
+  if (fault !== 1'b0) tb_error("load step, responder on: fault");
+  tb_info($sformatf(
+          "prot: dip %.1f mV with the responder off, %.1f mV with it on; overshoot %.1f and %.1f mV",
+          dip_off,
+          dip_on,
+          rise_off,
+          rise_on
+          ));
+endtask
+
+// Blank width: a forced release sample must keep every HS off for TR_BLANK_WIDTH cycles.
+task automatic test_prot_blank();
+  bit ok;
+  int e0;
+  int width;
+  int first_rise;
+  int start_count;
+  width = 300;
+  prot_bring_up(1 << CTRL_TR_EN, 100, 5.0, 300_000, ok);
+  if (!ok) return;
+  wr("TR_BLANK_WIDTH", width);
+  wr("TR_DN_SLOPE", 255);
+  wr("TR_UP_SLOPE", 255);
+  wr("TR_UP_LVL", 127);
+  prot_settle(10.0);
+  prot_mon_clear();
+  prot_inject(-65, 1, e0);
+  start_count = prot_hs_rise_count;
+  first_rise  = -1;
+  while (int'(cycle) < e0 + width + 2 * int'(PERIOD_RESET) / 32) begin
+    @(negedge clk);
+    if (int'(cycle) >= e0 + 3 && int'(cycle) <= e0 + width && hs_en != '0)
+      tb_error(
+          $sformatf(
+          "blank: HS on at edge %0d, %0d edges after the release sample", cycle, int'(cycle) - e0));
+    if (first_rise < 0 && prot_hs_rise_count != start_count && int'(cycle) > e0 + 3)
+      first_rise = int'(cycle);
+  end
+  tb_info($sformatf(
+          "prot: release sample at edge %0d, first HS turn-on after it at %0d (%0d edges, TR_BLANK_WIDTH %0d)",
+          e0,
+          first_rise,
+          first_rise - e0,
+          width
+          ));
+  if (first_rise < 0) tb_error("blank: HS never turned on again");
+  else if (first_rise <= e0 + width) tb_error("blank: HS on before the blank ended");
+  else if (first_rise > e0 + 3 + width + int'(PERIOD_RESET) / 32 / NUM_PHASES + 8)
+    tb_error("blank: HS stayed off past the first leading edge after the blank");
+  if (prot_runts(1) != 0) tb_error("blank: HS pulse shorter than TON_MIN");
+  if (fault !== 1'b0) tb_error("blank: fault");
+endtask
+
+// WINDUP WHILE OFF
+task automatic test_prot_windup();
+  bit ok;
+  int q;
+  int k;
+  real widest;
+  real steady;
+  int counted;
+  int state;
+  logic [31:0] data;
+  prot_bring_up(1 << CTRL_HICCUP_EN, 100, 2.0, 300_000, ok);
+  if (!ok) return;
+  wr("HICCUP_CFG", (3 << 16) | 40);
+  prot_settle(20.0);
+  prot_mon_clear();
+  wait_cycles(2 * int'(PERIOD_RESET) / 32);
+  steady = 0.0;
+  for (int j = 0; j < NUM_PHASES; j++)
+    if (prot_hs_off_pin[j] - prot_hs_on_pin[j] > steady)
+      steady = prot_hs_off_pin[j] - prot_hs_on_pin[j];
+
+  // a fault, then a large positive error while the latch waits
+  prot_inject(-110, 2, q);
+  prot_err_value = 8'sd127;
+  force eadc_data = prot_err_value;
+  while (fault === 1'b1 || prot_fault_rise.size() == 0) @(negedge clk);
+  release eadc_data;
+
+  // first pulses of the restart
+  wait_rail(RAIL_SOFT, 100_000, ok);
+  if (!ok) begin
+    tb_error("windup: no soft start after the hiccup");
+    return;
+  end
+  for (int j = 0; j < NUM_PHASES; j++) prot_pulses[j] = 0;
+  widest  = 0.0;
+  counted = 0;
+  while (counted < NUM_PHASES) begin
+    @(negedge clk);
+    counted = 0;
+    for (int j = 0; j < NUM_PHASES; j++) begin
+      if (prot_pulses[j] > 0 && prot_pulses[j] <= 3 && prot_hs_off_pin[j] - prot_hs_on_pin[j] > widest)
+        widest = prot_hs_off_pin[j] - prot_hs_on_pin[j];
+      if (prot_pulses[j] >= 3) counted++;
+    end
+    if (int'(cycle) > prot_fault_fall[0] + 100_000) break;
+  end
+  tb_info($sformatf(
+          "prot: steady on-time %.2f cycles, widest of the first three restart pulses %.2f cycles",
+          steady,
+          widest
+          ));
+  if (counted < NUM_PHASES) tb_error("windup: phases did not switch after the restart");
+  if (widest > 2.0 * steady + 4.0)
+    tb_error($sformatf(
+             "windup: restart pulses of %.2f cycles against %.2f in steady state", widest, steady));
+endtask
+
+// CALIBRATION WAIT
+task automatic test_prot_cal_wait();
+  int k;
+  int state;
+  logic [31:0] data;
+  bit ok;
+  k = NUM_PHASES - 1;
+  u_apb.gap = 1;
+  dl_meas_override[k] = 100;
+  load_set(1.0 * NUM_PHASES);
+  run_case(repo_path($sformatf("dv/tests/cases/main_comp_n%0d.txt", NUM_PHASES)));
+  wr("SS_SLEW", 100);
+  prot_mon_clear();
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN));
+  wait_cycles(3 * NUM_PHASES * (256 + 128 + 10) + 200);
+  prot_state(state, data);
+  if (state != RAIL_WAIT_CAL)
+    tb_error($sformatf("calibration wait: rail state %0d with line %0d out of range", state, k));
+  if (data[STATUS_CAL_READY]) tb_error("calibration wait: STATUS reports every line calibrated");
+  expect_reg("CAL_ERR", 1 << k, 1 << k);
+  rd("CAL_STATUS", data);
+  tb_info($sformatf("prot: CAL_STATUS 0x%03h with line %0d answering 100", data, k));
+  if (data[k]) tb_error("calibration wait: CAL_STATUS set for the failing line");
+  if (prot_any_gate_edge >= 0) tb_error("calibration wait: gates switched");
+  if ((hs_en | ls_en) != '0) tb_error("calibration wait: gates not tri-stated");
+
+  // the line answers in range, then the rail starts
+  dl_meas_override[k] = -1;
+  wait_rail(RAIL_RUN, 300_000, ok);
+  if (!ok) tb_error("calibration wait: rail did not start once the line answered");
+  expect_reg("CAL_STATUS", prot_mask(NUM_PHASES), '1);
+endtask
+
+// RESTART ABOVE BOOT_VID
+task automatic test_prot_prebias_high();
+  bit ok;
+  int state;
+  int q;
+  int level;
+  int first_step;
+  logic [31:0] data;
+  u_apb.gap = 1;
+  plant_precharge(0.95);
+  load_set(0.2 * NUM_PHASES);
+  iadc_errors_set();
+  iadc_correction_write();
+  run_case(repo_path($sformatf("dv/tests/cases/main_comp_n%0d.txt", NUM_PHASES)));
+  wr("SS_SLEW", 1);
+  prot_mon_clear();
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN));
+  wait_rail(RAIL_SOFT, 200_000, ok);
+  if (!ok) begin
+    tb_error("pre-bias: no soft start");
+    return;
+  end
+  level = int'(ref_code);
+  tb_info($sformatf(
+          "prot: soft start from code %0d with the output at %.1f mV", level, vout * 1000.0));
+  if (level <= int'(BOOT_VID_RESET))
+    tb_error($sformatf("pre-bias: start level %0d not above BOOT_VID", level));
+
+  // OVP masked until the first ramp step
+  prot_inject(-110, 2, q);
+  wait_cycles(5);
+  if (fault !== 1'b0) tb_error("pre-bias: OVP tripped before the first ramp step");
+  if (int'(ref_code) != level)
+    tb_error("pre-bias: ramp stepped before the masked samples were taken");
+
+  // after the first step OVP trips
+  while (int'(ref_code) == level) @(negedge clk);
+  first_step = int'(cycle);
+  tb_info($sformatf("prot: first ramp step to %0d at edge %0d", ref_code, first_step));
+  if (int'(ref_code) != level - 1)
+    tb_error($sformatf("pre-bias: ramp went from %0d to %0d", level, ref_code));
+  wait_cycles(20);
+  prot_inject(-110, 2, q);
+  prot_check_timing(q, 4, "OVP after the first ramp step down");
+  prot_expect_fault(int'(FLT_OVP), -1, "OVP after the first ramp step down");
+endtask
+
+// AUTO MODE STEP FROM ONE PHASE
+task automatic test_prot_auto_step();
+  bit ok;
+  logic [31:0] data;
+  int count;
+  int e_overlap;
+  prot_bring_up((1 << CTRL_AUTO_PH) | (1 << CTRL_TR_EN), 100, 0.3, 300_000, ok);
+  if (!ok) return;
+  wr("PH_DWELL", 1);
+
+  // shed to one phase
+  for (int waited = 0; waited < 400_000; waited += 2000) begin
+    rd("ACTIVE_PH", data);
+    if (data[3:0] == 1) break;
+    wait_cycles(2000);
+  end
+  rd("ACTIVE_PH", data);
+  tb_info($sformatf("prot: ACTIVE_PH %0d at light load", data[3:0]));
+  if (data[3:0] != 1) begin
+    tb_error($sformatf("auto mode: %0d phases at light load, expected 1", data[3:0]));
+    return;
+  end
+  wr("PH_DWELL", 200);
+  prot_settle(20.0);
+  prot_mon_clear();
+  prot_act_mask = prot_mask(NUM_PHASES);
+  wr("IRQ_STATUS", 32'h1FF);
+
+  // full-load step: all built phases overlap and the count goes to NUM_PHASES at the next commit
+  load_ramp(10.0 * NUM_PHASES, 200);
+  count = 0;
+  for (int i = 0; i < 6 * int'(PERIOD_RESET) / 32; i++) begin
+    @(negedge clk);
+  end
+  tb_info($sformatf(
+          "prot: auto step, longest all-phase overlap %0d cycles, lowest output %.1f mV",
+          prot_all_hs_longest,
+          vout_min * 1000.0
+          ));
+  if (prot_all_hs_longest == 0) tb_error("auto mode: the step did not overlap every built phase");
+  rd("ACTIVE_PH", data);
+  if (int'(data[3:0]) != NUM_PHASES)
+    tb_error($sformatf("auto mode: ACTIVE_PH %0d six periods after the step, dwell 200", data[3:0]
+             ));
+  prot_act_mask = '0;
+  wait_us(40.0);
+  if (fault !== 1'b0) begin
+    rd("FAULT_LOG", data);
+    tb_error($sformatf("auto mode: fault after the step (FAULT_LOG 0x%05h)", data));
+  end
+  rail_state(count);
+  if (count != RAIL_RUN) tb_error($sformatf("auto mode: rail state %0d after the step", count));
+  for (int j = 0; j < NUM_PHASES; j++)
+    if (prot_pulses[j] < 10)
+      tb_error($sformatf("auto mode: phase %0d gave %0d pulses after the step", j, prot_pulses[j]));
+endtask
+
+// COEFFICIENT BANK SWITCH AT A TRANSIENT ENTRY
+// Direct form I output of one sample, in 1/256 duty LSB, for bank coefficients
+// {a1, a2, a3, b0, b1, b2, b3}, inputs x[n..n-3] and outputs y[n-1..n-3].
+function automatic longint prot_dfi(input longint coef[7], input longint x[4], input longint y[3],
+                                    input longint y_max);
+  longint acc;
+  longint out;
+  acc = (coef[3] * x[0] + coef[4] * x[1] + coef[5] * x[2] + coef[6] * x[3]) * (64'sd1 <<< 20);
+  acc = acc - coef[0] * y[0] - coef[1] * y[1] - coef[2] * y[2];
+  out = (acc + (64'sd1 <<< 19)) >>> 20;
+  if (out < 0) out = 0;
+  if (out > y_max) out = y_max;
+  return out;
+endfunction
+
+function automatic int prot_duty_of(input longint y);
+  longint duty;
+  duty = (y + 128) >>> 8;
+  if (duty > 'hE000) duty = 'hE000;
+  return int'(duty);
+endfunction
+
+int prot_seq[$];  // error samples still to force, one per capture
+logic signed [7:0] prot_seq_value;
+int prot_seq_edges[$];  // capture edges of the forced samples
+
+always @(posedge clk) begin
+  if (prot_seq.size() > 0 && eadc_valid === 1'b1) begin
+    prot_seq_edges.push_back(int'(cycle));
+    void'(prot_seq.pop_front());
+    if (prot_seq.size() > 0) prot_seq_value <= 8'(prot_seq[0]);
+  end
+end
+
+task automatic test_prot_coef_transient();
+  longint old_bank[7] = '{0, 0, 0, 300 * 256, 200 * 256, 150 * 256, 50 * 256};
+  longint new_bank[7] = '{-(64'sd1 <<< 19), 0, 0, 100 * 256, 300 * 256, 0, 200 * 256};
+  longint y_max;
+  longint x_hist[4];
+  longint y_hist[3];
+  longint y_trigger;
+  longint expect_y[3];
+  string expect_name[3];
+  int spacing;
+  int width;
+  int strobe_edge;
+  int e0;
+  int hold_samples;
+  int duty_seen;
+  int state;
+  bit ok;
+  bit err;
+  logic [31:0] data;
+  y_max = 256 * longint'('hE000) + 255;
+  u_apb.gap = 1;
+  load_set(2.0 * NUM_PHASES);
+
+  // banks, then the rail on a constant forced error of 6 mV
+  for (int i = 0; i < 7; i++) wr($sformatf("COEF[%0d]", 8 + i), 32'(old_bank[i]) & 32'hFF_FFFF);
+  wr("COEF_SEL", 1);
+  wait_cycles(40);
+  for (int i = 0; i < 7; i++) wr($sformatf("COEF[%0d]", i), 32'(new_bank[i]) & 32'hFF_FFFF);
+  wr("PROT_EN", 0);
+  wr("SS_SLEW", 424);
+  wr("TR_UP_LVL", 60);
+  wr("TR_UP_SLOPE", 255);
+  wr("TR_DN_LVL", 127);
+  wr("TR_DN_SLOPE", 255);
+  spacing = int'(PERIOD_RESET) / 32 / NUM_PHASES;
+  width   = (5 * spacing) / 2;
+  wr("TR_OVL_WIDTH", width);
+  prot_seq_value <= 8'sd6;
+  force eadc_data = prot_seq_value;
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_TR_EN));
+  wait_rail(RAIL_RUN, 200_000, ok);
+  if (!ok) begin
+    tb_error("bank switch: rail not in run");
+    release eadc_data;
+    return;
+  end
+  wait_cycles(20 * spacing);
+  rd("COMP_STATUS", data);
+  tb_info($sformatf("prot: COMP_STATUS 0x%08h before the switch", data));
+  if (data[0] !== 1'b1 || int'(data[31:16]) != 4200)
+    tb_error($sformatf(
+             "bank switch: COMP_STATUS 0x%08h on a steady 6 mV, expected bank 1, duty 4200", data));
+
+  // trigger sample of 70 mV with the COEF_SEL write ending at its capture edge, then 20 mV
+  // while the hold lasts and 8 mV after it
+  hold_samples = 2;
+  prot_seq.delete();
+  prot_seq_edges.delete();
+  prot_seq.push_back(70);
+  for (int i = 0; i < hold_samples; i++) prot_seq.push_back(20);
+  for (int i = 0; i < 4; i++) prot_seq.push_back(8);
+  prot_seq.push_back(6);
+  do @(posedge clk); while (eadc_strobe !== 1'b1 || eadc_valid === 1'b1);
+  strobe_edge = int'(cycle);
+  prot_seq_value <= 8'sd70;
+  @(posedge clk);
+  u_apb.write(ADDR_COEF_SEL, 0, err);
+  if (err) tb_error("bank switch: COEF_SEL write refused");
+  while (prot_seq_edges.size() < 1) @(posedge clk);
+  e0 = prot_seq_edges[0];
+  tb_info($sformatf(
+          "prot: strobe seen at edge %0d, trigger captured at %0d, COEF_SEL write ended at %0d",
+          strobe_edge,
+          e0,
+          u_apb.last_end
+          ));
+  if (int'(u_apb.last_end) != e0)
+    tb_error("bank switch: the write did not end at the capture edge");
+
+  // duty after the first sample past the hold
+  while (prot_seq_edges.size() < hold_samples + 2) @(posedge clk);
+  if (prot_seq_edges[hold_samples] - e0 > width || prot_seq_edges[hold_samples+1] - e0 < width + 6)
+    tb_error($sformatf(
+             "bank switch: captures at %0d and %0d do not straddle the hold end near %0d",
+             prot_seq_edges[hold_samples],
+             prot_seq_edges[hold_samples+1],
+             e0 + width
+             ));
+  wait_cycles(int'(DUTY_LAT_MAX) + 2);
+  rd("COMP_STATUS", data);
+  duty_seen   = int'(data[31:16]);
+
+  // the model, with the trigger ignored, taken by the old bank or taken by the new bank
+  expect_name = '{"trigger ignored", "trigger on the old bank", "trigger on the new bank"};
+  for (int v = 0; v < 3; v++) begin
+    x_hist = '{8, 6, 6, 6};
+    y_hist = '{4200 * 256, 4200 * 256, 4200 * 256};
+    if (v > 0) begin
+      longint xt[4] = '{70, 6, 6, 6};
+      if (v == 1) y_trigger = prot_dfi(old_bank, xt, y_hist, y_max);
+      else y_trigger = prot_dfi(new_bank, xt, y_hist, y_max);
+      x_hist = '{8, 70, 6, 6};
+      y_hist = '{y_trigger, 4200 * 256, 4200 * 256};
+    end
+    expect_y[v] = prot_dfi(new_bank, x_hist, y_hist, y_max);
+  end
+  tb_info($sformatf(
+          "prot: duty %0d after the hold; model %0d (%s), %0d (%s), %0d (%s)",
+          duty_seen,
+          prot_duty_of(
+              expect_y[0]
+          ),
+          expect_name[0],
+          prot_duty_of(
+              expect_y[1]
+          ),
+          expect_name[1],
+          prot_duty_of(
+              expect_y[2]
+          ),
+          expect_name[2]
+          ));
+  if (data[0] !== 1'b0) tb_error("bank switch: COMP_STATUS still shows bank 1");
+  if (duty_seen != prot_duty_of(
+          expect_y[0]
+      ) && duty_seen != prot_duty_of(
+          expect_y[1]
+      ) && duty_seen != prot_duty_of(
+          expect_y[2]
+      ))
+    tb_error(
+        $sformatf(
+        "bank switch: duty %0d after the hold matches no consistent bank and history", duty_seen));
+  while (prot_seq.size() > 0) @(posedge clk);
+  release eadc_data;
+endtask
+
+// DISPATCH
+task automatic run_prot_test(input string name, output bit found);
+  found = 1;
+  prot_act_mask = '0;
+  prot_mon_clear();
+  case (name)
+    "prot_ovp_timing": test_prot_ovp_timing();
+    "prot_uvp_timing": test_prot_uvp_timing();
+    "prot_otp_timing": test_prot_otp_timing();
+    "prot_aocp_timing": test_prot_aocp_timing();
+    "prot_ocp_cycle": test_prot_ocp_cycle();
+    "prot_ocp_count": test_prot_ocp_count();
+    "prot_fault_log": test_prot_fault_log();
+    "prot_hiccup_restart": test_prot_hiccup_restart();
+    "prot_hiccup_lock": test_prot_hiccup_lock();
+    "prot_hiccup_off": test_prot_hiccup_off();
+    "prot_fault_softstart": test_prot_fault_softstart();
+    "prot_fault_phase_change": test_prot_fault_phase_change();
+    "prot_fault_overlap": test_prot_fault_overlap();
+    "prot_ocp_drop": test_prot_ocp_drop();
+    "prot_load_step": test_prot_load_step();
+    "prot_blank": test_prot_blank();
+    "prot_windup": test_prot_windup();
+    "prot_cal_wait": test_prot_cal_wait();
+    "prot_prebias_high": test_prot_prebias_high();
+    "prot_auto_step": test_prot_auto_step();
+    "prot_coef_transient": test_prot_coef_transient();
+    default: found = 0;
+  endcase
+endtask

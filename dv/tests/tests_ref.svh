@@ -1,0 +1,485 @@
+// HELPERS
+bit ref_failed;
+string ref_reason;
+logic signed [7:0] ref_eadc_force;
+
+function automatic void ref_fail(string msg);
+  if (!ref_failed) begin
+    ref_failed = 1;
+    ref_reason = msg;
+  end
+  tvr_tb_pkg::tb_error(msg);
+endfunction
+
+task automatic ref_wr(input logic [11:0] addr, input logic [31:0] data);
+  bit err;
+  u_apb.write(addr, data, err);
+  if (err) ref_fail($sformatf("write of 0x%0h to 0x%03h refused", data, addr));
+endtask
+
+task automatic ref_rd(input logic [11:0] addr, output logic [31:0] data);
+  bit err;
+  u_apb.read(addr, data, err);
+  if (err) ref_fail($sformatf("read of 0x%03h refused", addr));
+endtask
+
+task automatic ref_cycles(input int count);
+  repeat (count) @(negedge clk);
+endtask
+
+// Wait until the newest edge is at least the given one; checks run at the falling edge.
+task automatic ref_until(input longint edge_index);
+  while (tvr_ref_pkg::ref_cycle < edge_index) @(negedge clk);
+endtask
+
+task automatic ref_wait_rail(input int state, input int timeout);
+  logic [31:0] status;
+  int waited = 0;
+  forever begin
+    ref_rd(ADDR_STATUS, status);
+    if (int'(status[2:0]) == state) break;
+    if (waited > timeout) begin
+      ref_fail($sformatf("rail state %0d, not %0d, after %0d cycles", status[2:0], state, waited));
+      break;
+    end
+    ref_cycles(64);
+    waited += 64;
+  end
+endtask
+
+// Scales follow floor(64 * taps per clock) once calibration has visited every line.
+task automatic ref_wait_scales(input int timeout);
+  logic [31:0] scale;
+  int waited = 0;
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    forever begin
+      ref_rd(ADDR_DL_SCALE_BASE + 12'(4 * k), scale);
+      if (int'(scale[11:0]) == int'($floor(64.0 * tvr_tb_pkg::dl_tpc[k]))) break;
+      if (waited > timeout) begin
+        ref_fail($sformatf(
+                 "line %0d scale %0d, expected %0d",
+                 k,
+                 scale[11:0],
+                 int'($floor(
+                     64.0 * tvr_tb_pkg::dl_tpc[k]
+                 ))
+                 ));
+        return;
+      end
+      ref_cycles(50);
+      waited += 50;
+    end
+  end
+endtask
+
+// Open-loop start with every protection off, so only the schedule moves the gates.
+task automatic ref_start_open_loop(input int period, input int phases, input int duty);
+  ref_until(4);
+  force ocp_flag = '0;
+  ref_wr(ADDR_PROT_EN, 0);
+  ref_wr(ADDR_PERIOD, period);
+  ref_wr(ADDR_PHASE_CNT, phases);
+  ref_wr(ADDR_DUTY_OL, duty);
+  ref_wr(ADDR_DUTY_MAX, 'hFFFF);
+  ref_wr(ADDR_SS_SLEW, 424);
+  ref_wait_scales(40000);
+  ref_wr(ADDR_CTRL, (1 << CTRL_EN) | (1 << CTRL_OPEN_LOOP) | (1 << CTRL_CAL_EN));
+  ref_wait_rail(int'(RAIL_RUN), 60000);
+endtask
+
+// Wait until a few cycles after the next commit point, far from the one after it.
+task automatic ref_after_commit();
+  longint point = tvr_ref_pkg::model.next_commit();
+  ref_until(point + 2);
+endtask
+
+task automatic ref_arm();
+  tvr_ref_pkg::chk_arm_cycle = tvr_ref_pkg::ref_cycle + 1;
+  tvr_ref_pkg::chk_armed = 1;
+endtask
+
+task automatic ref_disarm(input longint min_edges);
+  tvr_ref_pkg::chk_armed = 0;
+  ref_cycles(2);
+  $display("ref: %0d edges checked, worst error %.3f fs, %0d spacing and %0d dead-time checks",
+           tvr_ref_pkg::chk_edges, tvr_ref_pkg::chk_worst_fs, tvr_ref_pkg::chk_spacing_checks,
+           tvr_ref_pkg::chk_dead_checks);
+  $display("ref: %0d commits, %0d skipped, %0d turn-offs at c + COMMIT_LEAD, %0d held by S'",
+           tvr_ref_pkg::model.commits, tvr_ref_pkg::model.skipped,
+           tvr_ref_pkg::model.clamped_to_lead, tvr_ref_pkg::model.clamped_to_next);
+  if (tvr_ref_pkg::chk_errors != 0)
+    ref_fail($sformatf(
+             "%0d edge errors, first: %s", tvr_ref_pkg::chk_errors, tvr_ref_pkg::chk_first_error));
+  if (tvr_ref_pkg::chk_edges < min_edges)
+    ref_fail($sformatf(
+             "only %0d edges checked, expected at least %0d", tvr_ref_pkg::chk_edges, min_edges));
+  if (tvr_ref_pkg::model.ambiguous != 0) ref_fail("a commit fell within the table time");
+endtask
+
+// PERIOD IN CYCLES, rounded up
+function automatic int ref_period_cycles(input int period);
+  return (period + 31) / 32;
+endfunction
+
+// OPEN-LOOP EDGE PLACEMENT
+task automatic ref_test_edge_ol(input real tpc_a, input real tpc_b, input real tpc_c);
+  int periods = 40;
+  int edges;
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    case (k % 3)
+      0: tvr_tb_pkg::dl_tpc[k] = tpc_a;
+      1: tvr_tb_pkg::dl_tpc[k] = tpc_b;
+      default: tvr_tb_pkg::dl_tpc[k] = tpc_c;
+    endcase
+  end
+  ref_start_open_loop(PERIOD_RESET, NUM_PHASES, 'h1111);
+  ref_arm();
+  ref_cycles(periods * ref_period_cycles(PERIOD_RESET));
+  edges = 4 * int'(NUM_PHASES) * (periods - 3);
+  ref_disarm(longint'(edges));
+endtask
+
+// DUTY STEPS ACROSS THE COMMIT WINDOW
+task automatic ref_test_duty_steps();
+  int duties[5] = '{'h0800, 'h4000, 'hFFFF, 'h1111, 'h0400};
+  int steps = 120;
+  longint begin_cycle;
+  int periods;
+  void'($urandom(32'h5EED_0001));
+  ref_start_open_loop(PERIOD_RESET, NUM_PHASES, 'h1111);
+  ref_arm();
+  begin_cycle = tvr_ref_pkg::ref_cycle;
+  for (int i = 0; i < steps; i++) begin
+    ref_cycles(20 + int'($urandom_range(0, 180)));
+    ref_wr(ADDR_DUTY_OL, duties[$urandom_range(0, 4)]);
+  end
+  ref_cycles(2 * ref_period_cycles(PERIOD_RESET));
+  periods = int'((tvr_ref_pkg::ref_cycle - begin_cycle) / 425) - 3;
+  ref_disarm(longint'(4 * int'(NUM_PHASES) * periods));
+  if (tvr_ref_pkg::model.clamped_to_lead == 0)
+    ref_fail("no turn-off was moved into the commit window");
+endtask
+
+// PERIOD CHANGES WITH PULSES IN FLIGHT
+task automatic ref_test_period_change();
+  int periods[7] = '{13600, 54400, 6800, 13600, 6800, 54400, 13600};
+  ref_start_open_loop(PERIOD_RESET, NUM_PHASES, 'h6000);
+  ref_arm();
+  for (int i = 1; i < 7; i++) begin
+    ref_after_commit();
+    ref_wr(ADDR_PERIOD, periods[i]);
+    repeat (4) ref_after_commit();
+  end
+  ref_cycles(ref_period_cycles(PERIOD_RESET));
+  ref_disarm(longint'(4 * NUM_PHASES * 20));
+  if (tvr_ref_pkg::model.clamped_to_next == 0)
+    ref_fail("no turn-off was held by the next leading edge");
+endtask
+
+// DUAL-EDGE PLACEMENT
+task automatic ref_test_edge_dual();
+  int duties[4] = '{'h0800, 'h4000, 'h1111, 'h2800};
+  int steps = 40;
+  longint begin_cycle;
+  int periods;
+  void'($urandom(32'h5EED_0003));
+  for (int k = 0; k < NUM_PHASES; k++) tvr_tb_pkg::dl_tpc[k] = (k % 2 == 0) ? 44.0 : 58.61;
+  ref_wr(ADDR_PWM_MODE, 1 << MODE_DUAL_EDGE);
+  ref_start_open_loop(PERIOD_RESET, NUM_PHASES, 'h1111);
+  ref_arm();
+  begin_cycle = tvr_ref_pkg::ref_cycle;
+  ref_cycles(10 * ref_period_cycles(PERIOD_RESET));
+  for (int i = 0; i < steps; i++) begin
+    ref_cycles(100 + int'($urandom_range(0, 400)));
+    ref_wr(ADDR_DUTY_OL, duties[$urandom_range(0, 3)]);
+  end
+  ref_cycles(2 * ref_period_cycles(PERIOD_RESET));
+  periods = int'((tvr_ref_pkg::ref_cycle - begin_cycle) / 425) - 3;
+  ref_disarm(longint'(4 * int'(NUM_PHASES) * periods));
+endtask
+
+// DUTY LATENCY
+// The compensator is made memoryless (b0 only) and the error samples are forced, so
+// every sample has one known duty and the edge at which it lands can be found.
+task automatic ref_test_latency();
+  localparam int B0 = 64 * 256;  // 64 duty LSB per mV
+  int samples = 0;
+  int worst = 0;
+  int duty_seen[longint];
+  int next_capture = 0;
+  longint stop;
+  int span;
+  void'($urandom(32'h5EED_0002));
+  ref_start_open_loop(PERIOD_RESET, NUM_PHASES, 'h1111);
+  for (int i = 0; i < NUM_COEF; i++) ref_wr(ADDR_COEF_BASE + 12'(COEF_BANK_STRIDE + 4 * i), 0);
+  ref_wr(ADDR_COEF_BASE + 12'(COEF_BANK_STRIDE + 4 * COEF_B0), B0);
+  ref_wr(ADDR_COEF_SEL, 1);
+  ref_eadc_force = 8'sd10;
+  force eadc_data = ref_eadc_force;
+  ref_wr(ADDR_CTRL, (1 << CTRL_EN) | (1 << CTRL_CAL_EN));
+  ref_cycles(64);
+  next_capture = tvr_ref_pkg::model.capture_edges.size();
+  span = 600 * 425 / int'(NUM_PHASES) + 40;
+  stop = tvr_ref_pkg::ref_cycle + longint'(span);
+  while (tvr_ref_pkg::ref_cycle < stop) begin
+    @(negedge clk);
+    duty_seen[tvr_ref_pkg::ref_cycle] = int'(dut.u_dpwm.duty_r);
+    ref_eadc_force = 8'($signed($urandom_range(0, 140)) - 20);
+  end
+  release eadc_data;
+
+  // each capture against the duty register
+  for (int i = next_capture; i < tvr_ref_pkg::model.capture_edges.size(); i++) begin
+    longint e0 = tvr_ref_pkg::model.capture_edges[i];
+    int x = tvr_ref_pkg::model.capture_values[i];
+    longint y = longint'(B0) * x;
+    int expected;
+    int previous;
+    int landed = -1;
+    if (y < 0) y = 0;
+    if (y > 256 * 'hFFFF + 255) y = 256 * 'hFFFF + 255;
+    expected = int'(y >>> 8);
+    if (!duty_seen.exists(e0 - 1) || !duty_seen.exists(e0 + longint'(DUTY_LAT_MAX))) continue;
+    previous = duty_seen[e0-1];
+    if (expected == previous) continue;
+    for (int l = 0; l <= DUTY_LAT_MAX; l++) begin
+      if (duty_seen[e0+longint'(l)] == expected) begin
+        landed = l;
+        break;
+      end
+      if (duty_seen[e0+longint'(l)] != previous) begin
+        ref_fail($sformatf(
+                 "sample %0d captured at edge %0d: duty %0d at edge %0d, expected %0d",
+                 x,
+                 e0,
+                 duty_seen[e0+longint'(l)],
+                 e0 + longint'(l),
+                 expected
+                 ));
+        break;
+      end
+    end
+    if (ref_failed) break;
+    if (landed < 0) begin
+      ref_fail($sformatf(
+               "sample %0d captured at edge %0d: duty %0d not latched within %0d edges",
+               x,
+               e0,
+               expected,
+               DUTY_LAT_MAX
+               ));
+      break;
+    end
+    samples++;
+    if (landed > worst) worst = landed;
+  end
+  $display("ref: %0d samples timed, maximum latency %0d edges", samples, worst);
+  if (samples < 400) ref_fail($sformatf("only %0d samples timed", samples));
+endtask
+
+// SETPOINT RAMP IN RUN
+task automatic ref_test_ramp();
+  bit delay_ok[5] = '{1, 1, 1, 1, 1};
+  logic [31:0] value;
+  longint checked = 0;
+  longint done_edge;
+  longint irq_edge;
+  ref_start_open_loop(PERIOD_RESET, NUM_PHASES, 'h1111);
+  ref_wait_ramp_rest(value);
+  ref_wr(ADDR_IRQ_STATUS, 32'h1FF);
+  ref_wr(ADDR_IRQ_ENABLE, 1 << IRQ_RAMP_DONE);
+  ref_cycles(4);
+  tvr_ref_pkg::model.sp_sync(int'(value[11:0]), 0);
+  if (irq) ref_fail("interrupt pending previous the ramp");
+
+  // up at VID_SLEW 20, then a DVFS retarget during the ramp
+  fork
+    begin
+      ref_wr(ADDR_VID_TARGET, 'h708);
+      ref_wr(ADDR_VID_SLEW, 20);
+      ref_cycles(1500);
+      u_dvfs.request('h6A0);
+    end
+    ref_track_ramp(delay_ok, checked, 40000, done_edge, irq_edge);
+  join
+  if (irq_edge < 0) ref_fail("RAMP_DONE never raised the interrupt");
+  else if (irq_edge < done_edge + 1 || irq_edge > done_edge + 2)
+    ref_fail($sformatf("interrupt at edge %0d, last code landed at edge %0d", irq_edge, done_edge));
+
+  // down at VID_SLEW 424, then a target equal to the ramp code
+  ref_wr(ADDR_IRQ_STATUS, 32'h1FF);
+  ref_cycles(4);
+  fork
+    begin
+      ref_wr(ADDR_VID_SLEW, 424);
+      ref_wr(ADDR_VID_TARGET, 'h500);
+    end
+    ref_track_ramp(delay_ok, checked, 20000, done_edge, irq_edge);
+  join
+  ref_wr(ADDR_IRQ_STATUS, 32'h1FF);
+  ref_cycles(4);
+  fork
+    ref_wr(ADDR_VID_TARGET, 'h500);
+    ref_track_ramp(delay_ok, checked, 200, done_edge, irq_edge);
+  join
+  if (irq_edge < 0) ref_fail("a target equal to the ramp code raised no RAMP_DONE");
+
+  begin
+    int delay = -1;
+    for (int d = 4; d >= 0; d--) if (delay_ok[d]) delay = d;
+    $display("ref: %0d ramp cycles checked, reference delay %0d", checked, delay);
+    if (delay < 0) ref_fail("o_ref_code follows the ramp model at no fixed delay of 0 to 4");
+  end
+  ref_rd(ADDR_VID_STATUS, value);
+  if (value[11:0] != 12'h500 || value[27:16] != 'h500)
+    ref_fail($sformatf("VID_STATUS 0x%08h after the ramps", value));
+endtask
+
+task automatic ref_wait_ramp_rest(output logic [31:0] value);
+  int waited = 0;
+  forever begin
+    ref_rd(ADDR_VID_STATUS, value);
+    if (value[11:0] == 12'(BOOT_VID_RESET) && value[27:16] == 12'(BOOT_VID_RESET)) break;
+    if (waited > 20000) begin
+      ref_fail($sformatf("VID_STATUS 0x%08h, soft start not finished", value));
+      break;
+    end
+    ref_cycles(64);
+    waited += 64;
+  end
+endtask
+
+// Compare o_ref_code with the model at every delay from 0 to 4 until the ramp has been
+// at rest for 16 cycles; a delay stays a candidate only while every cycle matches.
+task automatic ref_track_ramp(inout bit delay_ok[5], inout longint checked, input int timeout,
+                              output longint done_edge, output longint irq_edge);
+  int rest = 0;
+  int waited = 0;
+  bit started = 0;
+  int done_seen = tvr_ref_pkg::model.sp_done.size();
+  done_edge = -1;
+  irq_edge  = -1;
+  while (waited < timeout) begin
+    longint c;
+    @(negedge clk);
+    c = tvr_ref_pkg::ref_cycle;
+    waited++;
+    for (int d = 0; d < 5; d++)
+    if (int'(ref_code) != tvr_ref_pkg::model.sp_code(c - longint'(d))) delay_ok[d] = 0;
+    checked++;
+    if (irq && irq_edge < 0) irq_edge = c;
+    if (tvr_ref_pkg::model.sp_done.size() > done_seen) begin
+      done_edge = tvr_ref_pkg::model.sp_done[done_seen];
+      done_seen++;
+    end
+    if (tvr_ref_pkg::model.sp_r != tvr_ref_pkg::model.sp_t) started = 1;
+    if (tvr_ref_pkg::model.sp_r == tvr_ref_pkg::model.sp_t && started) rest++;
+    if (rest > 16 || (!started && waited > 100 && done_edge >= 0)) break;
+  end
+  if (waited >= timeout) ref_fail("ramp did not settle in the model");
+  if (!delay_ok[0] && !delay_ok[1] && !delay_ok[2] && !delay_ok[3] && !delay_ok[4])
+    ref_fail($sformatf(
+             "o_ref_code %0d at edge %0d, model ramp code %0d",
+             ref_code,
+             tvr_ref_pkg::ref_cycle,
+             tvr_ref_pkg::model.sp_r
+             ));
+endtask
+
+// OVP RESPONSE, LOG AND HICCUP
+task automatic ref_test_fault_ovp();
+  localparam int HICCUP = 2;  // units of 1024 cycles
+  longint qualify = -1;
+  longint gates_low = -1;
+  longint fault_rise = -1;
+  longint fault_fall = -1;
+  int bad_count = 0;
+  int first = 0;
+  logic [31:0] value;
+  ref_eadc_force = 8'sd0;
+  force eadc_data = ref_eadc_force;
+  ref_start_open_loop(PERIOD_RESET, NUM_PHASES, 'h1111);
+  ref_wr(ADDR_HICCUP_CFG, (3 << 16) | HICCUP);
+  ref_wr(ADDR_OVP_CFG, (2 << 8) | 100);
+  ref_wr(ADDR_CTRL,
+         (1 << CTRL_EN) | (1 << CTRL_OPEN_LOOP) | (1 << CTRL_CAL_EN) | (1 << CTRL_HICCUP_EN));
+  ref_wr(ADDR_PROT_EN, 1 << PROT_OVP);
+  ref_cycles(200);
+  if (fault) ref_fail("fault latch set before the overvoltage");
+
+  // two samples at -110 mV qualify on the second capture
+  first = tvr_ref_pkg::model.capture_edges.size();
+  ref_eadc_force = -8'sd110;
+  while (qualify < 0) begin
+    @(negedge clk);
+    if (tvr_ref_pkg::model.capture_edges.size() >= first + 2)
+      qualify = tvr_ref_pkg::model.capture_edges[first+1];
+  end
+  ref_eadc_force = 8'sd0;
+
+  // gates, latch and the hiccup wait
+  while (tvr_ref_pkg::ref_cycle < qualify + HICCUP * 1024 + 200) begin
+    longint c;
+    @(negedge clk);
+    c = tvr_ref_pkg::ref_cycle;
+    if (gates_low < 0 && hs_en == '0 && ls_en == '0) gates_low = c;
+    if (gates_low >= 0 && (hs_en != '0 || ls_en != '0) && fault) bad_count++;
+    if (fault_rise < 0 && fault) fault_rise = c;
+    if (fault_rise >= 0 && fault_fall < 0 && !fault) fault_fall = c;
+  end
+  $display("ref: qualifying capture at edge %0d, gates low at %0d, latch %0d to %0d", qualify,
+           gates_low, fault_rise, fault_fall);
+  if (gates_low < 0 || gates_low > qualify + 3)
+    ref_fail($sformatf("gates low at edge %0d, qualifying capture at edge %0d", gates_low, qualify
+             ));
+  if (bad_count != 0) ref_fail("a gate switched while the latch was set");
+  if (fault_rise < 0 || fault_rise > qualify + 3)
+    ref_fail($sformatf("latch set at edge %0d, qualifying capture at edge %0d", fault_rise, qualify
+             ));
+  if (fault_fall < 0) ref_fail("the hiccup never cleared the latch");
+  else if (fault_fall - fault_rise < HICCUP * 1024 - 1 || fault_fall - fault_rise > HICCUP * 1024 + 1)
+    ref_fail($sformatf(
+             "latch held %0d cycles, hiccup time is %0d", fault_fall - fault_rise, HICCUP * 1024));
+
+  // log
+  ref_rd(ADDR_FAULT_LOG, value);
+  if (value[3:0] != 4'(FLT_OVP) || !value[16])
+    ref_fail($sformatf("FAULT_LOG 0x%08h after an OVP", value));
+  ref_rd(ADDR_FAULT_TIME, value);
+  $display("ref: FAULT_TIME %0d", value);
+  if (longint'(value) < qualify - 1 || longint'(value) > fault_rise + 1)
+    ref_fail($sformatf(
+             "FAULT_TIME %0d, qualifying capture at edge %0d, latch seen at %0d",
+             value,
+             qualify,
+             fault_rise
+             ));
+
+  // restart and retry count
+  ref_rd(ADDR_PROT_STATUS, value);
+  if (value[7:0] != 1) ref_fail($sformatf("PROT_STATUS 0x%08h after one hiccup", value));
+  ref_wait_rail(int'(RAIL_RUN), 60000);
+  ref_rd(ADDR_PROT_STATUS, value);
+  if (value[7:0] != 0) ref_fail($sformatf("PROT_STATUS 0x%08h back in run", value));
+  release eadc_data;
+endtask
+
+// DISPATCH
+task automatic run_ref_test(input string name, output bit found);
+  found = 1;
+  ref_failed = 0;
+  ref_reason = "";
+  case (name)
+    "ref_edge_ol_40": ref_test_edge_ol(40.0, 40.0, 40.0);
+    "ref_edge_ol_63": ref_test_edge_ol(63.0, 63.0, 63.0);
+    "ref_edge_ol_frac": ref_test_edge_ol(47.37, 47.37, 47.37);
+    "ref_edge_ol_mixed": ref_test_edge_ol(40.0, 63.0, 51.73);
+    "ref_duty_steps": ref_test_duty_steps();
+    "ref_edge_dual": ref_test_edge_dual();
+    "ref_period_change": ref_test_period_change();
+    "ref_latency": ref_test_latency();
+    "ref_ramp": ref_test_ramp();
+    "ref_fault_ovp": ref_test_fault_ovp();
+    default: found = 0;
+  endcase
+endtask

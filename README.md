@@ -67,7 +67,11 @@ make synth                  # synthesis and slow-corner timing, outside the repo
 ```
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
-known issue. A known issue runs but does not fail `make test`.
+known issue. A known issue runs but does not fail `make test`. On the last run
+of `make check` from a clean clone, the large build gave 36 passed, 0 failed
+and 20 known issues, the small build 34 passed, 0 failed and 21 known issues,
+and every proof passed. The whole run took 15 minutes on 8 cores, over the
+10 minutes aimed at.
 
 ## Results
 

@@ -372,10 +372,16 @@ The reference code output is
 
 .. code-block:: text
 
-   droop    = (max(itotal, 0) * LOADLINE * 1311) >> 22     about itotal[A] * LOADLINE * 0.02
+   droop    = (max(itotal, 0) * LL * 1311) >> 22     about itotal[A] * LL * 0.02
    ref_code = clamp(R - droop, 0, VID_MAX)
 
-with a fixed pipeline delay of at most 4 cycles.
+with a fixed pipeline delay of at most 4 cycles. ``LL`` is the load line in
+use. Outside soft start and run it equals the active ``LOADLINE``. In soft
+start and run it moves one LSB toward ``LOADLINE`` every 64 cycles, so a
+load-line change under load moves the reference as a ramp and not as a step.
+Taken at once, ``LOADLINE`` 80 written at 60 A would drop the reference by
+about 50 mV in one cycle, which drives the compensator into its lower limit
+and the output into OVP.
 
 DVFS requests and APB target writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

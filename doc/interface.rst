@@ -390,7 +390,8 @@ Setpoint
      - RW, shadowed
      - 0
      - 0 to 1023
-     - load line, 10 uOhm/LSB
+     - load line, 10 uOhm/LSB. In soft start and run a new value reaches the
+       droop one LSB every 64 cycles
 
 DPWM
 ~~~~

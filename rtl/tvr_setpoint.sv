@@ -300,11 +300,44 @@ module tvr_setpoint
     endcase
   end
 
+  // LOAD LINE IN USE
+  // In soft start and run a LOADLINE change reaches the droop one LSB per LL_PACE cycles. Taken
+  // at once under load it would step the reference by tens of millivolts.
+  localparam int unsigned LL_PACE_W = 6;  // LL_PACE = 64 cycles
+
+  logic [     LL_W-1:0] ll_use_r;
+  logic [     LL_W-1:0] ll_use_nxt;
+  logic [LL_PACE_W-1:0] ll_pace_r;
+  logic [LL_PACE_W-1:0] ll_pace_nxt;
+
+  always_comb begin
+    ll_use_nxt  = ll_use_r;
+    ll_pace_nxt = '0;
+    if (!ramp_active) begin
+      ll_use_nxt = i_loadline;
+    end else if (ll_use_r != i_loadline) begin
+      ll_pace_nxt = ll_pace_r + 1'b1;
+      if (&ll_pace_r) begin
+        ll_use_nxt = (ll_use_r < i_loadline) ? ll_use_r + 1'b1 : ll_use_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ll_use_r  <= '0;
+      ll_pace_r <= '0;
+    end else begin
+      ll_use_r  <= ll_use_nxt;
+      ll_pace_r <= ll_pace_nxt;
+    end
+  end
+
   assign itot_pos   = i_itotal[ITOT_W-1] ? '0 : i_itotal[ITOT_POS_W-1:0];
   assign droop_prod = DROOP_PROD_W'(ll_prod_r) * DROOP_PROD_W'(LL_MUL);
 
   always_ff @(posedge i_clk) begin
-    ll_prod_r   <= LL_PROD_W'(itot_pos) * LL_PROD_W'(i_loadline);
+    ll_prod_r   <= LL_PROD_W'(itot_pos) * LL_PROD_W'(ll_use_r);
     droop_r     <= DROOP_W'(droop_prod >> LL_SHIFT);
     ramp_d1_r   <= ramp_r;
     ramp_d2_r   <= ramp_d1_r;
@@ -410,6 +443,12 @@ module tvr_setpoint
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {RAIL_OFF, RAIL_WAIT_CAL, RAIL_SEARCH, RAIL_SOFT, RAIL_RUN, RAIL_FAULT});
+
+  a_loadline_paced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ramp_active && (ll_pace_r != '1) |=> ll_use_r == $past(
+      ll_use_r
+  ));
 `endif
 
 endmodule

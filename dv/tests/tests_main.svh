@@ -393,14 +393,35 @@ task automatic test_main_reg_pslverr();
 endtask
 
 task automatic test_main_reg_irq();
-  logic [31:0] data;
+  bit ok;
+  logic [31:0] quiet;
   u_apb.gap = 0;
+  quiet = 32'h1FF & ~(32'h1 << IRQ_TELEM_DONE);
 
-  // RAMP_DONE from a target write equal to the ramp code of an idle rail
-  wr("IRQ_ENABLE", 0);
+  // a target write with the rail off ramps nothing and raises nothing
+  wr("IRQ_ENABLE", 32'h1 << IRQ_RAMP_DONE);
+  wr("IRQ_STATUS", 32'h1FF);
   wr("VID_TARGET", 0);
   wait_cycles(4);
-  expect_reg("IRQ_STATUS", 32'h1, 32'h1);
+  wr("VID_TARGET", 100);
+  wait_cycles(200);
+  expect_reg("IRQ_STATUS", 32'h0, quiet);
+  expect_reg("VID_STATUS", 32'h0, 32'hFFF);
+  if (irq !== 1'b0) tb_error("IRQ high after target writes with the rail off");
+
+  // RAMP_DONE from a ramp that lands in run
+  load_set(2.0 * NUM_PHASES);
+  bring_up(100, 300_000, ok);
+  if (!ok) return;
+  wr("IRQ_ENABLE", 0);
+  wr("IRQ_STATUS", 32'h1FF);
+  wr("VID_TARGET", BOOT_VID_RESET + 40);
+  wait_cycles(200);
+  expect_reg("IRQ_STATUS", 32'h0, 32'h1);
+  expect_reg("STATUS", 32'h1 << STATUS_RAMPING, 32'h1 << STATUS_RAMPING);
+  wait_cycles(1000);
+  expect_reg("IRQ_STATUS", 32'h1, quiet);
+  expect_reg("VID_STATUS", BOOT_VID_RESET + 40, 32'hFFF);
   if (irq !== 1'b0) tb_error("IRQ high with every enable clear");
   wr("IRQ_ENABLE", 32'h1);
   wait_cycles(2);
@@ -415,15 +436,26 @@ task automatic test_main_reg_irq();
   if (irq !== 1'b0) tb_error("IRQ still high after the clear");
 
   // enable follows
-  wr("VID_TARGET", 0);
-  wait_cycles(4);
+  wr("VID_TARGET", BOOT_VID_RESET);
+  wait_cycles(1200);
   if (irq !== 1'b1) tb_error("IRQ low after a second RAMP_DONE");
-  wr("IRQ_ENABLE", 32'h1FE);
+  wr("IRQ_ENABLE", quiet & ~32'h1);
   wait_cycles(2);
   if (irq !== 1'b0) tb_error("IRQ high with RAMP_DONE disabled");
-  expect_reg("IRQ_STATUS", 32'h1, 32'h1);
+  expect_reg("IRQ_STATUS", 32'h1, quiet);
   wr("IRQ_STATUS", 32'h1FF);
-  expect_reg("IRQ_STATUS", 32'h0, 32'h1FF);
+  expect_reg("IRQ_STATUS", 32'h0, quiet);
+
+  // the rail off again: a target write holds the ramp code and raises nothing
+  wr("IRQ_ENABLE", 32'h1 << IRQ_RAMP_DONE);
+  wr("CTRL", CTRL_RESET);
+  wait_cycles(64);
+  wr("IRQ_STATUS", 32'h1FF);
+  wr("VID_TARGET", BOOT_VID_RESET + 100);
+  wait_cycles(2000);
+  expect_reg("IRQ_STATUS", 32'h0, quiet);
+  expect_reg("VID_STATUS", BOOT_VID_RESET, 32'hFFF);
+  if (irq !== 1'b0) tb_error("IRQ high after a target write with the rail off");
 
   // CAL_ERR from lines that never answer, summarized in IRQ_STATUS
   for (int k = 0; k < NUM_PHASES; k++) dl_meas_override[k] = -2;

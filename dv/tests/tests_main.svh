@@ -148,7 +148,7 @@ function automatic bit phase_absent(addr_t addr);
       ADDR_DL_SCALE_BASE
   };
   foreach (base[i])
-    if (addr >= slot(base[i], NUM_PHASES) && addr < slot(base[i], MAX_PHASES)) return 1;
+  if (addr >= slot(base[i], NUM_PHASES) && addr < slot(base[i], MAX_PHASES)) return 1;
   return 0;
 endfunction
 
@@ -608,7 +608,12 @@ task automatic test_main_bringup();
   int itotal;
   int ramp;
   int reference;
-  int droop;
+  int err_low;
+  int err_high;
+  real droop_mv;
+  real plant_sum;
+  real plant_mean;
+  localparam int LOADLINE = 80;  // 0.8 mOhm
 
   per_phase = 5.0;
   load_set(per_phase * NUM_PHASES);
@@ -679,29 +684,59 @@ task automatic test_main_bringup();
   regulation_check(900.0, 10.0, 20 * 425, "regulation at 900 mV");
 
   // LOAD LINE
-  wr("LOADLINE", 80);
+  // The error samples measure the output against the moving reference while the new load
+  // line and the load come in.
+  wr("LOADLINE", LOADLINE);
   load_ramp(per_phase * 3.0 * NUM_PHASES, 40 * 425);
-  wait_us(100.0);
-  rd("ITOTAL", data);
-  itotal = int'(signed'(data[19:0]));
+  err_low  = 127;
+  err_high = -128;
+  for (int i = 0; i < 100 * 425; i++) begin
+    @(posedge clk);
+    if (eadc_valid === 1'b1) begin
+      if (int'(eadc_data) < err_low) err_low = int'(eadc_data);
+      if (int'(eadc_data) > err_high) err_high = int'(eadc_data);
+    end
+  end
+  tb_info($sformatf("load line and load ramp: error samples %0d..%0d mV", err_low, err_high));
+  if (err_low < -10 || err_high > 10)
+    tb_error($sformatf("error samples %0d..%0d mV outside +/-10 mV", err_low, err_high));
+  rd("STATUS", data);
+  if (data[STATUS_FAULT]) begin
+    tb_error("fault under the load line");
+    return;
+  end
+
+  // plant current over the last two filter time constants
+  plant_sum = 0.0;
+  for (int i = 0; i < 16 * (PERIOD_RESET / 32); i++) begin
+    @(posedge clk);
+    plant_sum += itot;
+  end
+  plant_mean = plant_sum / real'(16 * (PERIOD_RESET / 32));
   rd("VID_STATUS", data);
   ramp = int'(data[11:0]);
   reference = int'(data[27:16]);
-  droop = (itotal > 0 ? itotal : 0) * 80 * 1311 >>> 22;
+  rd("ITOTAL", data);
+  itotal   = int'(signed'(data[19:0]));
+  droop_mv = real'(LOADLINE) * 0.01 * (itotal > 0 ? real'(itotal) / 64.0 : 0.0);
   tb_info($sformatf(
-          "load line: load %.1f A, ITOTAL %.2f A, ramp %0d, reference %0d, droop %0d codes (%.1f mV)",
-          load_now,
+          "load line: plant %.2f A, ITOTAL %.2f A, ramp %0d, reference %0d, droop %0d codes, %.2f mV expected",
+          plant_mean,
           itotal / 64.0,
           ramp,
           reference,
-          droop,
-          droop * 0.5
+          ramp - reference,
+          droop_mv
           ));
-  if (reference < ramp - droop - 2 || reference > ramp - droop + 2)
-    tb_error($sformatf("reference %0d, expected %0d - %0d", reference, ramp, droop));
-  if (itotal / 64.0 < load_now * 0.95 || itotal / 64.0 > load_now * 1.05)
-    tb_error($sformatf("ITOTAL %.2f A for a %.2f A load", itotal / 64.0, load_now));
-  regulation_check((ramp - droop) * 0.5, 10.0, 10 * 425, "regulation with load line");
+  if (real'(ramp - reference) < droop_mv / 0.5 - 1.0 || real'(ramp - reference) > droop_mv / 0.5 + 1.0)
+    tb_error($sformatf(
+             "droop %0d codes, expected %.2f codes from ITOTAL", ramp - reference, droop_mv / 0.5));
+
+  // The current ADC samples at mid-period, a half on-time before the middle of the falling
+  // slope, so ITOTAL reads about 1% above the plant's mean at this load.
+  if (itotal / 64.0 < plant_mean * 0.97 || itotal / 64.0 > plant_mean * 1.03)
+    tb_error($sformatf("ITOTAL %.2f A against %.2f A in the inductors", itotal / 64.0, plant_mean));
+  regulation_check(reference * 0.5, 10.0, 10 * 425, "regulation with load line");
   if (shoot_through != 0) tb_error("shoot-through seen");
 endtask
 

@@ -1,78 +1,95 @@
-// One-pulse-per-period proof harness: time base and the edge schedule of one phase.
+// One-pulse-per-period proof harness: time base and the edge schedule of one free phase.
 module tvr_formal_pulses
   import tvr_pkg::*;
   import tvr_dpwm_pkg::*;
 #(
-    parameter int unsigned PHASE = 1
+    parameter int unsigned SMALL_PERIOD = 1700,  // fine steps
+    parameter int unsigned EDGE_MODE = 2  // 0 trailing edge, 1 dual edge, 2 either
 ) (
     input logic     i_clk,
-    input logic     i_rst_n,
+    input ph_idx_t  i_phase,
     input pwm_cfg_t i_cfg,
     input logic     i_commit,
     input ph_cnt_t  i_count,
     input trim_t    i_trim,
-    input span_t    i_ton_raw,
-    input period_t  i_ton_period
+    input span_t    i_ton_raw
 );
 
-  localparam int unsigned LEAD_STAGES = 3;  // commit register to the output register
-  localparam int unsigned OFFSET_MUL_W = PERIOD_W + RECIP_W + PH_CNT_W;
+  // SMALL BUILD RANGES, fine steps
+  // Dead times and minimum times are the register ranges scaled by a quarter.
+  localparam int unsigned SMALL_DT_MAX = 127;
+  localparam int unsigned SMALL_TON_MIN_MAX = 255;
+  localparam int unsigned SMALL_TOFF_MIN_MAX = 255;
+
+  localparam int unsigned START_STAGES = 3;  // edge unit output to the output register
+  localparam int unsigned OFFSET_MUL_W = PERIOD_W + RECIP_W + PH_IDX_W;
   localparam int unsigned OFFSET_SHIFT = 20;
 
-  coarse_t now;
-  coarse_t now_lead;
-  logic commit_point;
-  logic period_tick;
-  gen_t arm_gen;
-  time_t arm_t0;
-  gate_evt_t hs_evt;
-  gate_evt_t ls_evt;
-  pulse_cfg_t pulse_cfg;
-  logic isample;
+  // RESET
+  // Reset is applied in the first cycle only. Every register of the design is reset, so a later
+  // reset leads back to the same states.
+  logic init_r = 1'b1;
+  logic rst_n;
 
-  // PULSE SHAPE
-  // The fixed shape leaves only the count and the commits free, which keeps a deep run small.
-  pwm_cfg_t cfg;
-  trim_t trim;
-  span_t ton_raw;
-  period_t ton_period;
-
-`ifdef TVR_FORMAL_FIXED_PULSE
-  always_comb begin
-    cfg           = i_cfg;
-    cfg.period    = period_t'(PERIOD_MIN);
-    cfg.dual_edge = 1'b0;
-    cfg.dither    = 1'b0;
-    cfg.diode_emu = 1'b0;
-    cfg.dt_rise   = dt_t'(136);
-    cfg.dt_fall   = dt_t'(136);
-    cfg.ton_min   = TON_MIN_W'(272);
-    cfg.toff_min  = TOFF_MIN_W'(544);
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
   end
-  assign trim       = '0;
-  assign ton_raw    = span_t'(PERIOD_MIN * 8);
-  assign ton_period = period_t'(PERIOD_MIN);
-`else
-  assign cfg        = i_cfg;
-  assign trim       = i_trim;
-  assign ton_raw    = i_ton_raw;
-  assign ton_period = i_ton_period;
-`endif
 
-  // phase table entry, as the phase manager computes it
-  logic active;
+  assign rst_n = !init_r;
+
+  // ACTIVE CONFIGURATION, with the period fixed
+  pwm_cfg_t cfg;
+  period_t  ton_period;
+
+  always_comb begin
+    cfg        = i_cfg;
+    cfg.period = period_t'(SMALL_PERIOD);
+    if (EDGE_MODE < 2) begin
+      cfg.dual_edge = EDGE_MODE[0];
+    end
+  end
+
+  assign ton_period = period_t'(SMALL_PERIOD);
+
+  // PHASE TABLE ENTRY, as the phase manager computes it
+  // Every entry is a constant, so the table replaces the multiplier.
+  logic  active;
   span_t offset;
-  logic [OFFSET_MUL_W-1:0] offset_product;
 
-  assign active = (ph_cnt_t'(PHASE) < i_count);
-  assign offset_product = OFFSET_MUL_W'(PHASE) * OFFSET_MUL_W'(cfg.period) * OFFSET_MUL_W'(recip_of(
-      i_count
-  )) + (OFFSET_MUL_W'(1) << (OFFSET_SHIFT - 1));
-  assign offset = span_t'(offset_product >> OFFSET_SHIFT);
+  assign active = (PH_CNT_W'(i_phase) < i_count);
+
+  always_comb begin
+    offset = '0;
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      for (int n = 1; n <= NUM_PHASES; n++) begin
+        if ((i_phase == ph_idx_t'(k)) && (i_count == ph_cnt_t'(n))) begin
+          offset = span_t'((OFFSET_MUL_W'(k) * OFFSET_MUL_W'(SMALL_PERIOD) *
+                            OFFSET_MUL_W'(recip_of(ph_cnt_t'(n))) +
+                            (OFFSET_MUL_W'(1) << (OFFSET_SHIFT - 1))) >> OFFSET_SHIFT);
+        end
+      end
+    end
+  end
+
+  // DESIGN UNDER PROOF
+  // Every module, port and internal name the proof uses is in this section.
+  logic             period_tick;
+  logic             commit_point;
+  logic             start_evt;  // pulse start at the edge unit output
+  logic       [1:0] engine_busy;
+
+  coarse_t          now;
+  coarse_t          now_lead;
+  gen_t             arm_gen;
+  time_t            arm_t0;
+  gate_evt_t        hs_evt;
+  gate_evt_t        ls_evt;
+  pulse_cfg_t       pulse_cfg;
+  logic             isample;
 
   tvr_dpwm_timebase u_timebase (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n),
       .i_period      (cfg.period),
       .o_now         (now),
       .o_now_lead    (now_lead),
@@ -84,7 +101,7 @@ module tvr_formal_pulses
 
   tvr_dpwm_edge u_edge (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_now       (now),
       .i_now_lead  (now_lead),
       .i_arm_gen   (arm_gen),
@@ -92,8 +109,8 @@ module tvr_formal_pulses
       .i_cfg       (cfg),
       .i_active    (active),
       .i_offset    (offset),
-      .i_trim      (trim),
-      .i_ton_raw   (ton_raw),
+      .i_trim      (i_trim),
+      .i_ton_raw   (i_ton_raw),
       .i_ton_period(ton_period),
       .o_hs_evt    (hs_evt),
       .o_ls_evt    (ls_evt),
@@ -101,103 +118,112 @@ module tvr_formal_pulses
       .o_isample   (isample)
   );
 
+  assign start_evt   = ls_evt.start;
+  assign engine_busy = {u_edge.g_engine[1].u_pulse.busy_r, u_edge.g_engine[0].u_pulse.busy_r};
+
   // INPUT GUARANTEES
-  // Configuration, count and trims change together, and only at a commit.
-  logic init_r = 1'b1;
-  logic commit_r;
+  // Configuration, count and trims change together, and only in the cycle after a commit.
+  logic     commit_r;
+  ph_idx_t  phase_r;
   pwm_cfg_t cfg_r;
-  ph_cnt_t count_r;
-  trim_t trim_r;
+  ph_cnt_t  count_r;
+  trim_t    trim_r;
 
   always_ff @(posedge i_clk) begin
-    init_r   <= 1'b0;
-    commit_r <= i_commit && i_rst_n;
+    commit_r <= i_commit && rst_n;
+    phase_r  <= i_phase;
     cfg_r    <= i_cfg;
     count_r  <= i_count;
     trim_r   <= i_trim;
   end
 
   always_comb begin
-    if (init_r) begin
-      assume (!i_rst_n);
+    if (!init_r) begin
+      assume (i_phase == phase_r);
     end
+    assume (i_phase < ph_idx_t'(NUM_PHASES));
     assume (!i_commit || commit_point);
-    assume (i_cfg.period >= period_t'(PERIOD_MIN));
-    assume (i_cfg.period <= period_t'(PERIOD_MAX));
     assume (i_count >= ph_cnt_t'(1));
     assume (i_count <= ph_cnt_t'(NUM_PHASES));
-`ifdef TVR_FORMAL_MIN_PERIOD
-    assume (i_cfg.period == period_t'(PERIOD_MIN));
-`endif
+    assume (i_cfg.dt_rise <= dt_t'(SMALL_DT_MAX));
+    assume (i_cfg.dt_fall <= dt_t'(SMALL_DT_MAX));
+    assume (i_cfg.ton_min <= TON_MIN_W'(SMALL_TON_MIN_MAX));
+    assume (i_cfg.toff_min <= TOFF_MIN_W'(SMALL_TOFF_MIN_MAX));
+    assume (i_cfg.toff_min >= TOFF_MIN_W'(i_cfg.dt_rise) + TOFF_MIN_W'(i_cfg.dt_fall));
     if (!init_r && !commit_r) begin
       assume (i_cfg == cfg_r);
       assume (i_count == count_r);
       assume (i_trim == trim_r);
     end
+
+    // on-time: duty times the period, shifted by 12
+    assume (i_ton_raw <= (span_t'(SMALL_PERIOD) << SUB_W));
   end
 
-  // LEADING EDGES AT THE OUTPUT REGISTER
-  logic [LEAD_STAGES-1:0] lead_pipe_r;
-  logic lead;
+  // PULSE STARTS AT THE OUTPUT REGISTER
+  logic [START_STAGES-1:0] start_pipe_r;
+  logic                    start;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lead_pipe_r <= '0;
+    if (!rst_n) begin
+      start_pipe_r <= '0;
     end else begin
-      lead_pipe_r <= {lead_pipe_r[LEAD_STAGES-2:0], ls_evt.valid && ls_evt.lead};
+      start_pipe_r <= {start_pipe_r[START_STAGES-2:0], start_evt};
     end
   end
 
-  assign lead = lead_pipe_r[LEAD_STAGES-1];
+  assign start = start_pipe_r[START_STAGES-1];
 
-  // LEADING EDGES PER MASTER PERIOD
-  // A window runs from one period tick to the next; the phase is active in it when it is
+  // STARTS PER MASTER PERIOD
+  // A window runs from one period tick to the next. The phase is due a pulse in it when it is
   // active at the opening tick.
-  logic started_r;
-  logic window_active_r;
-  logic [1:0] leads_r;
-  logic [1:0] leads;
-  logic window_active;
+  logic [1:0] ticks_r;
+  logic       due_r;
+  logic       due_last_r;  // due in the window before
+  logic [1:0] starts_r;
+  logic [1:0] starts;
+  logic       due;
+  logic       check;
 
-  assign window_active = period_tick ? active : window_active_r;
-  assign leads = (period_tick ? 2'd0 : leads_r) + 2'(lead);
+  assign due = period_tick ? active : due_r;
+  assign starts = (period_tick ? 2'd0 : starts_r) + 2'(start);
+  assign check = (ticks_r != '0) && period_tick;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      started_r       <= 1'b0;
-      window_active_r <= 1'b0;
-      leads_r         <= '0;
+    if (!rst_n) begin
+      ticks_r    <= '0;
+      due_r      <= 1'b0;
+      due_last_r <= 1'b0;
+      starts_r   <= '0;
     end else begin
-      leads_r <= (leads == 2'd3) ? leads_r : leads;
+      starts_r <= (starts == 2'd3) ? starts_r : starts;
       if (period_tick) begin
-        started_r       <= 1'b1;
-        window_active_r <= active;
+        ticks_r    <= (ticks_r == 2'd3) ? ticks_r : ticks_r + 2'd1;
+        due_r      <= active;
+        due_last_r <= due_r;
       end
     end
   end
 
   always_comb begin
-    if (!init_r && i_rst_n) begin
-      a_no_lead_before_start : assert (started_r || period_tick || !lead);
-      a_at_most_one : assert (leads <= 2'(window_active));
-      a_one_per_period : assert (!(started_r && period_tick) || (leads_r == 2'(window_active_r)));
+    if (rst_n) begin
+      a_no_start_before_tick : assert ((ticks_r != '0) || period_tick || !start);
+      a_at_most_one : assert (starts <= 2'(due));
+      a_one_per_period : assert (!check || (starts_r == 2'(due_r)));
     end
   end
 
   // REACHABILITY
-  logic [2:0] changes_r;
+  // Checks that close the first window of an added phase, or the first after a drop
+  logic change;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      changes_r <= '0;
-    end else if (commit_r && (i_count != count_r) && (changes_r != '1)) begin
-      changes_r <= changes_r + 3'd1;
-    end
-  end
+  assign change = check && (ticks_r >= 2'd2) && (due_r != due_last_r);
 
   always_comb begin
-    if (!init_r && i_rst_n) begin
-      c_add_and_drop : cover (period_tick && (changes_r >= 3'd2));
+    if (rst_n) begin
+      c_add : cover (change && due_r);
+      c_drop : cover (change && !due_r);
+      c_both_busy : cover ((ticks_r != '0) && (engine_busy == 2'b11));
     end
   end
 

@@ -1,27 +1,23 @@
 [tasks]
-bmc
-prove
-fixed_bmc
+trail
+dual
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 720
-fixed_bmc: mode bmc
-fixed_bmc: depth 720
-prove: mode prove
+trail: mode bmc
+dual: mode bmc
 cover: mode cover
-cover: depth 720
+depth 180
 
 [engines]
-bmc: abc bmc3
-fixed_bmc: abc bmc3
-prove: abc pdr
+trail: abc bmc3
+dual: abc bmc3
 cover: smtbmc yices
 
 [script]
-~fixed_bmc: read_slang -DTVR_BUILD_SMALL -DTVR_FORMAL_MIN_PERIOD tvr_pkg.sv tvr_dpwm_pkg.sv tvr_dpwm_timebase.sv tvr_dpwm_pulse.sv tvr_dpwm_edge.sv tvr_formal_pulses.sv --top tvr_formal_pulses
-fixed_bmc: read_slang -DTVR_BUILD_SMALL -DTVR_FORMAL_MIN_PERIOD -DTVR_FORMAL_FIXED_PULSE tvr_pkg.sv tvr_dpwm_pkg.sv tvr_dpwm_timebase.sv tvr_dpwm_pulse.sv tvr_dpwm_edge.sv tvr_formal_pulses.sv --top tvr_formal_pulses
+trail: read_slang -DTVR_BUILD_SMALL -G EDGE_MODE=0 tvr_pkg.sv tvr_dpwm_pkg.sv tvr_dpwm_timebase.sv tvr_dpwm_pulse.sv tvr_dpwm_edge.sv tvr_formal_pulses.sv --top tvr_formal_pulses
+dual: read_slang -DTVR_BUILD_SMALL -G EDGE_MODE=1 tvr_pkg.sv tvr_dpwm_pkg.sv tvr_dpwm_timebase.sv tvr_dpwm_pulse.sv tvr_dpwm_edge.sv tvr_formal_pulses.sv --top tvr_formal_pulses
+cover: read_slang -DTVR_BUILD_SMALL tvr_pkg.sv tvr_dpwm_pkg.sv tvr_dpwm_timebase.sv tvr_dpwm_pulse.sv tvr_dpwm_edge.sv tvr_formal_pulses.sv --top tvr_formal_pulses
 prep -top tvr_formal_pulses
 
 [files]

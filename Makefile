@@ -67,18 +67,20 @@ clean:
 
 # FORMAL, small build
 FORMAL_RUNS := tvr_phase_interlock:free tvr_phase_interlock:spec tvr_fault_off:prove \
-	tvr_fault_off:cover tvr_regs_commit:prove tvr_regs_commit:cover
-FORMAL_DIR := build/small/formal
+	tvr_fault_off:cover tvr_regs_commit:prove tvr_regs_commit:cover \
+	tvr_one_pulse:trail tvr_one_pulse:dual tvr_one_pulse:cover
+FORMAL_DIR ?= build/small/formal
 
 .PHONY: formal
 formal:
 	mkdir -p $(FORMAL_DIR)
 	@set -e; for run in $(FORMAL_RUNS); do \
-	  job=$${run%%:*}; task=$${run##*:}; \
+	  job=$${run%%:*}; task=$${run##*:}; start=$$(date +%s); \
 	  echo "sby $$job $$task"; \
 	  sby -f -d $(FORMAL_DIR)/$$job-$$task dv/formal/$$job.sby $$task > $(FORMAL_DIR)/$$job-$$task.log 2>&1 || \
 	    { tail -20 $(FORMAL_DIR)/$$job-$$task.log; exit 1; }; \
 	  grep -q "DONE (PASS" $(FORMAL_DIR)/$$job-$$task.log || { tail -20 $(FORMAL_DIR)/$$job-$$task.log; exit 1; }; \
+	  echo "  passed in $$(( $$(date +%s) - start )) s"; \
 	done
 
 # SYNTHESIS AND SLOW-CORNER TIMING, outside the repository

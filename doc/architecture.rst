@@ -535,3 +535,88 @@ While ``i_rst_n`` is low every gate enable is low, ``o_pready`` and
 ``o_dvfs_ack`` are low, every strobe and request is low, and the ADC, DVFS and
 measurement inputs are ignored. After reset the rail is off until software sets
 ``CTRL.EN``. All control state is reset. No logic relies on initial values.
+
+Formal verification
+-------------------
+
+``make formal`` runs the SymbiYosys proofs on the small build. A run passes
+only when its log ends in ``DONE (PASS``. The harnesses are in ``dv/formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof (task)
+     - Units
+     - Engine
+     - Result
+   * - ``tvr_phase_interlock`` (``free``, ``spec``)
+     - output stage
+     - abc pdr
+     - unbounded
+   * - ``tvr_fault_off`` (``prove``)
+     - protection and every output stage
+     - abc pdr
+     - unbounded
+   * - ``tvr_regs_commit`` (``prove``)
+     - register block
+     - abc pdr
+     - unbounded
+   * - ``tvr_one_pulse`` (``trail``, ``dual``)
+     - time base, edge unit and its two pulse engines
+     - abc bmc3
+     - bounded, 180 cycles
+
+One pulse per period
+~~~~~~~~~~~~~~~~~~~~
+
+The one-pulse proof states that an active phase gets exactly one pulse start in
+every master period, that an inactive phase gets none, and that no pulse starts
+before the first period. A period runs from one
+period tick to the next, and the phase is due a pulse when it is active at the
+opening tick. The start is counted where ``o_phase_start`` is, three registers
+after the edge unit. The same rule is ``a_one_lead`` and ``a_lead_per_period``
+in ``tvr_dpwm``, which every simulation checks at the full period on both
+builds. Those assertions leave out the cycles before the first period tick.
+
+The time base and the edge unit handle every period with the same control
+logic, so we prove them at a quarter of the minimum period. The harness holds
+``PERIOD`` at 1700 fine steps (53 cycles and 4 fine steps, so successive period
+starts fall on different fine codes) and keeps these inputs free:
+
+- the phase under proof, any of the four, fixed for the run,
+- the phase count, any of 1 to 4 for the first period and again at each
+  commit, which may also be skipped,
+- ``DT_RISE`` and ``DT_FALL`` up to 127, ``TON_MIN`` and ``TOFF_MIN`` up to 255
+  with ``TOFF_MIN`` at least ``DT_RISE + DT_FALL`` (the register ranges divided
+  by four), changed only at a commit,
+- the phase's trim over its full 14-bit range, changed only at a commit,
+- ``ton_raw`` in every cycle, from 0 to ``16*P``.
+
+The offsets are the phase-manager formula evaluated for the small period. Reset
+is applied in the first cycle only. Every register of these units is reset, so a
+later reset only repeats the states from the start.
+
+The ``trail`` task proves trailing-edge mode and ``dual`` proves dual-edge mode,
+each to a depth of 180 cycles. The first period starts at cycle 64
+(``FIRST_START``), so the depth holds two whole periods with their checks, each
+with any count, and the pulses of the second period start while those of the
+first are still in flight. The ``cover`` task shows that an added phase and a
+dropped phase each reach the check at the end of their first period inside that
+depth, and that both pulse engines of a phase are busy at once.
+
+What the small period leaves out:
+
+- ``COMMIT_ADVANCE`` and ``FIRST_START`` keep their full values. At 53 cycles
+  the commit point falls 5 cycles after the period tick, so most armings wait
+  for a pulse engine, which at the full period happens only with many phases.
+- A third period, and with it two count changes in a row.
+- Periods other than 1700, and commits that change ``PERIOD``.
+- The upper bits of the 24-bit time counters, which stay zero within the depth,
+  and with them the wrap of the time base.
+- The full ranges of dead time, minimum times, on-time and offset, and their
+  rounding at the full size.
+- The output stage and the overrides, which have their own proofs.
+
+An unbounded proof was tried first. abc pdr on this harness ran for 14 minutes
+without a result, and smtbmc k-induction at depth 20 fails its induction step
+without helper invariants, so the proof is bounded.

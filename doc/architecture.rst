@@ -305,15 +305,24 @@ The compensator is a direct form I filter, matching SciPy
 
 .. code-block:: text
 
-   acc  = sum(b[i] * x[n-i], i = 0..3) * 2^20 - sum(a[i] * y[n-i], i = 1..3)
-   y[n] = sat((acc + 2^19) >>> 20, 256*DUTY_MIN, 256*DUTY_MAX + 255)
+   acc  = sum(b[i] * x[n-i], i = 0..3) * 2^20 - sum(a[i] * y[n-i], i = 1..3) + e[n-1]
+   r    = (acc + 2^19) >>> 20
+   e[n] = acc - r * 2^20
+   y[n] = sat(r, 256*DUTY_MIN, 256*DUTY_MAX + 255)
    duty = min((y[n] + 128) >> 8, DUTY_MAX)
 
 ``x`` is in mV, ``y`` in 1/256 duty LSB, ``acc`` in ``2^-28`` duty LSB. The
 saturated value enters the history, which is the anti-windup. During each
 sample interval a single pipelined multiplier sums the six history products at
 full width into a partial sum, so only ``b0 * x[n]`` plus that sum lies between
-the sample and the duty. The output is rounded once per sample.
+the sample and the duty.
+
+The output is rounded once per sample, and the rounding residue ``e[n]``
+(``-2^19 <= e[n] < 2^19``, before saturation) is added to the next sum. This
+first-order error feedback puts a zero at ``z = 1`` in the path from rounding
+error to output. With a pole at exactly ``z = 1`` (an integrator, as in a
+Type III design) the rounding error then stays bounded instead of walking.
+``e`` is zero after reset and while the histories are held at zero.
 
 - The new duty is latched in the DPWM at most 16 edges after ``E0``
   (``DUTY_LAT_MAX``).

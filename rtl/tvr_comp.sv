@@ -33,7 +33,7 @@ module tvr_comp
 
   localparam logic signed [PSUM_W-1:0] PSUM_MAX = {1'b0, {(PSUM_W - 1) {1'b1}}};
   localparam logic signed [PSUM_W-1:0] PSUM_MIN = {1'b1, {(PSUM_W - 1) {1'b0}}};
-  localparam logic [ACC_LO_W:0] ACC_LO_INIT = (ACC_LO_W + 1)'(1) << (ROUND_SHIFT - 1);
+  localparam logic [ROUND_SHIFT-1:0] RESID_ZERO = ROUND_SHIFT'(1) << (ROUND_SHIFT - 1);
 
   // History products in issue order. An a*y product is split into y halves.
   typedef enum logic [OP_W-1:0] {
@@ -115,6 +115,8 @@ module tvr_comp
   logic signed [       MUL_W-1:0] mul_prod_r;
 
   // SPLIT ACCUMULATOR
+  logic        [ ROUND_SHIFT-1:0] resid_r;  // 2^19 plus the rounding residue of the last output
+  logic        [ ROUND_SHIFT-1:0] psum_resid_r;
   logic        [       ACC_W-1:0] acc_add;
   logic                           acc_sub;
   logic        [      ACC_LO_W:0] acc_lo_nxt;
@@ -353,9 +355,20 @@ module tvr_comp
       (ACC_LO_W + 1)'(acc_sub);
   assign acc_hi_nxt = acc_hi_r + acc_add[ACC_W-1:ACC_LO_W] + ACC_HI_W'(acc_lo_r[ACC_LO_W]);
 
+  // ROUNDING RESIDUE
+  // Each partial sum starts from the residue of the last output rather than from 2^19. An
+  // integrator pole then sees no accumulated rounding error.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      resid_r <= RESID_ZERO;
+    end else if (sum_load) begin
+      resid_r <= psum_resid_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (start) begin
-      acc_lo_r <= ACC_LO_INIT;
+      acc_lo_r <= (ACC_LO_W + 1)'(resid_r);
       acc_hi_r <= '0;
     end else if (mul_valid_r) begin
       acc_lo_r <= acc_lo_nxt;
@@ -384,11 +397,13 @@ module tvr_comp
     if (!i_rst_n || i_clear) begin
       psum_valid_r <= 1'b1;
       psum_r       <= '0;
+      psum_resid_r <= RESID_ZERO;
     end else if (start || sum_load) begin
       psum_valid_r <= 1'b0;
     end else if (acc_done_r) begin
       psum_valid_r <= 1'b1;
       psum_r       <= psum_nxt;
+      psum_resid_r <= acc_lo_r[ROUND_SHIFT-1:0];
     end
   end
 

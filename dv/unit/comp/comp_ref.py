@@ -19,15 +19,18 @@ CASES = REPO / "dv" / "tests" / "cases"
 
 # Real-valued designs: gain (b0, duty LSB per mV), zeros and poles.
 DESIGNS = {
-    # Integrator, two zeros near crossover and two high-frequency poles. The
-    # integrator pole sits at 0.9998 because with an exact one the rounding
-    # error of open-loop playback walks without bound.
+    # leaky integrator, two zeros near crossover and two high-frequency poles
     "pid": (24.0, (0.92, 0.80, -0.30), (0.9998, 0.45, 0.10)),
     # slow pole at 0.999 against two poles near 0.68
     "slow_pole": (16.0, (0.97, 0.90, 0.20), (0.999, 0.68, 0.68)),
     # three poles close together
     "close_poles": (2.0, (0.60, 0.50, 0.30), (0.88, 0.90, 0.92)),
+    # Type III: integrator at exactly 1, two zeros near the LC resonance, two poles
+    "type3": (20.0, (0.96, 0.94, -0.40), (1.0, 0.55, 0.15)),
 }
+LIFT_SAMPLES = 2000
+RAND_SPAN = 100.0
+RAND_LEVEL = 28000.0
 
 
 def quantize(gain, zeros, poles):
@@ -35,6 +38,9 @@ def quantize(gain, zeros, poles):
     a = np.poly(poles)
     b_int = [int(round(v * 2**B_FRAC)) for v in b]
     a_int = [int(round(v * 2**A_FRAC)) for v in a[1:]]
+    if 1.0 in poles:
+        # keep the pole at exactly 1 after rounding
+        a_int[2] = -(2**A_FRAC + a_int[0] + a_int[1])
     coefs = a_int + b_int
     for value in coefs:
         if not -(2 ** (COEF_W - 1)) <= value < 2 ** (COEF_W - 1):
@@ -65,12 +71,14 @@ def real_coefs(coefs):
     return b, a
 
 
-def exact_step(coefs, xh, yh, x, lo, hi):
+def exact_step(coefs, xh, yh, resid, x, lo, hi):
+    """One output of the specified arithmetic and the rounding residue it leaves."""
     a1, a2, a3, b0, b1, b2, b3 = coefs
     acc = (b0 * x + b1 * xh[0] + b2 * xh[1] + b3 * xh[2]) * 2**A_FRAC
     acc -= a1 * yh[0] + a2 * yh[1] + a3 * yh[2]
+    acc += resid
     y = (acc + 2 ** (A_FRAC - 1)) >> A_FRAC
-    return min(max(y, lo), hi)
+    return min(max(y, lo), hi), acc - (y << A_FRAC)
 
 
 def loop_gain(coefs):
@@ -96,6 +104,7 @@ def closed_loop(coefs, target, noise, clamp=None):
     y_out = np.zeros(count)
     xh = [0, 0, 0]
     yh = [0, 0, 0]
+    resid = 0
     y_prev = 0.0
     noise = noise.tolist()
     target = target.tolist()
@@ -106,7 +115,7 @@ def closed_loop(coefs, target, noise, clamp=None):
             yn -= a[1] * yh[0] + a[2] * yh[1] + a[3] * yh[2]
             y_prev = yn
         else:
-            yn = exact_step(coefs, xh, yh, xn, *clamp)
+            yn, resid = exact_step(coefs, xh, yh, resid, xn, *clamp)
             y_prev = yn / 2**HIST_FRAC
         xh = [xn, xh[0], xh[1]]
         yh = [yn, yh[0], yh[1]]
@@ -118,13 +127,31 @@ def closed_loop(coefs, target, noise, clamp=None):
 # walk: closed loop around a moving duty target, checked against lfilter
 # full: full-range error samples with the widest limits, checked against lfilter
 # sat: error driving the output into narrow limits, checked exactly against the clamped formula
+# rand: with a pole at exactly 1, open-loop random samples after a lift to mid-range
 def make_runs(name, coefs, count, rng):
     b, a = real_coefs(coefs)
     k = np.arange(count)
     runs = []
 
+    # rand, halving the span until the output stays inside the limits
+    if sum(coefs[0:3]) == -(2**A_FRAC):
+        lift = signal.lfilter(b, a, np.ones(LIFT_SAMPLES))[-1]
+        mean = np.where(k < LIFT_SAMPLES, RAND_LEVEL / lift, 0.0)
+        unit = np.where(k < LIFT_SAMPLES, 0.0, rng.uniform(-1.0, 1.0, count))
+        span = RAND_SPAN
+        while True:
+            x = np.clip(np.round(mean + span * unit), -128, 127).astype(np.int64)
+            y_ref = signal.lfilter(b, a, x)
+            if y_ref.min() > 2 and y_ref.max() < DUTY_MAX_RESET - 2:
+                break
+            if span < 1.0:
+                sys.exit(f"{name}_rand: no span keeps the output inside the limits")
+            span /= 2
+        print(f"{name}_rand: span {span:g} mV after a lift of {mean[0]:.2f} mV")
+        runs.append((f"{name}_rand", x, y_ref, 0, DUTY_MAX_RESET, 2))
+
     # walk, with the target kept where the loop needs no more than about 90 mV
-    dc_gain = abs(np.sum(b) / np.sum(a))
+    dc_gain = abs(np.sum(b)) / max(abs(np.sum(a)), 1e-12)
     center = min(26000.0, 60.0 * dc_gain)
     ramp_in = np.minimum(1.0, k / 2000.0)
     target = np.maximum(ramp_in * (center + 0.7 * center * np.sin(2 * np.pi * k / 25000.0)), 3000.0)

@@ -327,7 +327,11 @@ Type III design) the rounding error then stays bounded instead of walking.
 - The new duty is latched in the DPWM at most 16 edges after ``E0``
   (``DUTY_LAT_MAX``).
 - A sample that arrives while the previous one is in progress waits. A newer
-  sample replaces a waiting one and sets ``IRQ_STATUS.SAMPLE_DROP``.
+  sample replaces a waiting one. The next sample's partial sum and output
+  stages take 13 cycles after an output, so a waiting sample is used only if
+  it arrived in the cycle before that output. Any other waiting sample is
+  dropped, so every sample that reaches the duty meets ``DUTY_LAT_MAX``.
+  Each dropped sample sets ``IRQ_STATUS.SAMPLE_DROP``.
 - The compensator starts a partial sum after each output, and again whenever
   ``COEF_SEL`` differs from the bank of the current partial sum while no sample
   is in progress. It samples ``COEF_SEL`` when the partial sum starts, and a

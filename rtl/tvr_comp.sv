@@ -30,6 +30,15 @@ module tvr_comp
   localparam int unsigned B0_PROD_W = COEF_W + ERR_W;
   localparam int unsigned SUM_W = PSUM_W + 1;
   localparam int unsigned OP_W = 4;
+  localparam int unsigned NUM_OPS = 9;
+
+  // LATENCY BUDGET
+  // A partial sum started at an output is ready after the issue sequence plus the
+  // multiply, accumulate and fold stages, and the sample then takes the sum and output stages.
+  localparam int unsigned START_TO_OUT = NUM_OPS + 4;
+  localparam int unsigned ACCEPT_TO_OUT_MAX = DUTY_LAT_MAX - 2;  // front-end and latch edges
+  localparam int unsigned WAIT_AGE_MAX = ACCEPT_TO_OUT_MAX - START_TO_OUT;
+  localparam int unsigned WAIT_AGE_W = $clog2(WAIT_AGE_MAX + 2);
 
   localparam logic signed [PSUM_W-1:0] PSUM_MAX = {1'b0, {(PSUM_W - 1) {1'b1}}};
   localparam logic signed [PSUM_W-1:0] PSUM_MIN = {1'b1, {(PSUM_W - 1) {1'b0}}};
@@ -74,6 +83,10 @@ module tvr_comp
   err_t                           head_x_nxt;
   logic signed [   B0_PROD_W-1:0] head_prod_nxt;
   logic                           wait_valid_r;
+  logic        [  WAIT_AGE_W-1:0] wait_age_r;
+  logic                           wait_stale;
+  logic                           wait_live;
+  logic                           drop_nxt;
   err_t                           wait_x_r;
   logic                           head_valid_r;
   err_t                           head_x_r;
@@ -142,9 +155,14 @@ module tvr_comp
   assign bank = bank_sel ? i_bank1 : i_bank0;
 
   // SAMPLE ENTRY
+  // A waiting sample is used only while it can still meet DUTY_LAT_MAX after a full partial
+  // sum, otherwise it is dropped. Each sample that is not used raises one drop event.
   assign head_free = !head_valid_r && !sum_valid_r;
-  assign head_from_wait = head_free && wait_valid_r;
-  assign head_from_input = head_free && !wait_valid_r && accept;
+  assign wait_stale = wait_valid_r && (wait_age_r > WAIT_AGE_W'(WAIT_AGE_MAX));
+  assign wait_live = wait_valid_r && !wait_stale;
+  assign head_from_wait = head_free && wait_live;
+  assign head_from_input = head_free && !wait_live && accept;
+  assign drop_nxt = wait_valid_r && !head_from_wait && (accept || wait_stale);
   assign head_x_nxt = head_from_wait ? wait_x_r : i_err;
   assign head_prod_nxt = B0_PROD_W'(bank.b0) * B0_PROD_W'(head_x_nxt);
   assign sum_load = head_valid_r && psum_valid_r;
@@ -152,14 +170,18 @@ module tvr_comp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       wait_valid_r <= 1'b0;
+      wait_age_r   <= '0;
       head_valid_r <= 1'b0;
       sum_valid_r  <= 1'b0;
       drop_r       <= 1'b0;
     end else begin
-      if (head_from_wait) begin
-        wait_valid_r <= accept;
-      end else if (accept && !head_from_input) begin
+      if (accept && !head_from_input) begin
         wait_valid_r <= 1'b1;
+        wait_age_r   <= WAIT_AGE_W'(1);
+      end else if (head_from_wait || wait_stale) begin
+        wait_valid_r <= 1'b0;
+      end else if (wait_valid_r) begin
+        wait_age_r <= wait_age_r + 1'b1;
       end
 
       if (head_from_wait || head_from_input) begin
@@ -169,7 +191,7 @@ module tvr_comp
       end
 
       sum_valid_r <= sum_load;
-      drop_r <= accept && wait_valid_r && !head_from_wait;
+      drop_r <= drop_nxt;
     end
   end
 
@@ -409,44 +431,49 @@ module tvr_comp
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  localparam int unsigned LATENCY_MAX = DUTY_LAT_MAX - 2;  // capture and latch edges excluded
   localparam int unsigned LATENCY_CNT_W = 8;
 
-  logic                     latency_pending_r;
-  logic                     latency_spaced_r;
-  logic [LATENCY_CNT_W-1:0] latency_age_r;
-  logic [LATENCY_CNT_W-1:0] latency_gap_r;
+  // Age of the sample in each stage, counted from the accept edge.
+  logic [LATENCY_CNT_W-1:0] age_wait_r;
+  logic [LATENCY_CNT_W-1:0] age_head_r;
+  logic [LATENCY_CNT_W-1:0] age_sum_r;
+  logic [LATENCY_CNT_W-1:0] age_out_r;
 
-  // Latency is bounded for a sample that finds no other one in progress and
-  // follows the previous one by at least COMP_INTERVAL cycles.
+  function automatic logic [LATENCY_CNT_W-1:0] age_step(input logic [LATENCY_CNT_W-1:0] age);
+    return (age == '1) ? age : age + 1'b1;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      latency_pending_r <= 1'b0;
-      latency_spaced_r  <= 1'b0;
-      latency_age_r     <= '0;
-      latency_gap_r     <= '1;
+      age_wait_r <= '0;
+      age_head_r <= '0;
+      age_sum_r  <= '0;
+      age_out_r  <= '0;
     end else begin
-      if (accept) begin
-        latency_gap_r <= LATENCY_CNT_W'(1);
-      end else if (latency_gap_r != '1) begin
-        latency_gap_r <= latency_gap_r + 1'b1;
+      age_wait_r <= (accept && !head_from_input) ? LATENCY_CNT_W'(1) : age_step(age_wait_r);
+      if (head_from_wait) begin
+        age_head_r <= age_step(age_wait_r);
+      end else if (head_from_input) begin
+        age_head_r <= LATENCY_CNT_W'(1);
+      end else begin
+        age_head_r <= age_step(age_head_r);
       end
-
-      if (accept) begin
-        latency_pending_r <= 1'b1;
-        latency_spaced_r  <= (latency_gap_r >= LATENCY_CNT_W'(COMP_INTERVAL)) && !in_progress;
-        latency_age_r     <= LATENCY_CNT_W'(1);
-      end else if (o_duty_valid) begin
-        latency_pending_r <= 1'b0;
-      end else if (latency_pending_r && latency_age_r != '1) begin
-        latency_age_r <= latency_age_r + 1'b1;
-      end
+      age_sum_r <= age_step(age_head_r);
+      age_out_r <= age_step(age_sum_r);
     end
   end
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    latency_pending_r && latency_spaced_r |-> latency_age_r <= LATENCY_CNT_W'(LATENCY_MAX));
+    o_duty_valid |-> age_out_r <= LATENCY_CNT_W'(ACCEPT_TO_OUT_MAX));
+
+  a_wait_age :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_valid_r |-> LATENCY_CNT_W'(wait_age_r) == age_wait_r);
+
+  a_drop_unused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_drop_evt |-> $past(
+      wait_valid_r && !head_from_wait
+  ));
 
   a_one_sample_in_stages :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_valid_r && sum_valid_r));
@@ -471,10 +498,6 @@ module tvr_comp
   a_run_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r |-> op_r <= OP_B3);
 
-  a_drop_on_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop_evt |-> $past(
-      i_err_valid && !i_hold && !i_clear
-  ));
 
   a_clear_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,6 +8,9 @@ module tb_comp;
   localparam int unsigned CLEAR_CYCLES = 4;
   localparam int unsigned DRAIN_CYCLES = 40;
   localparam int unsigned STEP_TRIALS = 64;
+  // An output follows the previous one by at least this many cycles when a sample waits.
+  localparam int unsigned RESTART_CYCLES = 13;
+  localparam int unsigned WAIT_AGE_MAX = DUTY_LAT_MAX - LAT_EDGES_EXTRA - RESTART_CYCLES;
 
   // DUT SIGNALS
   logic       clk;
@@ -68,16 +71,13 @@ module tb_comp;
   int         m_proc_x;
   logic       m_proc_bank;
   longint     m_proc_t;
-  logic       m_proc_spaced;
   int         m_proc_idx;
   logic       m_wait_vld;
   int         m_wait_x;
   longint     m_wait_t;
-  logic       m_wait_spaced;
   int         m_wait_idx;
   logic       m_drop_due;
   logic       m_clear_prev;
-  longint     m_last_accept;
   duty_t      m_lim_lo_prev;
   duty_t      m_lim_hi_prev;
   int         outputs_expected_idx;
@@ -87,7 +87,6 @@ module tb_comp;
   int         errors;
   int         outputs;
   int         drops_seen;
-  int         lat_max_spaced;
   int         lat_max_all;
   int         lat_min_all;
   real        run_err_max;
@@ -98,6 +97,7 @@ module tb_comp;
   int         cov_sat_lo;
   int         cov_sat_hi;
   int         cov_wait_promote;
+  int         cov_wait_stale;
 
   function automatic void fail(input string msg);
     if (errors < 20) $display("ERROR cycle %0d: %s", cycle, msg);
@@ -145,7 +145,6 @@ module tb_comp;
     m_proc_vld = 1'b0;
     m_wait_vld = 1'b0;
     m_drop_due = 1'b0;
-    m_last_accept = -1000;
   endfunction
 
   // Called once per cycle after the inputs of that cycle are applied.
@@ -156,7 +155,6 @@ module tb_comp;
     int lat;
     real diff;
     logic accept;
-    logic spaced;
 
     if (bank_active !== m_bank) fail($sformatf("bank %0d, model %0d", bank_active, m_bank));
     if (drop_evt !== m_drop_due) fail($sformatf("drop event %0d, model %0d", drop_evt, m_drop_due));
@@ -180,10 +178,7 @@ module tb_comp;
         lat = int'(cycle - m_proc_t) + LAT_EDGES_EXTRA;
         if (lat > lat_max_all) lat_max_all = lat;
         if (lat < lat_min_all) lat_min_all = lat;
-        if (m_proc_spaced) begin
-          if (lat > lat_max_spaced) lat_max_spaced = lat;
-          if (lat > DUTY_LAT_MAX) fail($sformatf("latency %0d edges", lat));
-        end
+        if (lat > DUTY_LAT_MAX) fail($sformatf("latency %0d edges", lat));
         if (m_proc_idx >= 0 && run >= 0) begin
           diff = real'(duty) - vec_y[m_proc_idx];
           if (diff < 0.0) diff = -diff;
@@ -204,16 +199,22 @@ module tb_comp;
       end
       m_proc_vld = 1'b0;
       m_bank = cfg.coef_sel;
-      if (m_wait_vld) begin
+      if (m_wait_vld && cycle - m_wait_t <= longint'(WAIT_AGE_MAX)) begin
         cov_wait_promote++;
         m_proc_vld = 1'b1;
         m_proc_x = m_wait_x;
         m_proc_bank = m_bank;
         m_proc_t = m_wait_t;
-        m_proc_spaced = m_wait_spaced;
         m_proc_idx = m_wait_idx;
         m_wait_vld = 1'b0;
       end
+    end
+
+    // a waiting sample that can no longer meet the latency bound is dropped
+    if (m_wait_vld && cycle - m_wait_t > longint'(WAIT_AGE_MAX)) begin
+      cov_wait_stale++;
+      m_drop_due = 1'b1;
+      m_wait_vld = 1'b0;
     end
 
     // new sample or bank restart
@@ -223,21 +224,17 @@ module tb_comp;
     end else begin
       accept = err_valid && !hold;
       if (accept) begin
-        spaced = (cycle - m_last_accept) >= longint'(COMP_INTERVAL) && !m_proc_vld;
-        m_last_accept = cycle;
         if (!m_proc_vld) begin
           m_proc_vld = 1'b1;
           m_proc_x = int'(err);
           m_proc_bank = m_bank;
           m_proc_t = cycle;
-          m_proc_spaced = spaced;
           m_proc_idx = run >= 0 ? outputs_expected_idx : -1;
         end else begin
           if (m_wait_vld) m_drop_due = 1'b1;
           m_wait_vld = 1'b1;
-          m_wait_x = int'(err);
-          m_wait_t = cycle;
-          m_wait_spaced = spaced;
+          m_wait_x   = int'(err);
+          m_wait_t   = cycle;
           m_wait_idx = run >= 0 ? outputs_expected_idx : -1;
         end
       end else if (!m_proc_vld && !m_wait_vld && !duty_valid && cfg.coef_sel != m_bank) begin
@@ -395,7 +392,7 @@ module tb_comp;
       else idle(1);
     end
     idle(DRAIN_CYCLES);
-    $display("busy: %0d replacements seen", drops_seen - drops_before);
+    $display("busy: %0d drops seen", drops_seen - drops_before);
     if (drops_seen == drops_before) fail("busy cases dropped no sample");
   endtask
 
@@ -509,7 +506,6 @@ module tb_comp;
     errors = 0;
     outputs = 0;
     drops_seen = 0;
-    lat_max_spaced = 0;
     lat_max_all = 0;
     lat_min_all = 1000;
     cov_same_cycle_switch = 0;
@@ -518,6 +514,7 @@ module tb_comp;
     cov_sat_lo = 0;
     cov_sat_hi = 0;
     cov_wait_promote = 0;
+    cov_wait_stale = 0;
     outputs_expected_idx = -1;
     m_clear_prev = 1'b0;
     m_lim_lo_prev = '0;
@@ -545,15 +542,15 @@ module tb_comp;
     clear_cases();
     limit_cases();
 
-    $display("outputs %0d, replacements %0d, waits promoted %0d", outputs, drops_seen,
-             cov_wait_promote);
-    $display("latency, capture to duty latch: min %0d, max %0d edges when spaced, %0d overall",
-             lat_min_all, lat_max_spaced, lat_max_all);
+    $display("outputs %0d, drops %0d, waits promoted %0d, waits expired %0d", outputs, drops_seen,
+             cov_wait_promote, cov_wait_stale);
+    $display("latency, capture to duty latch: min %0d, max %0d edges", lat_min_all, lat_max_all);
     $display("coverage: switch %0d, switch at hold %0d, clear in flight %0d, limits %0d %0d",
              cov_same_cycle_switch, cov_hold_switch, cov_clear_in_flight, cov_sat_lo, cov_sat_hi);
     if (cov_clear_in_flight == 0) fail("no clear with a sample in flight");
     if (cov_sat_lo == 0 || cov_sat_hi == 0) fail("limits never reached");
     if (cov_wait_promote == 0) fail("no waiting sample");
+    if (cov_wait_stale == 0) fail("no waiting sample expired");
 
     if (errors == 0) begin
       $display("TEST PASSED");

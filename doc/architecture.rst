@@ -297,6 +297,11 @@ phase is switching. The ADC returns one sample per strobe. The edge at which
 compensator, transient responder, protection, telemetry and setpoint all take
 the captured sample.
 
+A period start less than ``COMP_INTERVAL`` (17) cycles after the previous strobe
+gets no strobe, so with a fixed ADC latency every sample finds the compensator
+free. In steady state the starts are at least 17 cycles apart (12 phases at
+2 MHz), and we skip a strobe only where starts bunch at a phase-count change.
+
 Compensator
 ~~~~~~~~~~~
 

@@ -45,18 +45,33 @@ module tvr_adc_fe
   typedef logic signed [FDIFF_W-1:0] fdiff_t;
 
   // ERROR ADC
-  logic eadc_strobe_r;
-  logic err_valid_r;
-  err_t err_r;
+  // A period start within COMP_INTERVAL cycles of the last strobe gets no strobe, so
+  // the compensator never receives a sample while the previous one is in progress.
+  localparam int unsigned STROBE_GAP_W = $clog2(COMP_INTERVAL);
+  localparam logic [STROBE_GAP_W-1:0] STROBE_GAP_MIN = STROBE_GAP_W'(COMP_INTERVAL - 1);
+
+  logic                    eadc_strobe_r;
+  logic                    eadc_strobe_nxt;
+  logic [STROBE_GAP_W-1:0] strobe_gap_r;  // cycles since the last strobe, saturating
+  logic                    err_valid_r;
+  err_t                    err_r;
+
+  assign eadc_strobe_nxt = i_en && (|i_phase_start) && (strobe_gap_r == STROBE_GAP_MIN);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eadc_strobe_r <= 1'b0;
+      strobe_gap_r  <= STROBE_GAP_MIN;
       err_valid_r   <= 1'b0;
       err_r         <= '0;
     end else begin
-      eadc_strobe_r <= i_en && (|i_phase_start);
-      err_valid_r   <= i_eadc_valid;
+      eadc_strobe_r <= eadc_strobe_nxt;
+      if (eadc_strobe_nxt) begin
+        strobe_gap_r <= '0;
+      end else if (strobe_gap_r != STROBE_GAP_MIN) begin
+        strobe_gap_r <= strobe_gap_r + 1'b1;
+      end
+      err_valid_r <= i_eadc_valid;
       if (i_eadc_valid) begin
         err_r <= i_eadc_data;
       end
@@ -360,8 +375,21 @@ module tvr_adc_fe
     end
   end
 
-  a_eadc_strobe_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_eadc_strobe |=> !o_eadc_strobe);
+  logic [7:0] since_strobe_r;  // saturating
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_strobe_r <= '1;
+    end else if (o_eadc_strobe) begin
+      since_strobe_r <= 8'd1;
+    end else if (since_strobe_r != '1) begin
+      since_strobe_r <= since_strobe_r + 1'b1;
+    end
+  end
+
+  a_eadc_strobe_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_eadc_strobe |-> (since_strobe_r >= 8'(COMP_INTERVAL)));
 
   a_filt_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -336,7 +336,10 @@ Type III design) the rounding error then stays bounded instead of walking.
   stages take 13 cycles after an output, so a waiting sample is used only if
   it arrived in the cycle before that output. Any other waiting sample is
   dropped, so every sample that reaches the duty meets ``DUTY_LAT_MAX``.
-  Each dropped sample sets ``IRQ_STATUS.SAMPLE_DROP``.
+- Each sample that is dropped, whether replaced or expired, sets
+  ``IRQ_STATUS.SAMPLE_DROP`` and counts once in ``SAMPLE_DROP_CNT``. A sample
+  ignored during a transient hold or while the histories are held is not
+  counted.
 - The compensator starts a partial sum after each output, and again whenever
   ``COEF_SEL`` differs from the bank of the current partial sum while no sample
   is in progress. It samples ``COEF_SEL`` when the partial sum starts, and a

@@ -543,11 +543,20 @@ Compensator
      - RO
      - 0
      - bank in use by the compensator, newest duty
+   * - 0x0C4
+     - ``SAMPLE_DROP_CNT``
+     - 15:0
+     - RO
+     - 0
+     - error samples dropped by the compensator, saturating at 0xFFFF
 
 Bank ``b`` is in use, and a write to it is refused, while ``COEF_SEL = b`` or
 ``COMP_STATUS[0] = b``. The two differ only for the few cycles after a
 ``COEF_SEL`` write in which the compensator finishes the sample in progress and
 restarts its partial sum.
+
+``SAMPLE_DROP_CNT`` is cleared by the write that clears
+``IRQ_STATUS.SAMPLE_DROP``. A drop in the cycle of that write counts as 1.
 
 Phase manager
 ~~~~~~~~~~~~~

@@ -49,6 +49,7 @@ package tvr_reg_pkg;
   localparam addr_t ADDR_COEF_SEL = 12'h07C;
   localparam addr_t ADDR_COEF_BASE = 12'h080;  // bank b, coefficient i: BASE + 0x20*b + 4*i
   localparam addr_t ADDR_COMP_STATUS = 12'h0C0;
+  localparam addr_t ADDR_SAMPLE_DROP_CNT = 12'h0C4;
   localparam int unsigned COEF_BANK_STRIDE = 32;
 
   // coefficient order within a bank

@@ -122,6 +122,7 @@ module tvr_regs
   ctrl_t                                                ctrl_r;
   logic      [   NUM_IRQ-1:0]                           irq_status_r;
   logic      [   NUM_IRQ-1:0]                           irq_enable_r;
+  logic      [DROP_CNT_W-1:0]                           drop_cnt_r;
   sp_cfg_t                                              sp_cfg_r;
   pwm_cfg_t                                             shadow_r;
   pwm_cfg_t                                             active_r;
@@ -252,6 +253,7 @@ module tvr_regs
       .i_ramping      (i_ramping),
       .i_comp_bank    (i_comp_bank),
       .i_comp_duty    (i_comp_duty),
+      .i_drop_cnt     (drop_cnt_r),
       .i_vid_target   (i_vid_target),
       .i_ramp_code    (i_ramp_code),
       .i_ref_code     (i_ref_code),
@@ -344,6 +346,18 @@ module tvr_regs
 
   assign o_ctrl = ctrl_r;
   assign o_irq  = irq_r;
+
+  // SAMPLE DROP COUNT
+  // Cleared with IRQ_STATUS.SAMPLE_DROP. A drop in the cycle of the clear counts as the first.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_cnt_r <= '0;
+    end else if (irq_clear[IRQ_SAMPLE_DROP]) begin
+      drop_cnt_r <= DROP_CNT_W'(i_sample_drop_evt);
+    end else if (i_sample_drop_evt && drop_cnt_r != '1) begin
+      drop_cnt_r <= drop_cnt_r + 1'b1;
+    end
+  end
 
   // SETPOINT
   always_ff @(posedge i_clk) begin

@@ -38,6 +38,7 @@ module tvr_regs_read
     input logic                                      i_ramping,
     input logic                                      i_comp_bank,
     input duty_t                                     i_comp_duty,
+    input logic        [DROP_CNT_W-1:0]              i_drop_cnt,
     input vid_t                                      i_vid_target,
     input vid_t                                      i_ramp_code,
     input vid_t                                      i_ref_code,
@@ -154,6 +155,7 @@ module tvr_regs_read
         o_value[0] = i_comp_bank;
         o_value[COMP_DUTY_LSB+:DUTY_W] = i_comp_duty;
       end
+      REG_SAMPLE_DROP_CNT: o_value[DROP_CNT_W-1:0] = i_drop_cnt;
 
       REG_PH_DWELL: o_value[7:0] = i_auto_cfg.dwell;
       REG_PH_ADD_THR: o_value[CUR_W-1:0] = i_auto_cfg.add_thr;

@@ -39,6 +39,7 @@ package tvr_regs_sel_pkg;
     REG_COEF_SEL,
     REG_COEF,
     REG_COMP_STATUS,
+    REG_SAMPLE_DROP_CNT,
     REG_PH_DWELL,
     REG_PH_ADD_THR,
     REG_PH_DROP_THR,
@@ -112,6 +113,7 @@ package tvr_regs_sel_pkg;
   // PACKED FIELDS
   localparam int unsigned BUILD_VERSION_LSB = 8;
   localparam int unsigned COMP_DUTY_LSB = 16;
+  localparam int unsigned DROP_CNT_W = 16;  // SAMPLE_DROP_CNT, saturating
   localparam int unsigned VID_REF_LSB = 16;
   localparam int unsigned PV_DEB_LSB = 8;  // OVP_CFG, UVP_CFG
   localparam int unsigned PV_THR_W = 7;
@@ -163,6 +165,7 @@ package tvr_regs_sel_pkg;
       ADDR_BAL_TRIM_MAX: decode = REG_BAL_TRIM_MAX;
       ADDR_COEF_SEL: decode = REG_COEF_SEL;
       ADDR_COMP_STATUS: decode = REG_COMP_STATUS;
+      ADDR_SAMPLE_DROP_CNT: decode = REG_SAMPLE_DROP_CNT;
       ADDR_PH_DWELL: decode = REG_PH_DWELL;
       ADDR_PH_ADD_THR: decode = REG_PH_ADD_THR;
       ADDR_PH_DROP_THR: decode = REG_PH_DROP_THR;
@@ -225,7 +228,7 @@ package tvr_regs_sel_pkg;
   function automatic logic is_read_only(input reg_e sel);
     case (sel)
       REG_ID, REG_BUILD, REG_STATUS, REG_ACTIVE_PH, REG_ACTIVE_PERIOD, REG_VID_STATUS,
-      REG_COMP_STATUS, REG_ITOTAL, REG_IPHASE, REG_FAULT_LOG, REG_FAULT_TIME,
+      REG_COMP_STATUS, REG_SAMPLE_DROP_CNT, REG_ITOTAL, REG_IPHASE, REG_FAULT_LOG, REG_FAULT_TIME,
       REG_PROT_STATUS, REG_TELEM_IOUT, REG_TELEM_IOUT_MIN, REG_TELEM_IOUT_MAX,
       REG_TELEM_VOUT, REG_TELEM_VOUT_MIN, REG_TELEM_VOUT_MAX, REG_ENERGY_LO,
       REG_ENERGY_HI, REG_TELEM_PH_I, REG_TELEM_PH_MIN, REG_TELEM_PH_MAX,

@@ -46,6 +46,7 @@
 #define TVR_ADDR_COEF_BASE             0x080u
 #define TVR_ADDR_COEF(bank, coef)      (TVR_ADDR_COEF_BASE + TVR_COEF_BANK_STRIDE * (bank) + 4u * (coef))
 #define TVR_ADDR_COMP_STATUS           0x0C0u
+#define TVR_ADDR_SAMPLE_DROP_CNT       0x0C4u
 #define TVR_COEF_BANK_STRIDE           32u
 
 /* COEFFICIENT ORDER WITHIN A BANK */

@@ -183,6 +183,7 @@ package tvr_tb_pkg;
       "COEF_SEL": base = ADDR_COEF_SEL;
       "COEF": base = ADDR_COEF_BASE;
       "COMP_STATUS": base = ADDR_COMP_STATUS;
+      "SAMPLE_DROP_CNT": base = ADDR_SAMPLE_DROP_CNT;
       "PH_DWELL": base = ADDR_PH_DWELL;
       "PH_ADD_THR": base = ADDR_PH_ADD_THR;
       "PH_DROP_THR": base = ADDR_PH_DROP_THR;

@@ -67,6 +67,7 @@ function automatic void reg_table_build();
   for (int b = 0; b < 2; b++)
   for (int i = 0; i < 7; i++) reg_add($sformatf("COEF[%0d]", 8 * b + i), 0, 32'hFF_FFFF, ACC_RW);
   reg_add("COMP_STATUS", 0, 32'hFFFF_0001, ACC_RO);
+  reg_add("SAMPLE_DROP_CNT", 0, 32'hFFFF, ACC_RO);
   reg_add("PH_DWELL", PH_DWELL_RESET, 32'hFF, ACC_RW);
   reg_add("PH_ADD_THR", PH_ADD_THR_RESET, 32'hFFFF, ACC_RW);
   reg_add("PH_DROP_THR", PH_DROP_THR_RESET, 32'hFFFF, ACC_RW);
@@ -123,7 +124,7 @@ function automatic bit addr_mapped(addr_t addr);
   if (addr <= ADDR_ACTIVE_PERIOD) return 1;
   if (addr >= ADDR_VID_TARGET && addr <= ADDR_LOADLINE) return 1;
   if (addr >= ADDR_PERIOD && addr <= ADDR_BAL_TRIM_MAX) return 1;
-  if (addr == ADDR_COEF_SEL || addr == ADDR_COMP_STATUS) return 1;
+  if (addr == ADDR_COEF_SEL || addr == ADDR_COMP_STATUS || addr == ADDR_SAMPLE_DROP_CNT) return 1;
   if (addr >= ADDR_COEF_BASE && addr < ADDR_COEF_BASE + 64) return addr[4:2] != 3'd7;
   if (addr >= ADDR_PH_DWELL && addr <= ADDR_PH_DROP_THR) return 1;
   if (addr >= ADDR_IADC_BLANK && addr <= ADDR_ITOTAL) return 1;

@@ -199,82 +199,146 @@ task automatic ref_test_edge_dual();
 endtask
 
 // DUTY LATENCY
-// The compensator is made memoryless (b0 only) and the error samples are forced, so
-// every sample has one known duty and the edge at which it lands can be found.
+// The compensator is made memoryless (b0 only) and the forced error samples step
+// through 127 values, one per cycle, so every duty names the sample it came from.
+int ref_duty_seen[longint];
+bit ref_mon_run;
+bit ref_adc_jitter;  // random ADC latency, so that samples also arrive close together
+int ref_start_cycles;
+
+task automatic ref_latency_monitor();
+  while (ref_mon_run) begin
+    @(negedge clk);
+    ref_duty_seen[tvr_ref_pkg::ref_cycle] = int'(dut.u_dpwm.duty_r);
+    ref_eadc_force = 8'(1 + tvr_ref_pkg::ref_cycle % 127);
+    if (dut.u_adc_fe.i_en && (|dut.u_adc_fe.i_phase_start)) ref_start_cycles++;
+    tvr_tb_pkg::eadc_latency = ref_adc_jitter ? $urandom_range(4, 24) : 4;
+  end
+endtask
+
 task automatic ref_test_latency();
   localparam int B0 = 64 * 256;  // 64 duty LSB per mV
-  int samples = 0;
+  localparam int SEARCH = 64;  // edges searched for the duty of a sample
+  localparam int HOLD_PERIODS = 16;
+  int counts[$];
+  int used = 0;
+  int unused = 0;
   int worst = 0;
-  int duty_seen[longint];
-  int next_capture = 0;
-  longint stop;
-  int span;
+  int first_capture;
+  int last_capture;
+  int auto_periods = 0;
+  longint window_begin;
+  longint window_end;
+  logic [31:0] value;
+  logic [31:0] drops_before;
+  logic [31:0] drops_after;
+  int period_cycles;
+  int strobes_before;
+  int starts_before;
   void'($urandom(32'h5EED_0002));
-  ref_start_open_loop(PERIOD_RESET, NUM_PHASES, 'h1111);
+  period_cycles = ref_period_cycles(PERIOD_MIN);
+  ref_start_open_loop(PERIOD_MIN, NUM_PHASES, 'h1111);
   for (int i = 0; i < NUM_COEF; i++) ref_wr(ADDR_COEF_BASE + 12'(COEF_BANK_STRIDE + 4 * i), 0);
   ref_wr(ADDR_COEF_BASE + 12'(COEF_BANK_STRIDE + 4 * COEF_B0), B0);
   ref_wr(ADDR_COEF_SEL, 1);
+  ref_wr(ADDR_PH_ADD_THR, 32'hFFFF);  // always above, so auto mode adds
+  ref_wr(ADDR_PH_DROP_THR, 32'h8000);  // never below
+  ref_wr(ADDR_PH_DWELL, 1);
+
   ref_eadc_force = 8'sd10;
   force eadc_data = ref_eadc_force;
+  ref_duty_seen.delete();
+  ref_adc_jitter = 0;
+  ref_start_cycles = 0;
+  ref_mon_run = 1;
+  fork
+    ref_latency_monitor();
+  join_none
   ref_wr(ADDR_CTRL, (1 << CTRL_EN) | (1 << CTRL_CAL_EN));
-  ref_cycles(64);
-  next_capture = tvr_ref_pkg::model.capture_edges.size();
-  span = 600 * 425 / int'(NUM_PHASES) + 40;
-  stop = tvr_ref_pkg::ref_cycle + longint'(span);
-  while (tvr_ref_pkg::ref_cycle < stop) begin
-    @(negedge clk);
-    duty_seen[tvr_ref_pkg::ref_cycle] = int'(dut.u_dpwm.duty_r);
-    ref_eadc_force = 8'($signed($urandom_range(0, 140)) - 20);
+  ref_cycles(4 * period_cycles);
+  ref_wr(ADDR_IRQ_STATUS, 1 << IRQ_SAMPLE_DROP);
+  ref_rd(ADDR_SAMPLE_DROP_CNT, drops_before);
+  window_begin   = tvr_ref_pkg::ref_cycle;
+  first_capture  = tvr_ref_pkg::model.capture_edges.size();
+  strobes_before = int'(tvr_tb_pkg::eadc_strobes);
+  starts_before  = ref_start_cycles;
+
+  // manual count changes at 2 MHz, then auto-mode adds from one phase
+  if (NUM_PHASES >= 12) counts = '{6, 12};
+  counts = {counts, '{4, 3, 4, 1}};
+  ref_cycles(HOLD_PERIODS * period_cycles);
+  foreach (counts[i]) begin
+    if (counts[i] > int'(NUM_PHASES)) continue;
+    ref_wr(ADDR_PHASE_CNT, counts[i]);
+    ref_cycles(HOLD_PERIODS * period_cycles);
   end
+  ref_wr(ADDR_CTRL, (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_AUTO_PH));
+  do begin
+    ref_cycles(period_cycles);
+    ref_rd(ADDR_ACTIVE_PH, value);
+    auto_periods++;
+  end while (int'(value[PH_CNT_W-1:0]) != int'(NUM_PHASES) && auto_periods < 200);
+  if (int'(value[PH_CNT_W-1:0]) != int'(NUM_PHASES))
+    ref_fail($sformatf("auto mode reached %0d phases, not %0d", value[PH_CNT_W-1:0], NUM_PHASES));
+  ref_cycles(HOLD_PERIODS * period_cycles);
+  ref_adc_jitter = 1;
+  ref_cycles(HOLD_PERIODS * period_cycles);
+  ref_adc_jitter = 0;
+  ref_cycles(HOLD_PERIODS * period_cycles);
+
+  window_end = tvr_ref_pkg::ref_cycle;
+  ref_rd(ADDR_SAMPLE_DROP_CNT, drops_after);
+  last_capture = tvr_ref_pkg::model.capture_edges.size();
+  ref_cycles(SEARCH + 8);
+  ref_mon_run = 0;
+  @(negedge clk);
   release eadc_data;
 
-  // each capture against the duty register
-  for (int i = next_capture; i < tvr_ref_pkg::model.capture_edges.size(); i++) begin
+  // each capture of the window against the duty register
+  for (int i = first_capture; i < last_capture; i++) begin
     longint e0 = tvr_ref_pkg::model.capture_edges[i];
     int x = tvr_ref_pkg::model.capture_values[i];
-    longint y = longint'(B0) * x;
-    int expected;
-    int previous;
+    int expected = 64 * x;
     int landed = -1;
-    if (y < 0) y = 0;
-    if (y > 256 * 'hFFFF + 255) y = 256 * 'hFFFF + 255;
-    expected = int'(y >>> 8);
-    if (!duty_seen.exists(e0 - 1) || !duty_seen.exists(e0 + longint'(DUTY_LAT_MAX))) continue;
-    previous = duty_seen[e0-1];
-    if (expected == previous) continue;
-    for (int l = 0; l <= DUTY_LAT_MAX; l++) begin
-      if (duty_seen[e0+longint'(l)] == expected) begin
+    if (e0 < window_begin || e0 > window_end) continue;
+    if (!ref_duty_seen.exists(e0 - 1) || !ref_duty_seen.exists(e0 + longint'(SEARCH))) begin
+      ref_fail($sformatf("no duty record around the capture at edge %0d", e0));
+      break;
+    end
+    if (x < 1 || x > 127 || ref_duty_seen[e0-1] == expected) begin
+      ref_fail($sformatf("sample %0d captured at edge %0d cannot be told apart", x, e0));
+      break;
+    end
+    for (int l = 0; l <= SEARCH; l++) begin
+      if (ref_duty_seen[e0+longint'(l)] == expected) begin
         landed = l;
         break;
       end
-      if (duty_seen[e0+longint'(l)] != previous) begin
-        ref_fail($sformatf(
-                 "sample %0d captured at edge %0d: duty %0d at edge %0d, expected %0d",
-                 x,
-                 e0,
-                 duty_seen[e0+longint'(l)],
-                 e0 + longint'(l),
-                 expected
-                 ));
-        break;
-      end
     end
-    if (ref_failed) break;
     if (landed < 0) begin
-      ref_fail($sformatf(
-               "sample %0d captured at edge %0d: duty %0d not latched within %0d edges",
-               x,
-               e0,
-               expected,
-               DUTY_LAT_MAX
-               ));
-      break;
+      unused++;
+      continue;
     end
-    samples++;
+    used++;
     if (landed > worst) worst = landed;
+    if (landed > int'(DUTY_LAT_MAX))
+      ref_fail($sformatf(
+               "sample %0d captured at edge %0d: duty latched after %0d edges", x, e0, landed));
   end
-  $display("ref: %0d samples timed, maximum latency %0d edges", samples, worst);
-  if (samples < 400) ref_fail($sformatf("only %0d samples timed", samples));
+  $display(
+      "ref: %0d samples used, %0d unused, SAMPLE_DROP_CNT %0d to %0d, %0d periods of auto adds",
+      used, unused, drops_before, drops_after, auto_periods);
+  $display("ref: %0d cycles with period starts, %0d strobes", ref_start_cycles - starts_before,
+           int'(tvr_tb_pkg::eadc_strobes) - strobes_before);
+  $display("ref: maximum latency %0d edges", worst);
+  if (drops_before != 0) ref_fail($sformatf("SAMPLE_DROP_CNT %0d after its clear", drops_before));
+  if (int'(drops_after - drops_before) != unused)
+    ref_fail(
+        $sformatf(
+        "SAMPLE_DROP_CNT counted %0d drops, %0d samples unused", drops_after - drops_before, unused
+        ));
+  if (unused == 0) ref_fail("no sample was dropped while the ADC latency varied");
+  if (used < 1000) ref_fail($sformatf("only %0d samples timed", used));
 endtask
 
 // SETPOINT RAMP IN RUN

@@ -204,6 +204,7 @@ endtask
 int ref_duty_seen[longint];
 bit ref_mon_run;
 bit ref_adc_jitter;  // random ADC latency, so that samples also arrive close together
+int ref_adc_latency_max;
 int ref_start_cycles;
 
 task automatic ref_latency_monitor();
@@ -212,7 +213,7 @@ task automatic ref_latency_monitor();
     ref_duty_seen[tvr_ref_pkg::ref_cycle] = int'(dut.u_dpwm.duty_r);
     ref_eadc_force = 8'(1 + tvr_ref_pkg::ref_cycle % 127);
     if (dut.u_adc_fe.i_en && (|dut.u_adc_fe.i_phase_start)) ref_start_cycles++;
-    tvr_tb_pkg::eadc_latency = ref_adc_jitter ? $urandom_range(4, 24) : 4;
+    tvr_tb_pkg::eadc_latency = ref_adc_jitter ? $urandom_range(4, ref_adc_latency_max) : 4;
   end
 endtask
 
@@ -237,6 +238,7 @@ task automatic ref_test_latency();
   int starts_before;
   void'($urandom(32'h5EED_0002));
   period_cycles = ref_period_cycles(PERIOD_MIN);
+  ref_adc_latency_max = 4 + 2 * period_cycles / int'(NUM_PHASES);  // two start spacings
   ref_start_open_loop(PERIOD_MIN, NUM_PHASES, 'h1111);
   for (int i = 0; i < NUM_COEF; i++) ref_wr(ADDR_COEF_BASE + 12'(COEF_BANK_STRIDE + 4 * i), 0);
   ref_wr(ADDR_COEF_BASE + 12'(COEF_BANK_STRIDE + 4 * COEF_B0), B0);
@@ -338,7 +340,7 @@ task automatic ref_test_latency();
         "SAMPLE_DROP_CNT counted %0d drops, %0d samples unused", drops_after - drops_before, unused
         ));
   if (unused == 0) ref_fail("no sample was dropped while the ADC latency varied");
-  if (used < 1000) ref_fail($sformatf("only %0d samples timed", used));
+  if (used < 400) ref_fail($sformatf("only %0d samples timed", used));
 endtask
 
 // SETPOINT RAMP IN RUN

@@ -297,6 +297,11 @@ phase is switching. The ADC returns one sample per strobe. The edge at which
 compensator, transient responder, protection, telemetry and setpoint all take
 the captured sample.
 
+A period start less than ``COMP_INTERVAL`` (17) cycles after the previous strobe
+gets no strobe, so with a fixed ADC latency every sample finds the compensator
+free. In steady state the starts are at least 17 cycles apart (12 phases at
+2 MHz), and we skip a strobe only where starts bunch at a phase-count change.
+
 Compensator
 ~~~~~~~~~~~
 
@@ -305,20 +310,36 @@ The compensator is a direct form I filter, matching SciPy
 
 .. code-block:: text
 
-   acc  = sum(b[i] * x[n-i], i = 0..3) * 2^20 - sum(a[i] * y[n-i], i = 1..3)
-   y[n] = sat((acc + 2^19) >>> 20, 256*DUTY_MIN, 256*DUTY_MAX + 255)
+   acc  = sum(b[i] * x[n-i], i = 0..3) * 2^20 - sum(a[i] * y[n-i], i = 1..3) + e[n-1]
+   r    = (acc + 2^19) >>> 20
+   e[n] = acc - r * 2^20
+   y[n] = sat(r, 256*DUTY_MIN, 256*DUTY_MAX + 255)
    duty = min((y[n] + 128) >> 8, DUTY_MAX)
 
 ``x`` is in mV, ``y`` in 1/256 duty LSB, ``acc`` in ``2^-28`` duty LSB. The
 saturated value enters the history, which is the anti-windup. During each
 sample interval a single pipelined multiplier sums the six history products at
 full width into a partial sum, so only ``b0 * x[n]`` plus that sum lies between
-the sample and the duty. The output is rounded once per sample.
+the sample and the duty.
+
+The output is rounded once per sample, and the rounding residue ``e[n]``
+(``-2^19 <= e[n] < 2^19``, before saturation) is added to the next sum. This
+first-order error feedback puts a zero at ``z = 1`` in the path from rounding
+error to output. With a pole at exactly ``z = 1`` (an integrator, as in a
+Type III design) the rounding error then stays bounded instead of walking.
+``e`` is zero after reset and while the histories are held at zero.
 
 - The new duty is latched in the DPWM at most 16 edges after ``E0``
   (``DUTY_LAT_MAX``).
 - A sample that arrives while the previous one is in progress waits. A newer
-  sample replaces a waiting one and sets ``IRQ_STATUS.SAMPLE_DROP``.
+  sample replaces a waiting one. The next sample's partial sum and output
+  stages take 13 cycles after an output, so a waiting sample is used only if
+  it arrived in the cycle before that output. Any other waiting sample is
+  dropped, so every sample that reaches the duty meets ``DUTY_LAT_MAX``.
+- Each sample that is dropped, whether replaced or expired, sets
+  ``IRQ_STATUS.SAMPLE_DROP`` and counts once in ``SAMPLE_DROP_CNT``. A sample
+  ignored during a transient hold or while the histories are held is not
+  counted.
 - The compensator starts a partial sum after each output, and again whenever
   ``COEF_SEL`` differs from the bank of the current partial sum while no sample
   is in progress. It samples ``COEF_SEL`` when the partial sum starts, and a

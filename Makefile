@@ -59,6 +59,14 @@ $(foreach tb,$(TBS),$(eval $(call TB_RULE,$(tb))))
 test: tbs
 	python3 dv/run_tests.py --build $(BUILD) --bdir $(BDIR) $(if $(ONLY),--only $(ONLY))
 
+# MUTATION CHECK, faults of dv/mutants/mutants.tsv applied to copies under $(BDIR)/mutants
+MUTANT_JOBS ?= $(shell nproc)
+
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --build $(BUILD) --bdir $(BDIR) --jobs $(MUTANT_JOBS) \
+		$(if $(UNITS),--units $(UNITS)) $(if $(ONLY),--only $(ONLY)) $(if $(MUTANTS),--table $(MUTANTS))
+
 $(BDIR):
 	mkdir -p $@
 

@@ -60,7 +60,7 @@ test: tbs
 	python3 dv/run_tests.py --build $(BUILD) --bdir $(BDIR) $(if $(ONLY),--only $(ONLY))
 
 # MUTATION CHECK, faults of dv/mutants/mutants.tsv applied to copies under $(BDIR)/mutants
-MUTANT_JOBS ?= $(shell nproc)
+MUTANT_JOBS ?= 0
 
 .PHONY: mutants
 mutants:

@@ -79,6 +79,16 @@ def shuffle(keys, seed):
     return [k for k in result.stdout.split("\n") if k]
 
 
+def passing_tests(path):
+    """Builds on which each test has status pass."""
+    builds = {}
+    for text in path.read_text().splitlines():
+        fields = text.split(None, 3)
+        if len(fields) == 4 and not text.startswith("#") and fields[2] == "pass":
+            builds.setdefault(fields[0], set()).update(fields[1].split(","))
+    return builds
+
+
 def read_table(path):
     rows = []
     if not path.exists():
@@ -160,6 +170,11 @@ def main():
     missing = sorted({c["unit"] for c in drawn} - set(UNIT_TESTS))
     if missing:
         sys.exit(f"no test mapped for unit {', '.join(missing)}")
+    passing = passing_tests(args.root / "dv" / "tests.list")
+    for unit in sorted({c["unit"] for c in drawn}):
+        for name in UNIT_TESTS[unit].split("+"):
+            if passing.get(name) != {"large", "small"}:
+                sys.exit(f"{name}, mapped to {unit}, does not have status pass on both builds")
 
     first = 1 + max((int(r["id"][1:]) for r in rows), default=0)
     lines = []

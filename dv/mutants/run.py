@@ -17,6 +17,9 @@ import faults  # noqa: E402
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 COPIED = ("rtl", "dv", "Makefile")
 MAX_WAIVERS = 2
+# A full rebuild of the top testbench compiles its three largest files at once, at about
+# 2.5 GiB each.
+ROW_MEMORY = 6 << 30
 
 # Outcomes. Only killed and waived count for the check; gone and build-error rows are
 # listed for removal from the table; the rest mean the row could not be judged.
@@ -196,6 +199,16 @@ class Runner:
                 shutil.rmtree(folder / "build", ignore_errors=True)
 
 
+def default_jobs():
+    """One row per core, but no more rows than fit in memory at a full rebuild each."""
+    cores = os.cpu_count() or 1
+    available = 0
+    for text in pathlib.Path("/proc/meminfo").read_text().splitlines():
+        if text.startswith("MemAvailable:"):
+            available = int(text.split()[1]) * 1024
+    return max(1, min(cores, available // ROW_MEMORY))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", required=True, choices=("large", "small"))
@@ -203,7 +216,7 @@ def main():
     parser.add_argument("--table", type=pathlib.Path, default=draw.TABLE)
     parser.add_argument("--only", default="", help="row ids, comma-separated")
     parser.add_argument("--units", default="", help="units, comma-separated")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=0, help="rows at once, 0 for automatic")
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--test-timeout", type=int, default=1200, help="baseline, seconds")
     parser.add_argument("--test-timeout-factor", type=float, default=5.0)
@@ -212,6 +225,8 @@ def main():
     args = parser.parse_args()
 
     start = time.time()
+    if args.jobs <= 0:
+        args.jobs = default_jobs()
     rows = draw.read_table(args.table)
     waived = [r for r in rows if r["waiver"] != "-"]
     problems = []
@@ -232,6 +247,9 @@ def main():
 
     runner = Runner(args)
     runner.work.mkdir(parents=True, exist_ok=True)
+    for old in runner.work.iterdir():
+        if old.name != "ccache":
+            shutil.rmtree(old) if old.is_dir() else old.unlink()
     if not runner.cached:
         print("mutants: ccache not found, so every row compiles its testbench in full")
     print(f"mutants: {len(rows)} rows, {args.build} build, {args.jobs} at once, in {runner.work}",

@@ -139,7 +139,7 @@ first pass.
 The target first builds the testbenches from an unchanged copy and runs every
 named test there. A test that fails without a fault leaves its rows not run.
 Each row then gets its own copy. The old text must still be on the row's line,
-or on exactly one other line if the file has moved. Otherwise the row is
+or on exactly one other line if the line has moved. Otherwise the row is
 ``gone``. The fault is applied, the testbench is built and the tests are run.
 
 .. list-table::

@@ -21,10 +21,8 @@ module tvr_balance
   localparam int unsigned MEAN_W = CUR_W + 2;
   localparam int unsigned DIFF_W = CUR_W + 2;
   localparam int unsigned RECIP_LO_W = 13;
-  localparam int unsigned RECIP_HI_W = RECIP_W - RECIP_LO_W;
   localparam int unsigned MUL_X_W = SUM_W;
-  localparam int unsigned PA_W = MUL_X_W + RECIP_LO_W + 1;
-  localparam int unsigned PB_W = MUL_X_W + RECIP_HI_W + 1;
+  localparam int unsigned PROD_W = MUL_X_W + RECIP_LO_W + 1;
   localparam int unsigned KP_SHIFT = 4;
   localparam int unsigned KI_SHIFT = 8;
   localparam int unsigned KP_TERM_W = DIFF_W + GAIN_W + 1 - KP_SHIFT;
@@ -43,14 +41,16 @@ module tvr_balance
   typedef enum logic [3:0] {
     BAL_IDLE     = 4'd0,
     BAL_SUM      = 4'd1,
-    BAL_MEAN_MUL = 4'd2,
-    BAL_MEAN_ADD = 4'd3,
-    BAL_PASS     = 4'd4,
-    BAL_DRAIN    = 4'd5,
-    BAL_MT_MUL   = 4'd6,
-    BAL_MT_ADD   = 4'd7,
-    BAL_TRIM     = 4'd8,
-    BAL_FIX      = 4'd9
+    BAL_MEAN_LO  = 4'd2,
+    BAL_MEAN_HI  = 4'd3,
+    BAL_MEAN_ADD = 4'd4,
+    BAL_PASS     = 4'd5,
+    BAL_DRAIN    = 4'd6,
+    BAL_MT_LO    = 4'd7,
+    BAL_MT_HI    = 4'd8,
+    BAL_MT_ADD   = 4'd9,
+    BAL_TRIM     = 4'd10,
+    BAL_FIX      = 4'd11
   } bal_state_e;
 
   function automatic cur_t pick_cur(input cur_vec_t vec, input ph_idx_t idx);
@@ -86,6 +86,7 @@ module tvr_balance
   logic                    abort;
   logic                    start;
   ph_idx_t                 idx_r;
+  logic                    half_r;  // second cycle of a phase in the pass
   logic                    idx_last;
   cur_vec_t                snap_r;
   ph_cnt_t                 n_r;
@@ -130,38 +131,53 @@ module tvr_balance
   logic p4_valid_r;
   logic p5_valid_r;
   logic p6_valid_r;
+  logic p7_valid_r;
   logic pass_busy;
 
   assign pass_busy = p1_valid_r || p2_valid_r || p3_valid_r || p4_valid_r || p5_valid_r ||
-      p6_valid_r;
+      p6_valid_r || p7_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || abort) begin
       state_r <= BAL_IDLE;
       idx_r   <= '0;
+      half_r  <= 1'b0;
     end else if (start) begin
       state_r <= BAL_SUM;
       idx_r   <= '0;
+      half_r  <= 1'b0;
     end else begin
       unique case (state_r)
         BAL_IDLE: ;
         BAL_SUM: begin
           idx_r <= idx_r + 1'b1;
-          if (idx_last) state_r <= BAL_MEAN_MUL;
+          if (idx_last) state_r <= BAL_MEAN_LO;
         end
-        BAL_MEAN_MUL: state_r <= BAL_MEAN_ADD;
+        BAL_MEAN_LO: state_r <= BAL_MEAN_HI;
+        BAL_MEAN_HI: state_r <= BAL_MEAN_ADD;
         BAL_MEAN_ADD: begin
           idx_r   <= '0;
+          half_r  <= 1'b0;
           state_r <= BAL_PASS;
         end
         BAL_PASS: begin
-          idx_r <= idx_r + 1'b1;
-          if (idx_last) state_r <= BAL_DRAIN;
+          half_r <= !half_r;
+          if (half_r) begin
+            idx_r <= idx_r + 1'b1;
+            if (idx_last) state_r <= BAL_DRAIN;
+          end
         end
-        BAL_DRAIN: if (!pass_busy) state_r <= BAL_MT_MUL;
-        BAL_MT_MUL: state_r <= BAL_MT_ADD;
-        BAL_MT_ADD: state_r <= BAL_TRIM;
-        BAL_TRIM: state_r <= BAL_FIX;
+        BAL_DRAIN: if (!pass_busy) state_r <= BAL_MT_LO;
+        BAL_MT_LO: state_r <= BAL_MT_HI;
+        BAL_MT_HI: state_r <= BAL_MT_ADD;
+        BAL_MT_ADD: begin
+          idx_r   <= '0;
+          state_r <= BAL_TRIM;
+        end
+        BAL_TRIM: begin
+          idx_r <= idx_r + 1'b1;
+          if (idx_last) state_r <= BAL_FIX;
+        end
         BAL_FIX: state_r <= BAL_IDLE;
         default: state_r <= BAL_IDLE;
       endcase
@@ -169,43 +185,47 @@ module tvr_balance
   end
 
   // SHARED MULTIPLIER
-  // RECIP products are split into two partial products and added in the next cycle.
+  // A RECIP product is formed from its low and high parts in two cycles. A phase of the pass
+  // takes the BAL_KP product in one cycle and the BAL_KI product in the next.
   logic signed [     SUM_W-1:0] sum_r;
   logic signed [     SUM_W-1:0] raw_sum_r;
   logic signed [    MEAN_W-1:0] mean_r;
-  logic signed [    MEAN_W-1:0] mt_r;
+  trim_t                        mt_r;
   logic signed [    DIFF_W-1:0] diff_r;
   logic signed [   MUL_X_W-1:0] mul_x;
-  logic        [RECIP_LO_W-1:0] mul_ya;
-  logic        [RECIP_HI_W-1:0] mul_yb;
-  logic signed [      PA_W-1:0] pa_r;
-  logic signed [      PB_W-1:0] pb_r;
-  logic signed [      PA_W-1:0] quot_sum;
-  logic signed [      PA_W-1:0] quot;
+  logic        [RECIP_LO_W-1:0] mul_y;
+  trim_t                        trim_new;
+  logic signed [    PROD_W-1:0] prod_r;
+  logic signed [    PROD_W-1:0] prod_lo_r;
+  logic signed [    PROD_W-1:0] quot_sum;
+  logic signed [    PROD_W-1:0] quot;
 
   always_comb begin
-    mul_x  = '0;
-    mul_ya = '0;
-    mul_yb = '0;
+    mul_x = '0;
+    mul_y = '0;
     if (p1_valid_r) begin
-      mul_x  = MUL_X_W'(diff_r);
-      mul_ya = RECIP_LO_W'(kp_r);
-      mul_yb = RECIP_HI_W'(ki_r);
+      mul_x = MUL_X_W'(diff_r);
+      mul_y = RECIP_LO_W'(kp_r);
+    end else if (p2_valid_r) begin
+      mul_x = MUL_X_W'(diff_r);
+      mul_y = RECIP_LO_W'(ki_r);
     end else begin
       case (state_r)
-        BAL_MEAN_MUL: begin
-          mul_x  = sum_r;
-          mul_ya = recip_r[RECIP_LO_W-1:0];
-          mul_yb = recip_r[RECIP_W-1:RECIP_LO_W];
+        BAL_MEAN_LO: begin
+          mul_x = sum_r;
+          mul_y = recip_r[RECIP_LO_W-1:0];
         end
-        BAL_MT_MUL: begin
-          mul_x  = raw_sum_r;
-          mul_ya = recip_r[RECIP_LO_W-1:0];
-          mul_yb = recip_r[RECIP_W-1:RECIP_LO_W];
+        BAL_MEAN_HI: begin
+          mul_x = sum_r;
+          mul_y = RECIP_LO_W'(recip_r[RECIP_W-1:RECIP_LO_W]);
         end
-        BAL_TRIM: begin
-          mul_x  = MUL_X_W'(mt_r);
-          mul_ya = RECIP_LO_W'(n_r - 1'b1);
+        BAL_MT_LO: begin
+          mul_x = raw_sum_r;
+          mul_y = recip_r[RECIP_LO_W-1:0];
+        end
+        BAL_MT_HI: begin
+          mul_x = raw_sum_r;
+          mul_y = RECIP_LO_W'(recip_r[RECIP_W-1:RECIP_LO_W]);
         end
         default: ;
       endcase
@@ -213,12 +233,12 @@ module tvr_balance
   end
 
   always_ff @(posedge i_clk) begin
-    pa_r <= mul_x * $signed({1'b0, mul_ya});
-    pb_r <= mul_x * $signed({1'b0, mul_yb});
+    prod_r    <= mul_x * $signed({1'b0, mul_y});
+    prod_lo_r <= prod_r;
   end
 
-  // floor(x * RECIP / 2^24) from the two partial products
-  assign quot_sum = (pa_r >>> RECIP_LO_W) + PA_W'(pb_r);
+  // floor(x * RECIP / 2^24) from the low and high products
+  assign quot_sum = (prod_lo_r >>> RECIP_LO_W) + prod_r;
   assign quot = quot_sum >>> (RECIP_SHIFT - RECIP_LO_W);
 
   // MEAN
@@ -227,7 +247,7 @@ module tvr_balance
     else if (state_r == BAL_SUM) sum_r <= sum_r + SUM_W'(pick_cur(snap_r, idx_r));
 
     if (state_r == BAL_MEAN_ADD) mean_r <= quot[MEAN_W-1:0];
-    if (state_r == BAL_MT_ADD) mt_r <= quot[MEAN_W-1:0];
+    if (state_r == BAL_MT_ADD) mt_r <= quot[TRIM_W-1:0];
   end
 
   // PER-PHASE PASS
@@ -236,6 +256,7 @@ module tvr_balance
   ph_idx_t                     p3_idx_r;
   ph_idx_t                     p4_idx_r;
   ph_idx_t                     p5_idx_r;
+  ph_idx_t                     p6_idx_r;
   logic signed [INT_SUM_W-1:0] int_sum_r;
   logic signed [KP_TERM_W-1:0] kp_term_r;
   logic signed [KP_TERM_W-1:0] kp_term_d_r;
@@ -245,7 +266,6 @@ module tvr_balance
   trim_t                       raw_new;
   trim_t                       raw_new_r;
   trim_vec_t                   int_r;
-  trim_vec_t                   raw_r;
 
   assign int_new = clamp_trim(CLAMP_W'(int_sum_r), tm_r);
   assign raw_new = clamp_trim(CLAMP_W'(raw_pre_r), tm_r);
@@ -258,37 +278,43 @@ module tvr_balance
       p4_valid_r <= 1'b0;
       p5_valid_r <= 1'b0;
       p6_valid_r <= 1'b0;
+      p7_valid_r <= 1'b0;
     end else begin
-      p1_valid_r <= state_r == BAL_PASS;
+      p1_valid_r <= state_r == BAL_PASS && !half_r;
       p2_valid_r <= p1_valid_r;
       p3_valid_r <= p2_valid_r;
       p4_valid_r <= p3_valid_r;
       p5_valid_r <= p4_valid_r;
       p6_valid_r <= p5_valid_r;
+      p7_valid_r <= p6_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     // e(k) = mean - Ifilt(k)
-    diff_r <= mean_r - DIFF_W'(pick_cur(snap_r, idx_r));
+    diff_r   <= mean_r - DIFF_W'(pick_cur(snap_r, idx_r));
     p1_idx_r <= idx_r;
     p2_idx_r <= p1_idx_r;
     p3_idx_r <= p2_idx_r;
     p4_idx_r <= p3_idx_r;
     p5_idx_r <= p4_idx_r;
+    p6_idx_r <= p5_idx_r;
 
-    // integrator sum and proportional term
-    int_sum_r <= INT_SUM_W'(pick_trim(int_r, p2_idx_r)) + pb_r[KI_SHIFT+:INT_SUM_W];
-    kp_term_r <= pa_r[KP_SHIFT+:KP_TERM_W];
+    // proportional term, then integrator sum
+    if (p2_valid_r) kp_term_r <= prod_r[KP_SHIFT+:KP_TERM_W];
+    if (p3_valid_r)
+      int_sum_r <= INT_SUM_W'(pick_trim(int_r, p3_idx_r)) + prod_r[KI_SHIFT+:INT_SUM_W];
 
     // integrator clamp, then raw trim
     int_new_r <= int_new;
-    kp_term_d_r <= kp_term_r;
+    if (p4_valid_r) kp_term_d_r <= kp_term_r;
     raw_pre_r <= RAW_SUM_W'(kp_term_d_r) + RAW_SUM_W'(int_new_r);
     raw_new_r <= raw_new;
 
-    if (state_r == BAL_MEAN_ADD) raw_sum_r <= '0;
-    else if (p6_valid_r) raw_sum_r <= raw_sum_r + SUM_W'(raw_new_r);
+    // The raw sum is reused for the sum of trims 1 to N-1.
+    if (state_r == BAL_MEAN_ADD || state_r == BAL_MT_ADD) raw_sum_r <= '0;
+    else if (p7_valid_r) raw_sum_r <= raw_sum_r + SUM_W'(raw_new_r);
+    else if (state_r == BAL_TRIM && idx_r != '0) raw_sum_r <= raw_sum_r + SUM_W'(trim_new);
   end
 
   // Integrators of phases at or above the count are zero.
@@ -299,44 +325,36 @@ module tvr_balance
       for (int k = 0; k < NUM_PHASES; k++) begin
         if (k >= int'(i_active_cnt)) int_r[k] <= '0;
       end
-    end else if (p4_valid_r) begin
+    end else if (p5_valid_r) begin
       for (int k = 0; k < NUM_PHASES; k++) begin
-        if (ph_idx_t'(k) == p4_idx_r) int_r[k] <= int_new_r;
+        if (ph_idx_t'(k) == p5_idx_r) int_r[k] <= int_new_r;
       end
     end
   end
 
   // ZERO-SUM TRIMS
-  // trim(0) = raw(0) - sum(raw) + (N-1)*mt, the negated sum of the other trims
-  logic signed [SUM_W-1:0] trim0_part_r;
-  logic signed [SUM_W-1:0] trim0;
-  trim_vec_t               pend_r;
-  trim_vec_t               trim_r;
+  // The pending trims are built in place, one phase per cycle. Raw trims are written by the
+  // pass, the mean raw trim is subtracted from phases 1 to N-1, and trim(0) is the negated sum
+  // of those. The commit comes at least 160 cycles after the tick, so it never sees a
+  // partial set.
+  trim_vec_t pend_r;
+  trim_vec_t trim_r;
 
-  assign trim0 = trim0_part_r + pa_r[SUM_W-1:0];
+  assign trim_new = pick_trim(pend_r, idx_r) - mt_r;
 
   always_ff @(posedge i_clk) begin
-    if (p5_valid_r) begin
+    if (!i_rst_n || abort || start) begin
+      pend_r <= '0;
+    end else if (p6_valid_r) begin
       for (int k = 0; k < NUM_PHASES; k++) begin
-        if (ph_idx_t'(k) == p5_idx_r) raw_r[k] <= raw_new;
+        if (ph_idx_t'(k) == p6_idx_r) pend_r[k] <= raw_new;
       end
     end else if (state_r == BAL_TRIM) begin
-      for (int k = 0; k < NUM_PHASES; k++) begin
-        raw_r[k] <= trim_t'(raw_r[k]) - mt_r[TRIM_W-1:0];
-      end
-    end
-
-    if (state_r == BAL_TRIM) trim0_part_r <= SUM_W'(trim_t'(raw_r[0])) - raw_sum_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || abort) begin
-      pend_r <= '0;
-    end else if (state_r == BAL_FIX) begin
-      pend_r[0] <= trim0[TRIM_W-1:0];
       for (int k = 1; k < NUM_PHASES; k++) begin
-        pend_r[k] <= (k < int'(n_r)) ? raw_r[k] : '0;
+        if (ph_idx_t'(k) == idx_r) pend_r[k] <= trim_new;
       end
+    end else if (state_r == BAL_FIX) begin
+      pend_r[0] <= -raw_sum_r[TRIM_W-1:0];
     end
   end
 
@@ -393,7 +411,12 @@ module tvr_balance
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_sum(o_trim) == '0);
 
   a_pend_sum_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_sum(pend_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == BAL_IDLE |-> trim_sum(
+      pend_r
+  ) == '0);
+
+  a_commit_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> state_r == BAL_IDLE);
 
   a_trim_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trims_bounded(
@@ -415,13 +438,13 @@ module tvr_balance
   a_quot_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == BAL_MEAN_ADD || state_r == BAL_MT_ADD) |->
-      quot == PA_W'($signed(
+      quot == PROD_W'($signed(
       quot[MEAN_W-1:0]
   )));
 
   a_trim0_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == BAL_FIX |-> trim0 == SUM_W'(trim_t'(trim0[TRIM_W-1:0])));
+      state_r == BAL_FIX |-> raw_sum_r == SUM_W'(trim_t'(raw_sum_r[TRIM_W-1:0])));
 
   a_recip_matches_cnt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> i_recip == recip_of(

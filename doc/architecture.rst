@@ -515,6 +515,13 @@ period tick into a 72-bit sum, and ``ENERGY`` is bits 71 to 24 of that sum.
 One LSB of ``ENERGY`` is ``2^24 * 0.5 mV * (1/64) A * Tclk/32``, about 9.6 nJ.
 Reading ``ENERGY_LO`` latches the upper word for the next ``ENERGY_HI`` read.
 
+A tick's term is in ``ENERGY`` at most 32 cycles after the tick, and every
+published window is complete at most 32 cycles after the tick that ends it.
+We form the energy product on one radix-4 shift-add multiplier (about 20
+cycles per tick) and run the per-phase statistics through one adder and one
+pair of comparators, a phase per cycle, because ticks are at least 212 cycles
+apart.
+
 Delay-line calibration
 ----------------------
 

@@ -27,9 +27,10 @@ module tvr_telemetry
   localparam int unsigned ITOT_HI_W = WIN_MAX;
   localparam int unsigned IPOS_W = ITOT_W - 1;
   localparam int unsigned VI_W = VOUT_W + IPOS_W;
-  localparam int unsigned HALF_W = VI_W / 2;
-  localparam int unsigned HALF_PROD_W = HALF_W + PERIOD_W;
   localparam int unsigned EPROD_W = VI_W + PERIOD_W;
+  localparam int unsigned PART_W = VI_W + 2;  // three times the multiplicand
+  localparam int unsigned MUL_STEPS = PERIOD_W / 2;
+  localparam int unsigned STEP_W = $clog2(MUL_STEPS);
   localparam int unsigned PIECE_W = 24;  // accumulator add width per stage
   localparam int unsigned ENERGY_W = $bits(o_res.energy);
 
@@ -253,41 +254,92 @@ module tvr_telemetry
   end
 
   // ENERGY PRODUCT
-  // V * max(itotal, 0) first, then times the period in two 16-bit halves.
-  logic [     IPOS_W-1:0] ipos;
-  logic                   e1_vld_r;
-  logic [       VI_W-1:0] e1_vi_r;
-  logic                   e2_vld_r;
-  logic [HALF_PROD_W-1:0] e2_lo_r;
-  logic [HALF_PROD_W-1:0] e2_hi_r;
-  logic                   e3_vld_r;
-  logic [    EPROD_W-1:0] e3_prod_r;
+  // V * max(itotal, 0), then that times the period, on one radix-4 shift-add multiplier. Each
+  // product takes a cycle to form three times the multiplicand and eight steps of two bits.
+  typedef enum logic [1:0] {
+    MUL_IDLE,
+    MUL_TRIPLE,
+    MUL_STEP
+  } mul_state_e;
+
+  logic       [  IPOS_W-1:0] ipos;
+  mul_state_e                mul_state_r;
+  logic                      mul_second_r;  // forming V * I * P
+  logic       [  STEP_W-1:0] mul_step_r;
+  logic       [    VI_W-1:0] mcand_r;
+  logic       [  PART_W-1:0] triple_r;
+  logic       [  PART_W-1:0] prod_hi_r;
+  logic       [PERIOD_W-1:0] prod_lo_r;
+  logic       [  PART_W-1:0] mul_addend;
+  logic       [  PART_W-1:0] mul_base;
+  logic       [  PART_W-1:0] mul_sum;
+  logic                      prod_vld_r;
+  logic       [ EPROD_W-1:0] prod;
 
   assign ipos = snap_itot_r[ITOT_W-1] ? '0 : snap_itot_r[IPOS_W-1:0];
+  assign prod = {prod_hi_r[VI_W-1:0], prod_lo_r};
+
+  always_comb begin
+    mul_base = prod_hi_r;
+    unique case (prod_lo_r[1:0])
+      2'd0: mul_addend = '0;
+      2'd1: mul_addend = PART_W'(mcand_r);
+      2'd2: mul_addend = PART_W'(mcand_r) << 1;
+      default: mul_addend = triple_r;
+    endcase
+    if (mul_state_r == MUL_TRIPLE) begin
+      mul_base   = PART_W'(mcand_r);
+      mul_addend = PART_W'(mcand_r) << 1;
+    end
+  end
+
+  assign mul_sum = mul_base + mul_addend;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      e1_vld_r  <= 1'b0;
-      e1_vi_r   <= '0;
-      e2_vld_r  <= 1'b0;
-      e2_lo_r   <= '0;
-      e2_hi_r   <= '0;
-      e3_vld_r  <= 1'b0;
-      e3_prod_r <= '0;
+      mul_state_r  <= MUL_IDLE;
+      mul_second_r <= 1'b0;
+      mul_step_r   <= '0;
+      mcand_r      <= '0;
+      triple_r     <= '0;
+      prod_hi_r    <= '0;
+      prod_lo_r    <= '0;
+      prod_vld_r   <= 1'b0;
     end else begin
-      e1_vld_r <= snap_vld_r;
-      e2_vld_r <= e1_vld_r;
-      e3_vld_r <= e2_vld_r;
-      if (snap_vld_r) begin
-        e1_vi_r <= VI_W'(snap_vout_r) * VI_W'(ipos);
-      end
-      if (e1_vld_r) begin
-        e2_lo_r <= HALF_PROD_W'(e1_vi_r[HALF_W-1:0]) * HALF_PROD_W'(snap_period_r);
-        e2_hi_r <= HALF_PROD_W'(e1_vi_r[VI_W-1:HALF_W]) * HALF_PROD_W'(snap_period_r);
-      end
-      if (e2_vld_r) begin
-        e3_prod_r <= {e2_hi_r + HALF_PROD_W'(e2_lo_r[HALF_PROD_W-1:HALF_W]), e2_lo_r[HALF_W-1:0]};
-      end
+      prod_vld_r <= 1'b0;
+      unique case (mul_state_r)
+        MUL_IDLE: begin
+          if (snap_vld_r) begin
+            mcand_r      <= VI_W'(ipos);
+            prod_hi_r    <= '0;
+            prod_lo_r    <= PERIOD_W'(snap_vout_r);
+            mul_second_r <= 1'b0;
+            mul_state_r  <= MUL_TRIPLE;
+          end
+        end
+        MUL_TRIPLE: begin
+          triple_r    <= mul_sum;
+          mul_step_r  <= '0;
+          mul_state_r <= MUL_STEP;
+        end
+        MUL_STEP: begin
+          {prod_hi_r, prod_lo_r} <= {2'b00, mul_sum, prod_lo_r[PERIOD_W-1:2]};
+          mul_step_r <= mul_step_r + 1'b1;
+          if (mul_step_r == STEP_W'(MUL_STEPS - 1)) begin
+            if (mul_second_r) begin
+              prod_vld_r  <= 1'b1;
+              mul_state_r <= MUL_IDLE;
+            end else begin
+              mcand_r      <= {mul_sum[VI_W-PERIOD_W+1:0], prod_lo_r[PERIOD_W-1:2]};
+              prod_hi_r    <= '0;
+              prod_lo_r    <= snap_period_r;
+              mul_second_r <= 1'b1;
+              mul_state_r  <= MUL_TRIPLE;
+            end
+          end
+        end
+        default: mul_state_r <= MUL_IDLE;
+      endcase
     end
   end
 
@@ -305,8 +357,8 @@ module tvr_telemetry
   logic   [PIECE_W:0] acc1_sum;
   piece_t             acc2_nxt;
 
-  assign acc0_sum = {1'b0, acc0_r} + {1'b0, e3_prod_r[PIECE_W-1:0]};
-  assign acc1_sum = {1'b0, acc1_r} + {1'b0, e3_prod_r[EPROD_W-1:PIECE_W]} + (PIECE_W + 1)'(carry0_r);
+  assign acc0_sum = {1'b0, acc0_r} + {1'b0, prod[PIECE_W-1:0]};
+  assign acc1_sum = {1'b0, acc1_r} + {1'b0, prod[EPROD_W-1:PIECE_W]} + (PIECE_W + 1)'(carry0_r);
   assign acc2_nxt = acc2_r + PIECE_W'(carry1_r);
 
   always_ff @(posedge i_clk) begin
@@ -319,9 +371,9 @@ module tvr_telemetry
       a1_vld_r <= 1'b0;
       a2_vld_r <= 1'b0;
     end else begin
-      a1_vld_r <= e3_vld_r;
+      a1_vld_r <= prod_vld_r;
       a2_vld_r <= a1_vld_r;
-      if (e3_vld_r) begin
+      if (prod_vld_r) begin
         {carry0_r, acc0_r} <= acc0_sum;
       end
       if (a1_vld_r) begin
@@ -403,7 +455,7 @@ module tvr_telemetry
   logic busy;
 
   assign busy = snap_vld_r || (seq_r != '0) || (pub_r != '0) || hi_vld_r || tot_pub_r ||
-      e1_vld_r || e2_vld_r || e3_vld_r || a1_vld_r || a2_vld_r;
+      (mul_state_r != MUL_IDLE) || prod_vld_r || a1_vld_r || a2_vld_r;
 
   a_tick_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_period_tick |-> !busy);

@@ -425,8 +425,13 @@ Once per master period, over the ``N`` active phases:
    mt       = (sum(raw(k)) * RECIP[N]) >>> 24
    trim(k)  = raw(k) - mt             k >= 1
    trim(0)  = -sum(trim(k), k >= 1)
+   int(k)   = clamp(int(k) - mt, -TRIM_MAX, TRIM_MAX)       after the trims
 
-The trims sum to exactly zero and land at the commit. Phases at or above ``N``
+The trims sum to exactly zero and land at the commit. The last line keeps the
+sum of the integrators near zero. Without it the floor in the integral term
+and the clamps let the integrators drift together, because only their
+differences reach the trims, until the raw trims of some phases sit at the
+clamp and stop responding to their errors. Phases at or above ``N``
 have zero trim and zero integrator, so a phase that is added or dropped starts
 or leaves with a zero integrator. A commit that changes ``N`` makes every trim
 zero, because the pending trims were balanced over the old count. The next

@@ -266,9 +266,16 @@ module tvr_balance
   trim_t                       raw_new;
   trim_t                       raw_new_r;
   trim_vec_t                   int_r;
+  ph_idx_t                     int_idx;
+  trim_t                       int_pick;
+  trim_t                       int_shift;
 
-  assign int_new = clamp_trim(CLAMP_W'(int_sum_r), tm_r);
-  assign raw_new = clamp_trim(CLAMP_W'(raw_pre_r), tm_r);
+  // The pass reads the integrators, and the trim step moves each one by the mean raw trim.
+  assign int_idx   = (state_r == BAL_TRIM) ? idx_r : p3_idx_r;
+  assign int_pick  = pick_trim(int_r, int_idx);
+  assign int_shift = clamp_trim(CLAMP_W'(int_pick) - CLAMP_W'(mt_r), tm_r);
+  assign int_new   = clamp_trim(CLAMP_W'(int_sum_r), tm_r);
+  assign raw_new   = clamp_trim(CLAMP_W'(raw_pre_r), tm_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || abort || start) begin
@@ -302,8 +309,7 @@ module tvr_balance
 
     // proportional term, then integrator sum
     if (p2_valid_r) kp_term_r <= prod_r[KP_SHIFT+:KP_TERM_W];
-    if (p3_valid_r)
-      int_sum_r <= INT_SUM_W'(pick_trim(int_r, p3_idx_r)) + prod_r[KI_SHIFT+:INT_SUM_W];
+    if (p3_valid_r) int_sum_r <= INT_SUM_W'(int_pick) + prod_r[KI_SHIFT+:INT_SUM_W];
 
     // integrator clamp, then raw trim
     int_new_r <= int_new;
@@ -317,7 +323,9 @@ module tvr_balance
     else if (state_r == BAL_TRIM && idx_r != '0) raw_sum_r <= raw_sum_r + SUM_W'(trim_new);
   end
 
-  // Integrators of phases at or above the count are zero.
+  // Integrators of phases at or above the count are zero. Taking the mean raw trim out of the
+  // integrators keeps their sum near zero, so a common drift from the rounding of the integral
+  // term or from the clamp never pins the raw trims at the clamp.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_en) begin
       int_r <= '0;
@@ -328,6 +336,10 @@ module tvr_balance
     end else if (p5_valid_r) begin
       for (int k = 0; k < NUM_PHASES; k++) begin
         if (ph_idx_t'(k) == p5_idx_r) int_r[k] <= int_new_r;
+      end
+    end else if (state_r == BAL_TRIM) begin
+      for (int k = 0; k < NUM_PHASES; k++) begin
+        if (ph_idx_t'(k) == idx_r) int_r[k] <= int_shift;
       end
     end
   end

@@ -510,6 +510,41 @@ The three-way rule on ``TOFF_MIN``, ``DT_RISE`` and ``DT_FALL`` is checked on
 the shadow values at a write to any of them, and a write that would break it is
 refused.
 
+Balancer settings
+^^^^^^^^^^^^^^^^^
+
+The reset values of the balancer gains and of the transient-responder widths
+are safe starting points, not tuned values. A trim of one LSB (1/16 fs,
+4.6 ps) moves a phase current by ``Vin * 4.6 ps / L`` per master period, about
+0.37 mA at 12 V and 150 nH, so the gains scale with ``L / Vin``. For a stage of
+12 V, 150 nH and 0.5 mOhm per phase (with +/-10% spread) at 1 MHz and
+``IFILT_SHIFT`` 3 we program the values below. ``sys_share`` runs with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Register
+     - Value
+     - Reason
+   * - ``BAL_KP``
+     - 64
+     - the proportional path removes about 9% of a current error per period
+       (2.4% at the reset value, a time constant of about 40 us)
+   * - ``BAL_KI``
+     - 8
+     - integral zero at about 128 periods, well below the crossover
+   * - ``BAL_TRIM_MAX``
+     - 1024
+     - reset value, enough for the DCR spread at full load
+   * - ``TR_OVL_WIDTH``, ``TR_BLANK_WIDTH``
+     - 48
+     - an overlap of 128 cycles adds about 22 A to every phase. After a
+       full-load step the output then overshoots, a release follows, and the
+       responder keeps firing for about 300 us, with each action moving the
+       phase currents apart by up to 22 A depending on where each phase is in
+       its period
+
 Compensator
 ~~~~~~~~~~~
 

@@ -697,6 +697,11 @@ task automatic sys_test_share(input bit balance);
   u_apb.gap = 0;
   bring_up(40, 400_000, ok);
   if (!ok) return;
+  // balancer and transient-responder settings recommended for this plant
+  sys_wr(ADDR_BAL_KP, 64);
+  sys_wr(ADDR_BAL_KI, 8);
+  sys_wr(ADDR_TR_OVL_WIDTH, 48);
+  sys_wr(ADDR_TR_BLANK_WIDTH, 48);
   sys_wr(ADDR_CTRL,
          (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_TR_EN) | (32'(balance) << CTRL_BAL_EN));
   period_cyc = int'(PERIOD_RESET) / 32;
@@ -745,7 +750,18 @@ task automatic sys_test_share(input bit balance);
           SETTLE_US,
           100.0 * worst_after
           ));
-  if (data[STATUS_FAULT]) tb_error("fault during the load step");
+  if (data[STATUS_FAULT]) begin
+    logic [31:0] log_data;
+    logic [31:0] log_time;
+    sys_rd(ADDR_FAULT_LOG, log_data);
+    sys_rd(ADDR_FAULT_TIME, log_time);
+    tb_error($sformatf(
+             "fault during the load step: source %0d, phase %0d, %.1f us after the step",
+             log_data[3:0],
+             log_data[11:8],
+             (real'(log_time) - t_step) / 425.0
+             ));
+  end
   if (balance) begin
     if (t_in_band > SETTLE_US)
       tb_error($sformatf(
@@ -1129,6 +1145,33 @@ task automatic sys_energy_read(output logic [47:0] value, output bit ok);
              ));
 endtask
 
+// ENERGY_LO, then ENERGY_HI twice a few periods later, checked against the model at the low read.
+task automatic sys_energy_read_slow();
+  logic [31:0] low;
+  logic [31:0] high;
+  logic [31:0] again;
+  logic [47:0] lo;
+  logic [47:0] hi;
+  logic [47:0] value;
+  longint r;
+  sys_rd(ADDR_ENERGY_LO, low);
+  r = longint'(cycle);
+  wait_cycles(3 * int'(sys_active.period) / 32);
+  sys_rd(ADDR_ENERGY_HI, high);
+  sys_rd(ADDR_ENERGY_HI, again);
+  value = {high[15:0], low};
+  sys_energy_range(r - 1, lo, hi);
+  if (value < lo || value > hi || again != high)
+    tb_error($sformatf(
+             "ENERGY_HI 0x%04h then 0x%04h three periods after ENERGY_LO 0x%08h, model 0x%012h..0x%012h",
+             high[15:0],
+             again[15:0],
+             low,
+             lo,
+             hi
+             ));
+endtask
+
 // TELEMETRY IN CLOSED LOOP
 task automatic sys_test_telem();
   bit ok;
@@ -1161,6 +1204,9 @@ task automatic sys_test_telem();
   load_ramp(per_phase * 0.5 * NUM_PHASES, 2000);
   repeat (4) sys_telem_window_read();
   sys_live_check();
+
+  // a slow reader: ENERGY_HI keeps the word latched by ENERGY_LO across several ticks
+  sys_energy_read_slow();
 
   // a longer window
   sys_wr(ADDR_TELEM_CFG, 5);
@@ -1204,6 +1250,21 @@ task automatic sys_test_energy_carry();
   sys_wr(ADDR_VID_MAX, 4095);
   sys_wr(ADDR_BOOT_VID, 4095);
   sys_open_loop(13600, NUM_PHASES, 'h4000);
+  sys_wr(ADDR_IRQ_STATUS, 32'h1FF);
+
+  // published voltage saturates at 4095 while the energy takes 4351
+  sys_windows_checked = 0;
+  sys_wr(ADDR_TELEM_CFG, 2);
+  sys_wr(ADDR_IRQ_ENABLE, 1 << IRQ_TELEM_DONE);
+  sys_wr(ADDR_IRQ_STATUS, 1 << IRQ_TELEM_DONE);
+  sys_telem_window_read(0);
+  repeat (2) sys_telem_window_read();
+  for (int i = 0; i < 3; i++) begin
+    logic [31:0] data;
+    sys_rd(ADDR_TELEM_VOUT + 12'(4 * i), data);
+    if (data != 4095) tb_error($sformatf("TELEM_VOUT field %0d reads %0d with V at 4351", i, data));
+  end
+  sys_wr(ADDR_IRQ_ENABLE, 0);
   sys_wr(ADDR_IRQ_STATUS, 32'h1FF);
 
   // coarse progress reads
@@ -1296,7 +1357,7 @@ task automatic sys_scale_check(input real bound, output int worst);
   end
 endtask
 
-task automatic sys_test_cal_drift();
+task automatic sys_test_cal_drift(input bit late);
   // 20 taps per clock per million cycles moves a line by 0.1 tap per clock over one round of
   // visits of the large build, which moves an edge at fine code 31 by 0.06 fs.
   localparam real DRIFT = 20.0;
@@ -1317,6 +1378,9 @@ task automatic sys_test_cal_drift();
   // a visit may be one round old, and the count is floored
   bound = 64.0 * DRIFT * 1.0e-6 * (round_cycles + 256.0) + 1.0;
   u_apb.gap = 0;
+  // The late variant writes the schedule after the first commit point (cycle 16), which the
+  // timebase raises and the reference model does not.
+  if (late) wait_cycles(int'(FIRST_START));
   sys_open_loop(13601, NUM_PHASES, 'h3000);
   sys_after_commit();
   ref_arm();
@@ -1375,7 +1439,87 @@ task automatic sys_test_cal_drift();
   wait_cycles(2 * int'(round_cycles));
   expect_reg("CAL_ERR", 0, '1);
   sys_scale_check(bound, worst);
-  ref_disarm(longint'(ROUNDS) * 100);
+  // at least half of the four gate edges per phase and period
+  ref_disarm(longint'(real'(ROUNDS) * round_cycles / 425.0) * longint'(NUM_PHASES) * 2);
+endtask
+
+// CALIBRATION RANGE CHECK
+// Counts on and just outside the 40-to-63 range, with the rail off. One line never answers in
+// range, so it keeps the default scale and its status bit stays clear.
+task automatic sys_cal_visit_wait(input int rounds);
+  wait_cycles(rounds * (int'(NUM_PHASES) * (int'(CAL_INTERVAL_RESET) + 136) + CAL_TIMEOUT));
+endtask
+
+task automatic sys_cal_line_check(input int line, input int scale, input bit err,
+                                  input string what);
+  logic [31:0] data;
+  sys_rd(ADDR_DL_SCALE_BASE + 12'(4 * line), data);
+  if (int'(data[11:0]) != scale)
+    tb_error($sformatf("%s: DL_SCALE[%0d] %0d, expected %0d", what, line, data[11:0], scale));
+  sys_rd(ADDR_CAL_ERR, data);
+  if (data[line] != err)
+    tb_error($sformatf("%s: CAL_ERR 0x%03h, bit %0d expected %0d", what, data, line, err));
+endtask
+
+task automatic sys_test_cal_range();
+  localparam int LINE = 0;
+  int fresh;
+  int scale[NUM_PHASES];
+  logic [31:0] data;
+  fresh = int'(NUM_PHASES) - 1;
+  u_apb.gap = 0;
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    dl_tpc[k] = 45.0 + 1.25 * real'(k);
+    scale[k]  = int'($floor(64.0 * dl_tpc[k]));
+  end
+  dl_meas_override[fresh] = 2559;
+  sys_wr(ADDR_CTRL, 1 << CTRL_CAL_EN);
+  sys_cal_visit_wait(2);
+
+  // a line without an in-range count
+  expect_reg("CAL_STATUS", ((32'd1 << NUM_PHASES) - 1) & ~(32'd1 << fresh), '1);
+  sys_cal_line_check(fresh, int'(SCALE_DEFAULT), 1, "first counts of 2559");
+  for (int k = 0; k < fresh; k++) sys_cal_line_check(k, scale[k], 0, "in-range lines");
+  expect_reg("IRQ_STATUS", 1 << IRQ_CAL_ERR, 1 << IRQ_CAL_ERR);
+  dl_meas_override[fresh] = 2560;
+  sys_cal_visit_wait(1);
+  expect_reg("CAL_STATUS", (32'd1 << NUM_PHASES) - 1, '1);
+  sys_cal_line_check(fresh, 2560, 1, "count of 2560 after errors");
+  sys_wr(ADDR_CAL_ERR, (32'd1 << NUM_PHASES) - 1);
+  sys_wr(ADDR_IRQ_STATUS, 1 << IRQ_CAL_ERR);
+  sys_cal_line_check(fresh, 2560, 0, "error bits cleared");
+
+  // out-of-range counts on a line that holds a scale
+  for (int i = 0; i < 3; i++) begin
+    int count;
+    count = (i == 0) ? 2559 : (i == 1) ? 0 : 1;
+    dl_meas_override[LINE] = count;
+    sys_cal_visit_wait(1);
+    sys_cal_line_check(LINE, scale[LINE], 1, $sformatf("count of %0d", count));
+    expect_reg("CAL_STATUS", (32'd1 << NUM_PHASES) - 1, '1);
+    expect_reg("IRQ_STATUS", 1 << IRQ_CAL_ERR, 1 << IRQ_CAL_ERR);
+    for (int k = 1; k < NUM_PHASES; k++) begin
+      sys_rd(ADDR_CAL_ERR, data);
+      if (data[k])
+        tb_error($sformatf("count of %0d on line %0d sets CAL_ERR bit %0d", count, LINE, k));
+    end
+    sys_wr(ADDR_CAL_ERR, 1 << LINE);
+    sys_wr(ADDR_IRQ_STATUS, 1 << IRQ_CAL_ERR);
+  end
+
+  // no answer, then the top of the range
+  dl_meas_override[LINE] = -2;
+  sys_cal_visit_wait(1);
+  sys_cal_line_check(LINE, scale[LINE], 1, "no answer");
+  dl_meas_override[LINE] = 4095;
+  sys_cal_visit_wait(1);
+  sys_cal_line_check(LINE, 4095, 1, "count of 4095");
+  dl_meas_override[LINE] = -1;
+  sys_cal_visit_wait(1);
+  sys_cal_line_check(LINE, scale[LINE], 1, "count back in range");
+  sys_wr(ADDR_CAL_ERR, (32'd1 << NUM_PHASES) - 1);
+  sys_cal_line_check(LINE, scale[LINE], 0, "error bits cleared");
+  tb_info("calibration range: counts 0, 1, 2559 and no answer kept the scale, 2560 and 4095 taken");
 endtask
 
 // CLOSED-LOOP DROP AND ADD WITH THE LOAD LINE
@@ -1553,7 +1697,9 @@ task automatic run_sys_test(input string name, output bit found);
     "sys_share_nobal": sys_test_share(0);
     "sys_telem": sys_test_telem();
     "sys_energy_carry": sys_test_energy_carry();
-    "sys_cal_drift": sys_test_cal_drift();
+    "sys_cal_drift": sys_test_cal_drift(0);
+    "sys_cal_drift_late": sys_test_cal_drift(1);
+    "sys_cal_range": sys_test_cal_range();
     "sys_drop_loadline": sys_test_drop_loadline();
     "sys_add_drop_cl": sys_test_add_drop_cl();
     default: found = 0;

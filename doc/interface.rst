@@ -541,7 +541,8 @@ are safe starting points, not tuned values. A trim of one LSB (1/16 fs,
      - 48
      - an overlap of 128 cycles adds about 22 A to every phase. After a
        full-load step the output then overshoots, a release follows, and the
-       responder keeps firing for about 300 us, with each action moving the
+       responder keeps firing for about 300 us (``make test``, ``sys_share``
+       with the reset widths on the large build), with each action moving the
        phase currents apart by up to 22 A depending on where each phase is in
        its period
 

@@ -452,8 +452,13 @@ Once per master period, over the ``N`` active phases:
    mt       = (sum(raw(k)) * RECIP[N]) >>> 24
    trim(k)  = raw(k) - mt             k >= 1
    trim(0)  = -sum(trim(k), k >= 1)
+   int(k)   = clamp(int(k) - mt, -TRIM_MAX, TRIM_MAX)       after the trims
 
-The trims sum to exactly zero and land at the commit. Phases at or above ``N``
+The trims sum to exactly zero and land at the commit. The last line keeps the
+sum of the integrators near zero. Without it the floor in the integral term
+and the clamps let the integrators drift together, because only their
+differences reach the trims, until the raw trims of some phases sit at the
+clamp and stop responding to their errors. Phases at or above ``N``
 have zero trim and zero integrator, so a phase that is added or dropped starts
 or leaves with a zero integrator. A commit that changes ``N`` makes every trim
 zero, because the pending trims were balanced over the old count. The next
@@ -541,6 +546,13 @@ the unsaturated value. The energy accumulator adds ``V * max(itotal, 0) * P`` at
 period tick into a 72-bit sum, and ``ENERGY`` is bits 71 to 24 of that sum.
 One LSB of ``ENERGY`` is ``2^24 * 0.5 mV * (1/64) A * Tclk/32``, about 9.6 nJ.
 Reading ``ENERGY_LO`` latches the upper word for the next ``ENERGY_HI`` read.
+
+A tick's term is in ``ENERGY`` at most 32 cycles after the tick, and every
+published window is complete at most 32 cycles after the tick that ends it.
+We form the energy product on one radix-4 shift-add multiplier (about 20
+cycles per tick) and run the per-phase statistics through one adder and one
+pair of comparators, a phase per cycle, because ticks are at least 212 cycles
+apart.
 
 Delay-line calibration
 ----------------------

@@ -233,6 +233,14 @@ edge, so a release never produces a runt pulse. When an overlap ends, the phase
 follows the schedule again. A phase that is not active, and every phase while
 the rail is not switching, is tri-stated.
 
+A dropped phase is parked from the low-side turn-off that ends its last pulse
+until it is added again. Cycle-by-cycle OCP still truncates that last pulse, and
+the low side comes on after ``DT_FALL`` for the rest of it as usual. Once the
+phase is parked, tri-state outranks OCP and transient blank, so a comparator
+flag that stays high, or a high side held off by an override, never turns its
+low side on again. Only an overlap in auto mode, which covers every built phase,
+switches a parked phase.
+
 Diode emulation (``PWM_MODE.DIODE_EMU``, and forced during the pre-bias part of
 soft start): after the high side turns off, the low side turns off when a
 corrected current sample of that phase is below ``DE_THR``, and the phase stays

@@ -76,9 +76,11 @@ module tvr_dpwm_phase
   logic ls_def_r;
   logic hs_def_on_r;
   logic ls_def_on_r;
+  logic def_lead_r;
   logic sched_hs_r;
   logic sched_ls_r;
   logic tri_r;
+  logic park_r;  // dropped phase past its last low-side turn-off
   logic hs_lock_r;
   logic de_lock_r;
   logic de_win_r;
@@ -103,6 +105,8 @@ module tvr_dpwm_phase
   logic sched_ls_nxt;
   logic run_ok;
   logic tri_nxt;
+  logic tail_evt;
+  logic park_nxt;
   logic hs_force_off;
   logic hs_lock_nxt;
   logic de_active;
@@ -227,6 +231,10 @@ module tvr_dpwm_phase
   assign sched_hs_nxt = ev_hs ? ev_hs_on : sched_hs_r;
   assign sched_ls_nxt = ev_ls ? ev_ls_on : sched_ls_r;
 
+  // A low-side turn-off that leads no pulse is the tail of a dropped phase.
+  assign tail_evt = ev_ls && !ev_ls_on && (ls_def_r ? !def_lead_r : !ls3_r.lead);
+  assign park_nxt = !lead && (park_r || tail_evt);
+
   // OVERRIDES
   // A phase that stops switching restarts at its next leading edge; so does a high side
   // that an override turned off or kept off.
@@ -241,19 +249,21 @@ module tvr_dpwm_phase
   assign de_win_nxt = !lead && (de_win_r || (sched_hs_r && !sched_hs_nxt));
   assign de_lock_nxt = !tri_nxt && ((de_lock_r && !lead) || de_trip);
 
+  // An override that turns the high side off does not turn the low side of a parked phase on,
+  // so a dropped phase finishes its pulse, truncated or not, and then stays tri-stated.
   always_comb begin
     if (tri_nxt) begin
       want_hs = 1'b0;
       want_ls = 1'b0;
     end else if (hs_force_off) begin
       want_hs = 1'b0;
-      want_ls = 1'b1;
+      want_ls = !park_nxt;
     end else if (i_overlap) begin
       want_hs = 1'b1;
       want_ls = 1'b0;
     end else if (hs_lock_nxt) begin
       want_hs = 1'b0;
-      want_ls = !de_lock_nxt;
+      want_ls = !de_lock_nxt && !park_nxt;
     end else begin
       want_hs = sched_hs_nxt;
       want_ls = sched_ls_nxt && !de_lock_nxt;
@@ -307,9 +317,11 @@ module tvr_dpwm_phase
       ls_def_r     <= 1'b0;
       hs_def_on_r  <= 1'b0;
       ls_def_on_r  <= 1'b0;
+      def_lead_r   <= 1'b0;
       sched_hs_r   <= 1'b0;
       sched_ls_r   <= 1'b0;
       tri_r        <= 1'b1;
+      park_r       <= 1'b0;
       hs_lock_r    <= 1'b0;
       de_lock_r    <= 1'b0;
       de_win_r     <= 1'b0;
@@ -326,6 +338,7 @@ module tvr_dpwm_phase
       sched_hs_r  <= sched_hs_nxt;
       sched_ls_r  <= sched_ls_nxt;
       tri_r       <= tri_nxt;
+      park_r      <= park_nxt;
       hs_lock_r   <= hs_lock_nxt;
       de_lock_r   <= de_lock_nxt;
       de_win_r    <= de_win_nxt;
@@ -333,6 +346,7 @@ module tvr_dpwm_phase
       ls_def_r    <= ls3_r.valid && ls3_late_r;
       hs_def_on_r <= hs3_r.on;
       ls_def_on_r <= ls3_r.on;
+      def_lead_r  <= ls3_r.lead;
       edge_evt_r  <= hs_chg || ls_chg;
 
       // tap of the next transition, loaded one edge ahead and held across its own edge
@@ -457,6 +471,8 @@ module tvr_dpwm_phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (hs3_r.valid || ls3_r.valid) && $past(
       i_rst_n, 3
   ) |-> (target3_r == i_now));
+  a_parked_ls_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_r && !sched_ls_r |-> !ls_en_r);
   a_never_both :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hs_en_r && ls_en_r));
   a_hs_tap_held :

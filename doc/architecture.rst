@@ -471,7 +471,8 @@ Protection
        start after pre-bias
      - error capture edge
    * - UVP
-     - ``e >= UVP_THR`` on ``UVP_DEB`` consecutive samples, in run
+     - ``e >= UVP_THR`` on ``UVP_DEB`` consecutive samples, in run from the
+       first sample within ``+/-PG_WIN``
      - error capture edge
    * - Average OCP
      - ``itotal > AOCP_THR`` for ``AOCP_DEB`` consecutive cycles, in soft
@@ -484,7 +485,9 @@ Protection
      - ``OCP_CNT`` consecutive periods truncated on one phase
      - output register edge of the truncation that completes the count
 
-A debounce count of 0 acts as 1. Counted from the qualifying edge as edge 1,
+A debounce count of 0 acts as 1. UVP waits in run for the first sample within
+``+/-PG_WIN``, because a restart from a zero compensator history can leave the
+output below the window for some samples after the ramp lands. Counted from the qualifying edge as edge 1,
 every gate enable is low after at most 4 edges. The fault latch is set directly
 from the qualified condition and the fault log is captured in parallel.
 

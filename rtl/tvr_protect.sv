@@ -81,6 +81,8 @@ module tvr_protect
   err_t                                     err_last_r;
   err_t                                     err_last_nxt;
   logic                                     pgood_r;
+  logic                                     uvp_armed_r;
+  logic                                     uvp_armed_nxt;
 
   // qualification
   logic                                     ovp_active;
@@ -121,7 +123,7 @@ module tvr_protect
   // ENABLES BY RAIL STATE
   assign ovp_active = i_en && i_cfg.ovp_en
       && ((i_rail_state == RAIL_RUN) || ((i_rail_state == RAIL_SOFT) && !i_pre_bias));
-  assign uvp_active = i_en && i_cfg.uvp_en && (i_rail_state == RAIL_RUN);
+  assign uvp_active = i_en && i_cfg.uvp_en && (i_rail_state == RAIL_RUN) && uvp_armed_r;
   assign aocp_active = i_en && i_cfg.aocp_en
       && ((i_rail_state == RAIL_SOFT) || (i_rail_state == RAIL_RUN));
   assign otp_active = i_en && i_cfg.otp_en;
@@ -331,6 +333,11 @@ module tvr_protect
       {2'b00, i_cfg.pg_win}
   ));
 
+  // UVP ARMING
+  // A restart from a zero compensator history can leave the output below the window for some
+  // samples after the ramp lands, so UVP waits in run for the first sample inside +/-PG_WIN.
+  assign uvp_armed_nxt = (i_rail_state == RAIL_RUN) && (uvp_armed_r || (i_err_valid && in_window));
+
   // REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -352,6 +359,7 @@ module tvr_protect
       cycle_r       <= '0;
       err_last_r    <= '0;
       pgood_r       <= 1'b0;
+      uvp_armed_r   <= 1'b0;
     end else begin
       ovp_cnt_r  <= ovp_cnt_nxt;
       uvp_cnt_r  <= uvp_cnt_nxt;
@@ -373,10 +381,11 @@ module tvr_protect
       if (fault_set) begin
         otp_episode_r <= |otp_hit;
       end
-      log_r      <= log_nxt;
-      cycle_r    <= cycle_r + 1'b1;
-      err_last_r <= err_last_nxt;
-      pgood_r    <= (i_rail_state == RAIL_RUN) && !fault_nxt && in_window;
+      log_r       <= log_nxt;
+      cycle_r     <= cycle_r + 1'b1;
+      err_last_r  <= err_last_nxt;
+      uvp_armed_r <= uvp_armed_nxt;
+      pgood_r     <= (i_rail_state == RAIL_RUN) && !fault_nxt && in_window;
     end
   end
 
@@ -400,7 +409,11 @@ module tvr_protect
 
   a_uvp_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      uvp_hit |-> i_cfg.uvp_en && (i_rail_state == RAIL_RUN));
+      uvp_hit |-> i_cfg.uvp_en && (i_rail_state == RAIL_RUN) && uvp_armed_r);
+
+  a_uvp_armed_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rail_state != RAIL_RUN) |=> !uvp_armed_r);
 
   a_aocp_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -32,6 +32,8 @@ module tvr_transient
 
   // DETECTION
   logic     masked;
+  logic     armed_r;
+  logic     armed_nxt;
   logic     acting;
   logic     detect;
   compare_t err_wide;
@@ -68,9 +70,21 @@ module tvr_transient
   end
 
   // THRESHOLDS
-  assign masked = !(i_rail_state inside {RAIL_SOFT, RAIL_RUN}) || i_pre_bias || i_fault;
+  // The soft-start ramp leaves a tracking error that would pass for a load step, so the
+  // responder waits in run for the first sample that meets neither rule.
+  assign masked = (i_rail_state != RAIL_RUN) || i_fault || !armed_r;
   assign acting = overlap_r || blank_r;
   assign detect = i_err_valid && i_en && !masked && !acting;
+  assign armed_nxt = (i_rail_state == RAIL_RUN) && !i_fault
+      && (armed_r || (i_err_valid && !up_hit && !down_hit));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r <= 1'b0;
+    end else begin
+      armed_r <= armed_nxt;
+    end
+  end
 
   assign err_wide = COMPARE_W'(i_err);
   assign slope = COMPARE_W'(i_err) - COMPARE_W'(err2_r);
@@ -152,6 +166,9 @@ module tvr_transient
       act_len_r <= act_len_r + 1'b1;
     end
   end
+
+  a_masked_in_pre_bias :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pre_bias |-> masked);
 
   a_not_both :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(overlap_r && blank_r));

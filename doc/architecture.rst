@@ -241,10 +241,10 @@ flag that stays high, or a high side held off by an override, never turns its
 low side on again. Only an overlap in auto mode, which covers every built phase,
 switches a parked phase.
 
-Diode emulation (``PWM_MODE.DIODE_EMU``, and forced during the pre-bias part of
-soft start): after the high side turns off, the low side turns off when a
-corrected current sample of that phase is below ``DE_THR``, and the phase stays
-tri-stated until its next leading edge.
+Diode emulation (``PWM_MODE.DIODE_EMU``, and forced during soft start): after
+the high side turns off, the low side turns off when a corrected current sample
+of that phase is below ``DE_THR``, and the phase stays tri-stated until its next
+leading edge.
 
 Tap codes
 ---------
@@ -359,9 +359,11 @@ and fault (``STATUS.RAIL``). The target register ``T`` takes APB
    ``L = clamp(ref - 2*e, 0, VID_MAX)``.
 #. Soft start: the ramp code starts at ``L`` and slews to ``T`` at
    ``SS_SLEW``. Until its first code step, or at once if ``L = T``, the rail is
-   in pre-bias: phases run in diode emulation and OVP and the transient
-   responder are masked. UVP is masked for the whole soft start. The ramp
-   reaching ``T`` raises ``RAMP_DONE`` and enters run.
+   in pre-bias and OVP is masked. Phases run in diode emulation for the whole
+   soft start, because the compensator starts from zero and a phase that
+   switched synchronously at that duty would sink current from a charged
+   output. UVP and the transient responder are masked for the whole soft
+   start. The ramp reaching ``T`` raises ``RAMP_DONE`` and enters run.
 #. Run: a new ``T`` slews at ``VID_SLEW`` from the present ramp code.
 #. Fault: entered when the fault latch sets. Phases off. ``T`` is reloaded
    with ``BOOT_VID``. When the latch clears, the sequencer goes to

@@ -23,6 +23,7 @@ module tvr_setpoint
     output rail_state_e            o_rail_state,
     output logic                   o_run,
     output logic                   o_pre_bias,
+    output logic                   o_diode_emu,
     output logic                   o_comp_clear,
     output logic                   o_ramping,
     output logic                   o_ramp_done_evt,
@@ -355,6 +356,7 @@ module tvr_setpoint
   assign o_rail_state = state_r;
   assign o_run = ramp_active;
   assign o_pre_bias = pre_bias_r;
+  assign o_diode_emu = (state_r == RAIL_SOFT);
   assign o_comp_clear = !ramp_active;
   assign o_ramping = ramp_active && (ramp_r != target_r);
   assign o_ramp_done_evt = ramp_done_r;

@@ -94,6 +94,7 @@ module tvr_top
   rail_state_e                               rail_state;
   logic                                      rail_run;
   logic                                      pre_bias;
+  logic                                      soft_diode_emu;
   logic                                      comp_clear;
   logic                                      ramping;
   logic                                      ramp_done_evt;
@@ -244,6 +245,7 @@ module tvr_top
       .o_rail_state       (rail_state),
       .o_run              (rail_run),
       .o_pre_bias         (pre_bias),
+      .o_diode_emu        (soft_diode_emu),
       .o_comp_clear       (comp_clear),
       .o_ramping          (ramping),
       .o_ramp_done_evt    (ramp_done_evt),
@@ -365,7 +367,7 @@ module tvr_top
       .i_open_loop    (ctrl.open_loop),
       .i_duty_ol      (duty_ol),
       .i_run          (rail_run),
-      .i_pre_bias     (pre_bias),
+      .i_pre_bias     (soft_diode_emu),
       .i_fault        (fault),
       .i_ocp          (ocp_sync),
       .i_blank        (blank),

@@ -454,13 +454,14 @@ On every captured sample ``e[n]`` while enabled and not masked:
 
 A step-up asserts the overlap on every active phase (every built phase in auto
 mode) for ``TR_OVL_WIDTH`` cycles. A release blanks every high side for
-``TR_BLANK_WIDTH`` cycles. The action starts at most 3 edges after ``E0`` of
-the detecting sample. While it lasts the compensator is held, and on exit the
-loop resumes from the held state. The responder is masked outside run and
-during a fault. In run it arms at the first sample that meets neither rule,
-because the soft-start ramp leaves a tracking error (about 60 mV at
-``SS_SLEW`` 100 with the reference compensators) that would pass for a load
-step.
+``TR_BLANK_WIDTH`` cycles. The action starts at most 3 edges after ``E0`` of the
+detecting sample. The compensator is held from the detecting sample, which it
+never takes, until the action ends, and on exit the loop resumes from the held
+state. Taking the detecting sample would leave the step in the history and kick
+the duty at the first sample after the hold. The responder is masked outside run
+and during a fault. In run it arms at the first sample that meets neither rule,
+because the soft-start ramp leaves a tracking error (about 60 mV at ``SS_SLEW``
+100 with the reference compensators) that would pass for a load step.
 
 Protection
 ----------

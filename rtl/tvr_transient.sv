@@ -146,7 +146,9 @@ module tvr_transient
 
   assign o_overlap_mask = mask_r;
   assign o_blank = blank_r;
-  assign o_comp_hold = acting;
+  // The detecting sample is held back as well, because the jump it carries would otherwise
+  // sit in the compensator history and kick the duty when the hold ends.
+  assign o_comp_hold = acting || step_up || release_hit;
   assign o_step_up_evt = step_up_evt_r;
   assign o_event_evt = event_evt_r;
 
@@ -180,16 +182,20 @@ module tvr_transient
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_overlap_mask) |-> overlap_r);
 
   a_hold_needs_action :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_comp_hold |-> overlap_r || blank_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_comp_hold |-> overlap_r || blank_r || step_up || release_hit);
 
   a_action_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     detect && (up_hit || down_hit) |=> o_event_evt && o_comp_hold);
 
   a_event_starts_action :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_event_evt |-> o_comp_hold && !$past(
-      o_comp_hold
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_event_evt |-> acting && !$past(
+      acting
   ));
+
+  a_detecting_sample_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) detect && (up_hit || down_hit) |-> o_comp_hold);
 
   a_step_up_is_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_up_evt |-> overlap_r);

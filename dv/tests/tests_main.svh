@@ -148,7 +148,7 @@ function automatic bit phase_absent(addr_t addr);
       ADDR_DL_SCALE_BASE
   };
   foreach (base[i])
-    if (addr >= slot(base[i], NUM_PHASES) && addr < slot(base[i], MAX_PHASES)) return 1;
+  if (addr >= slot(base[i], NUM_PHASES) && addr < slot(base[i], MAX_PHASES)) return 1;
   return 0;
 endfunction
 
@@ -856,7 +856,16 @@ task automatic prebias_run(input real volts, input int ss_slew, input real per_p
   if (volts > 0.1 && vout_min < (volts < 0.8 ? volts : 0.8) - 0.05)
     tb_error($sformatf("output pulled from %.2f V to %.1f mV at start", volts, vout_min * 1000.0));
   if (ok) begin
+    // diode emulation ends at run entry, so the first 20 us of run count as well
     wait_us(20.0);
+    low = 1.0e9;
+    for (int k = 0; k < NUM_PHASES; k++) if (il_min[k] < low) low = il_min[k];
+    tb_info($sformatf(
+            "start into %.2f V: lowest inductor current %.2f A up to 20 us into run", volts, low));
+    if (low < -6.0)
+      tb_error($sformatf(
+               "reverse current %.2f A in the first 20 us of run after a %.2f V start", low, volts
+               ));
     regulation_check(800.0, 10.0, 10 * 425, $sformatf("regulation after a %.2f V start", volts));
   end
 endtask

@@ -309,6 +309,16 @@ task automatic prot_settle(input real us);
   wait_us(us);
 endtask
 
+// Freezes the duty at its present closed-loop value, so forced error samples reach the
+// protection and the responder without the compensator acting on the plant.
+task automatic prot_open_loop(input logic [31:0] ctrl_extra);
+  logic [31:0] data;
+  rd("COMP_STATUS", data);
+  wr("CTRL",
+     (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (1 << CTRL_OPEN_LOOP) | ctrl_extra);
+  wr("DUTY_OL", data[31:16]);
+endtask
+
 // FAULT SOURCES
 task automatic test_prot_ovp_timing();
   bit ok;
@@ -318,6 +328,11 @@ task automatic test_prot_ovp_timing();
   prot_bring_up(0, 100, 5.0, 300_000, ok);
   if (!ok) return;
   prot_settle(10.0);
+
+  // In closed loop one forced -110 mV sample saturates the duty at DUTY_MIN and the next
+  // real sample kicks it to about 40 %, so the output really overshoots and trips OVP.
+  prot_open_loop(0);
+  prot_settle(2.0);
   prot_mon_clear();
 
   // one sample alone is below the debounce
@@ -792,6 +807,13 @@ task automatic test_prot_hiccup_restart();
   prot_settle(20.0);
   if (fault !== 1'b0 || prot_fault_rise.size() != 1)
     tb_error("hiccup: spurious fault after the restart");
+
+  // diode emulation ends at run entry, so the first 20 us of run count as well
+  il_low = 1.0e9;
+  for (int k = 0; k < NUM_PHASES; k++) if (il_min[k] < il_low) il_low = il_min[k];
+  tb_info($sformatf("prot: lowest inductor current %.2f A up to 20 us into run", il_low));
+  if (il_low < -3.0)
+    tb_error($sformatf("hiccup: reverse current %.2f A in the first 20 us of run", il_low));
   regulation_check(800.0, 10.0, 10 * 425, "regulation after the hiccup restart");
 endtask
 
@@ -1002,10 +1024,10 @@ task automatic test_prot_ocp_drop();
   prot_mon_clear();
   stats_clear();
 
-  // the dropped phase's comparator trips on its pulses around the commit
-  wr("PHASE_CNT", NUM_PHASES - 1);
+  // the dropped phase's comparator trips on a pulse, then stays high across the commit
   prot_ocp_cut(k, 1, 3, last, worst);
   prot_flag_set(k, 1);
+  wr("PHASE_CNT", NUM_PHASES - 1);
   wait_cycles(3 * period_cycles);
   rd("ACTIVE_PH", data);
   if (int'(data[3:0]) != NUM_PHASES - 1)
@@ -1116,8 +1138,14 @@ task automatic test_prot_load_step();
   prot_load_step(0, 5.0, 15.0, 200, dip_off, rise_off);
   if (prot_runts(1) != 0) tb_error("load step, responder off: HS pulse shorter than TON_MIN");
   if (fault !== 1'b0) begin
-    tb_error("load step, responder off: fault");
-    return;
+    logic [31:0] data;
+    rd("FAULT_LOG", data);
+    tb_error($sformatf("load step, responder off: fault (FAULT_LOG 0x%05h)", data));
+    // restart, so the responder-on figures are measured as well
+    wr("FAULT_CLR", 3);
+    wait_rail(RAIL_RUN, 200_000, ok);
+    if (!ok) return;
+    prot_settle(20.0);
   end
 
   // responder on
@@ -1150,7 +1178,11 @@ task automatic test_prot_load_step();
              ));
   if (prot_runts(1) != 0) tb_error("load step, responder on: HS pulse shorter than TON_MIN");
   expect_reg("IRQ_STATUS", 1 << IRQ_TRANSIENT, 1 << IRQ_TRANSIENT);
-  if (fault !== 1'b0) tb_error("load step, responder on: fault");
+  if (fault !== 1'b0) begin
+    logic [31:0] data;
+    rd("FAULT_LOG", data);
+    tb_error($sformatf("load step, responder on: fault (FAULT_LOG 0x%05h)", data));
+  end
   tb_info($sformatf(
           "prot: dip %.1f mV with the responder off, %.1f mV with it on; overshoot %.1f and %.1f mV",
           dip_off,
@@ -1185,8 +1217,11 @@ task automatic test_prot_blank();
       tb_error(
           $sformatf(
           "blank: HS on at edge %0d, %0d edges after the release sample", cycle, int'(cycle) - e0));
+    // a turn-on at e0 + 1 or later up to e0 + 3 may precede the blank
     if (first_rise < 0 && prot_hs_rise_count != start_count && int'(cycle) > e0 + 3)
-      first_rise = int'(cycle);
+      for (int k = 0; k < NUM_PHASES; k++)
+      if (prot_hs_rise_edge[k] > e0 + 3 && (first_rise < 0 || prot_hs_rise_edge[k] < first_rise))
+        first_rise = prot_hs_rise_edge[k];
   end
   tb_info($sformatf(
           "prot: release sample at edge %0d, first HS turn-on after it at %0d (%0d edges, TR_BLANK_WIDTH %0d)",
@@ -1201,6 +1236,91 @@ task automatic test_prot_blank();
     tb_error("blank: HS stayed off past the first leading edge after the blank");
   if (prot_runts(1) != 0) tb_error("blank: HS pulse shorter than TON_MIN");
   if (fault !== 1'b0) tb_error("blank: fault");
+endtask
+
+// DETECTION BY LEVEL AND SLOPE
+// Forces a short sequence and checks that the action starts on the sample the rules select,
+// within 3 edges of its capture, and not on any earlier sample.
+task automatic prot_tr_case(input int values[$], input bit up, input int width, input string what);
+  int e0;
+  int rule_edge;
+  int first_act;
+  int n_before;
+  bit hs_seen;
+  logic [31:0] data;
+  wr("IRQ_STATUS", 1 << IRQ_TRANSIENT);
+  n_before  = up ? prot_stepup_edge.size() : prot_release_edge.size();
+  rule_edge = -1;
+  first_act = -1;
+  hs_seen   = 0;
+  foreach (values[i]) begin
+    prot_inject(values[i], 1, e0);
+    if (rule_edge < 0) begin
+      if (up && prot_stepup_edge.size() > n_before) rule_edge = prot_stepup_edge[n_before];
+      if (!up && prot_release_edge.size() > n_before) rule_edge = prot_release_edge[n_before];
+    end
+    first_act = -1;
+    hs_seen   = 0;
+    while (int'(cycle) < e0 + width) begin
+      @(negedge clk);
+      if (up && first_act < 0 && (hs_en & prot_act_mask) == prot_act_mask) first_act = int'(cycle);
+      if (!up && int'(cycle) >= e0 + 3 && hs_en != '0) hs_seen = 1;
+    end
+    rd("IRQ_STATUS", data);
+    if (data[IRQ_TRANSIENT]) break;
+  end
+  tb_info($sformatf(
+          "prot: %s, rule met at capture edge %0d, TRANSIENT after capture %0d, every HS on at %0d",
+          what,
+          rule_edge,
+          e0,
+          first_act
+          ));
+  if (rule_edge < 0) tb_error($sformatf("%s: the forced samples do not meet the rule", what));
+  else if (!data[IRQ_TRANSIENT]) tb_error($sformatf("%s: no TRANSIENT event", what));
+  else if (rule_edge != e0)
+    tb_error($sformatf("%s: responder acted after capture %0d, rule met at %0d", what, e0, rule_edge
+             ));
+  else if (up && (first_act < 0 || first_act > rule_edge + 3 + 136 / 32 + 2))
+    tb_error($sformatf("%s: every HS on at edge %0d, capture at %0d", what, first_act, rule_edge));
+  else if (!up && hs_seen)
+    tb_error($sformatf("%s: HS on inside the blank after capture %0d", what, rule_edge));
+  wait_cycles(width + 40);
+  prot_settle(5.0);
+endtask
+
+task automatic test_prot_tr_detect();
+  bit ok;
+  int width;
+  int q[$];
+  int base;
+  width = 16;
+  prot_bring_up(1 << CTRL_TR_EN, 100, 3.0, 300_000, ok);
+  if (!ok) return;
+  wr("TR_OVL_WIDTH", width);
+  wr("TR_BLANK_WIDTH", width);
+  prot_settle(10.0);
+  prot_open_loop(1 << CTRL_TR_EN);
+  prot_settle(5.0);
+  prot_mon_clear();
+  prot_stepup_edge.delete();
+  prot_release_edge.delete();
+  prot_act_mask = prot_mask(NUM_PHASES);
+
+  // slopes are taken from the newest real sample, which the open loop lets drift a little
+  q = '{prot_tr_up_lvl};
+  prot_tr_case(q, 1, width, "step-up by level");
+  base = prot_err_hist[$];
+  q = '{base + prot_tr_up_slope / 2, base + prot_tr_up_slope + 4};
+  prot_tr_case(q, 1, width, "step-up by two-sample slope");
+  q = '{-prot_tr_dn_lvl};
+  prot_tr_case(q, 0, width, "release by level");
+  base = prot_err_hist[$];
+  q = '{base - prot_tr_dn_slope / 2, base - prot_tr_dn_slope - 4};
+  prot_tr_case(q, 0, width, "release by two-sample slope");
+  prot_act_mask = '0;
+  if (prot_runts(1) != 0) tb_error("detection: HS pulse shorter than TON_MIN");
+  if (fault !== 1'b0) tb_error("detection: fault");
 endtask
 
 // WINDUP WHILE OFF
@@ -1596,6 +1716,7 @@ task automatic run_prot_test(input string name, output bit found);
     "prot_prebias_high": test_prot_prebias_high();
     "prot_auto_step": test_prot_auto_step();
     "prot_coef_transient": test_prot_coef_transient();
+    "prot_tr_detect": test_prot_tr_detect();
     default: found = 0;
   endcase
 endtask

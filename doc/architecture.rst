@@ -239,7 +239,8 @@ the low side comes on after ``DT_FALL`` for the rest of it as usual. Once the
 phase is parked, tri-state outranks OCP and transient blank, so a comparator
 flag that stays high, or a high side held off by an override, never turns its
 low side on again. Only an overlap in auto mode, which covers every built phase,
-switches a parked phase.
+switches a parked phase. A built phase that has not switched since the rail
+started is treated the same way.
 
 Diode emulation (``PWM_MODE.DIODE_EMU``, and forced during soft start): after
 the high side turns off, the low side turns off when a corrected current sample

@@ -105,6 +105,7 @@ module tvr_dpwm_phase
   logic sched_ls_nxt;
   logic run_ok;
   logic tri_nxt;
+  logic tri_hold;
   logic tail_evt;
   logic park_nxt;
   logic hs_force_off;
@@ -239,7 +240,8 @@ module tvr_dpwm_phase
   // A phase that stops switching restarts at its next leading edge; so does a high side
   // that an override turned off or kept off.
   assign run_ok = i_run && !i_fault;
-  assign tri_nxt = !run_ok || (tri_r && !lead);
+  assign tri_hold = tri_r && !lead;
+  assign tri_nxt = !run_ok || tri_hold;
   assign hs_force_off = i_ocp || i_blank;
   assign hs_lock_nxt = !tri_nxt && ((hs_lock_r && !lead) || (hs_force_off && sched_hs_nxt));
   assign de_active = cfg_use.diode_emu || i_pre_bias;
@@ -251,15 +253,20 @@ module tvr_dpwm_phase
 
   // An override that turns the high side off does not turn the low side of a parked phase on,
   // so a dropped phase finishes its pulse, truncated or not, and then stays tri-stated.
+  // A phase still waiting for its first leading edge is treated like a parked one, so the
+  // overlap of auto mode reaches a built phase that has not switched since the rail started.
   always_comb begin
-    if (tri_nxt) begin
+    if (!run_ok) begin
       want_hs = 1'b0;
       want_ls = 1'b0;
     end else if (hs_force_off) begin
       want_hs = 1'b0;
-      want_ls = !park_nxt;
+      want_ls = !park_nxt && !tri_hold;
     end else if (i_overlap) begin
       want_hs = 1'b1;
+      want_ls = 1'b0;
+    end else if (tri_hold) begin
+      want_hs = 1'b0;
       want_ls = 1'b0;
     end else if (hs_lock_nxt) begin
       want_hs = 1'b0;

@@ -233,10 +233,19 @@ edge, so a release never produces a runt pulse. When an overlap ends, the phase
 follows the schedule again. A phase that is not active, and every phase while
 the rail is not switching, is tri-stated.
 
-Diode emulation (``PWM_MODE.DIODE_EMU``, and forced during the pre-bias part of
-soft start): after the high side turns off, the low side turns off when a
-corrected current sample of that phase is below ``DE_THR``, and the phase stays
-tri-stated until its next leading edge.
+A dropped phase is parked from the low-side turn-off that ends its last pulse
+until it is added again. Cycle-by-cycle OCP still truncates that last pulse, and
+the low side comes on after ``DT_FALL`` for the rest of it as usual. Once the
+phase is parked, tri-state outranks OCP and transient blank, so a comparator
+flag that stays high, or a high side held off by an override, never turns its
+low side on again. Only an overlap in auto mode, which covers every built phase,
+switches a parked phase. A built phase that has not switched since the rail
+started is treated the same way.
+
+Diode emulation (``PWM_MODE.DIODE_EMU``, and forced during soft start): after
+the high side turns off, the low side turns off when a corrected current sample
+of that phase is below ``DE_THR``, and the phase stays tri-stated until its next
+leading edge.
 
 Tap codes
 ---------
@@ -372,9 +381,11 @@ and fault (``STATUS.RAIL``). The target register ``T`` takes APB
    ``L = clamp(ref - 2*e, 0, VID_MAX)``.
 #. Soft start: the ramp code starts at ``L`` and slews to ``T`` at
    ``SS_SLEW``. Until its first code step, or at once if ``L = T``, the rail is
-   in pre-bias: phases run in diode emulation and OVP and the transient
-   responder are masked. UVP is masked for the whole soft start. The ramp
-   reaching ``T`` raises ``RAMP_DONE`` and enters run.
+   in pre-bias and OVP is masked. Phases run in diode emulation for the whole
+   soft start, because the compensator starts from zero and a phase that
+   switched synchronously at that duty would sink current from a charged
+   output. UVP and the transient responder are masked for the whole soft
+   start. The ramp reaching ``T`` raises ``RAMP_DONE`` and enters run.
 #. Run: a new ``T`` slews at ``VID_SLEW`` from the present ramp code.
 #. Fault: entered when the fault latch sets. Phases off. ``T`` is reloaded
    with ``BOOT_VID``. When the latch clears, the sequencer goes to
@@ -476,10 +487,14 @@ On every captured sample ``e[n]`` while enabled and not masked:
 
 A step-up asserts the overlap on every active phase (every built phase in auto
 mode) for ``TR_OVL_WIDTH`` cycles. A release blanks every high side for
-``TR_BLANK_WIDTH`` cycles. The action starts at most 3 edges after ``E0`` of
-the detecting sample. While it lasts the compensator is held, and on exit the
-loop resumes from the held state. The responder is masked outside soft start
-and run, during pre-bias and during a fault.
+``TR_BLANK_WIDTH`` cycles. The action starts at most 3 edges after ``E0`` of the
+detecting sample. The compensator is held from the detecting sample, which it
+never takes, until the action ends, and on exit the loop resumes from the held
+state. Taking the detecting sample would leave the step in the history and kick
+the duty at the first sample after the hold. The responder is masked outside run
+and during a fault. In run it arms at the first sample that meets neither rule,
+because the soft-start ramp leaves a tracking error (about 60 mV at ``SS_SLEW``
+100 with the reference compensators) that would pass for a load step.
 
 Protection
 ----------
@@ -495,7 +510,8 @@ Protection
        start after pre-bias
      - error capture edge
    * - UVP
-     - ``e >= UVP_THR`` on ``UVP_DEB`` consecutive samples, in run
+     - ``e >= UVP_THR`` on ``UVP_DEB`` consecutive samples, in run from the
+       first sample within ``+/-PG_WIN``
      - error capture edge
    * - Average OCP
      - ``itotal > AOCP_THR`` for ``AOCP_DEB`` consecutive cycles, in soft
@@ -508,7 +524,9 @@ Protection
      - ``OCP_CNT`` consecutive periods truncated on one phase
      - output register edge of the truncation that completes the count
 
-A debounce count of 0 acts as 1. Counted from the qualifying edge as edge 1,
+A debounce count of 0 acts as 1. UVP waits in run for the first sample within
+``+/-PG_WIN``, because a restart from a zero compensator history can leave the
+output below the window for some samples after the ramp lands. Counted from the qualifying edge as edge 1,
 every gate enable is low after at most 4 edges. The fault latch is set directly
 from the qualified condition and the fault log is captured in parallel.
 

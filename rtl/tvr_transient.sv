@@ -32,6 +32,8 @@ module tvr_transient
 
   // DETECTION
   logic     masked;
+  logic     armed_r;
+  logic     armed_nxt;
   logic     acting;
   logic     detect;
   compare_t err_wide;
@@ -68,9 +70,21 @@ module tvr_transient
   end
 
   // THRESHOLDS
-  assign masked = !(i_rail_state inside {RAIL_SOFT, RAIL_RUN}) || i_pre_bias || i_fault;
+  // The soft-start ramp leaves a tracking error that would pass for a load step, so the
+  // responder waits in run for the first sample that meets neither rule.
+  assign masked = (i_rail_state != RAIL_RUN) || i_fault || !armed_r;
   assign acting = overlap_r || blank_r;
   assign detect = i_err_valid && i_en && !masked && !acting;
+  assign armed_nxt = (i_rail_state == RAIL_RUN) && !i_fault
+      && (armed_r || (i_err_valid && !up_hit && !down_hit));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r <= 1'b0;
+    end else begin
+      armed_r <= armed_nxt;
+    end
+  end
 
   assign err_wide = COMPARE_W'(i_err);
   assign slope = COMPARE_W'(i_err) - COMPARE_W'(err2_r);
@@ -132,7 +146,9 @@ module tvr_transient
 
   assign o_overlap_mask = mask_r;
   assign o_blank = blank_r;
-  assign o_comp_hold = acting;
+  // The detecting sample is held back as well, because the jump it carries would otherwise
+  // sit in the compensator history and kick the duty when the hold ends.
+  assign o_comp_hold = acting || step_up || release_hit;
   assign o_step_up_evt = step_up_evt_r;
   assign o_event_evt = event_evt_r;
 
@@ -153,6 +169,9 @@ module tvr_transient
     end
   end
 
+  a_masked_in_pre_bias :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pre_bias |-> masked);
+
   a_not_both :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(overlap_r && blank_r));
 
@@ -163,16 +182,20 @@ module tvr_transient
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_overlap_mask) |-> overlap_r);
 
   a_hold_needs_action :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_comp_hold |-> overlap_r || blank_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_comp_hold |-> overlap_r || blank_r || step_up || release_hit);
 
   a_action_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     detect && (up_hit || down_hit) |=> o_event_evt && o_comp_hold);
 
   a_event_starts_action :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_event_evt |-> o_comp_hold && !$past(
-      o_comp_hold
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_event_evt |-> acting && !$past(
+      acting
   ));
+
+  a_detecting_sample_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) detect && (up_hit || down_hit) |-> o_comp_hold);
 
   a_step_up_is_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_up_evt |-> overlap_r);

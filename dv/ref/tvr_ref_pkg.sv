@@ -26,6 +26,9 @@ package tvr_ref_pkg;
     longint      dead;       // programmed dead time before a turn-on
     longint      max_on;     // longest high-side on-time
     bit          dual_edge;
+    bit          dither;
+    bit          diode_emu;
+    bit          dithered;   // placed by the sigma-delta or by the interlock after it
   } ref_event_t;
 
   // PER-EDGE SAMPLE OF THE DUT INPUTS
@@ -43,6 +46,8 @@ package tvr_ref_pkg;
     longint period;
     int phase_cnt;
     bit dual_edge;
+    bit dither;
+    bit diode_emu;
     longint dt_rise;
     longint dt_fall;
     longint ton_min;
@@ -60,6 +65,8 @@ package tvr_ref_pkg;
     longint next_start;
     int stage;  // dual edge: 0 LS off, 1 HS on, 2 HS off pending
     longint ls_off;
+    bit from_tri;  // the phase was tri-stated before this pulse
+    longint ton_on;  // dual edge: on-time of the turn-on decision
   } ref_pulse_t;
 
   // SHARED STATE
@@ -74,7 +81,18 @@ package tvr_ref_pkg;
   int chk_errors;
   string chk_first_error;
   longint chk_spacing_checks;
+  real chk_worst_spacing_fs;
   longint chk_dead_checks;
+  // high-side turn-off error per phase, pin minus ideal in cycles, for the dither average
+  real chk_off_sum[NUM_PHASES];
+  real chk_off_worst[NUM_PHASES];
+  longint chk_off_count[NUM_PHASES];
+  // the same for the high-side turn-on
+  real chk_on_sum[NUM_PHASES];
+  real chk_on_worst[NUM_PHASES];
+  longint chk_on_count[NUM_PHASES];
+  // low-side turn-offs of diode emulation, pin times in cycles
+  real chk_de_trips[NUM_PHASES][$];
 
   function automatic longint recip(int n);
     return longint'(recip_of(ph_cnt_t'(n)));
@@ -116,8 +134,14 @@ package tvr_ref_pkg;
 
     // PULSES WAITING FOR THEIR HIGH-SIDE TURN-OFF
     ref_pulse_t pending[$];
+    ref_pulse_t last_pulse[NUM_PHASES];  // newest pulse of each phase
+    bit last_valid[NUM_PHASES];
+    int prev_cnt;  // active phases of the newest period
     int unsigned clamped_to_lead;  // turn-offs placed at c + LEAD
     int unsigned clamped_to_next;  // turn-offs held by the next leading edge
+    int unsigned dual_split;  // dual-edge pulses whose two edges took different on-times
+    int unsigned at_ton_min;  // on-times raised to TON_MIN
+    int unsigned at_ton_max;  // on-times cut to P - TOFF_MIN
 
     // SETPOINT
     bit sp_valid;
@@ -142,6 +166,8 @@ package tvr_ref_pkg;
       shadow.period = longint'(PERIOD_RESET);
       shadow.phase_cnt = int'(NUM_PHASES);
       shadow.dual_edge = 0;
+      shadow.dither = 0;
+      shadow.diode_emu = 0;
       shadow.dt_rise = longint'(DT_RISE_RESET);
       shadow.dt_fall = longint'(DT_FALL_RESET);
       shadow.ton_min = longint'(TON_MIN_RESET);
@@ -166,8 +192,13 @@ package tvr_ref_pkg;
       foreach (duty_after[i]) duty_after[i] = 0;
       open_since = -1;
       pending.delete();
+      foreach (last_valid[k]) last_valid[k] = 0;
+      prev_cnt = 0;
       clamped_to_lead = 0;
       clamped_to_next = 0;
+      dual_split = 0;
+      at_ton_min = 0;
+      at_ton_max = 0;
       sp_valid = 0;
       sp_soft = 0;
       sp_done.delete();
@@ -213,13 +244,27 @@ package tvr_ref_pkg;
       e.dead = dead;
       e.max_on = 16 * (p.cfg.period - p.cfg.toff_min);
       e.dual_edge = p.cfg.dual_edge;
+      e.dither = p.cfg.dither;
+      e.diode_emu = p.cfg.diode_emu;
+      e.dithered = p.cfg.dither && ((hs && !level) || (!hs && level) || (p.cfg.dual_edge && hs));
       events.push_back(e);
     endfunction
 
     // New pulses of period m starting at t0 (fine steps), with the active configuration.
+    // A phase that was tri-stated has no low side to turn off at its leading edge, and a
+    // phase dropped by this commit turns its low side off where its next leading edge
+    // would have been.
     function void add_pulses(int unsigned m, longint t0);
-      for (int k = 0; k < active.phase_cnt; k++) begin
+      for (int k = 0; k < NUM_PHASES; k++) begin
         ref_pulse_t p;
+        if (k >= active.phase_cnt) begin
+          if (k < prev_cnt && last_valid[k] && last_pulse[k].index + 1 == m) begin
+            p = last_pulse[k];
+            push_event(p, 0, 0, p.start + 16 * p.cfg.period, 0);
+            last_valid[k] = 0;
+          end
+          continue;
+        end
         p.phase = k;
         p.index = m;
         p.start = 16 * t0 + offset(k, active.period, active.phase_cnt);
@@ -229,6 +274,7 @@ package tvr_ref_pkg;
         p.next_start = 0;
         p.stage = 0;
         p.ls_off = 0;
+        p.from_tri = k >= prev_cnt;
         foreach (pending[i]) begin
           if (pending[i].phase == k && pending[i].index + 1 == m) begin
             pending[i].next_known = 1;
@@ -236,10 +282,12 @@ package tvr_ref_pkg;
           end
         end
         if (!active.dual_edge) begin
-          push_event(p, 0, 0, p.start, 0);
+          if (!p.from_tri) push_event(p, 0, 0, p.start, 0);
           push_event(p, 1, 1, p.start + 16 * active.dt_rise, 16 * active.dt_rise);
         end
         pending.push_back(p);
+        last_pulse[k] = p;
+        last_valid[k] = 1;
       end
       // a phase dropped by this commit keeps S + 16P as its bound
       foreach (pending[i]) begin
@@ -248,6 +296,13 @@ package tvr_ref_pkg;
           pending[i].next_start = pending[i].start + 16 * pending[i].cfg.period;
         end
       end
+      prev_cnt = active.phase_cnt;
+    endfunction
+
+    // Whether the turn-off of a trailing-edge pulse is decided at edge c, for the clamp counts.
+    function bit e_pending_decision(longint c, ref_pulse_t p, longint ton);
+      if (p.cfg.dual_edge) return 0;
+      return ((p.start + 16 * p.cfg.dt_rise + ton) >>> 9) <= c + LEAD;
     endfunction
 
     // COMMIT RULE, trailing-edge mode
@@ -265,6 +320,10 @@ package tvr_ref_pkg;
         if (ton > 16 * (p.cfg.period - p.cfg.toff_min)) ton = 16 * (p.cfg.period - p.cfg.toff_min);
         if (ton < 16 * p.cfg.ton_min) ton = 16 * p.cfg.ton_min;
         if (ton > 16 * (p.cfg.period - p.cfg.toff_min)) ton = 16 * (p.cfg.period - p.cfg.toff_min);
+        if (ton != p.ton_raw && (e_pending_decision(c, p, ton))) begin
+          if (ton > p.ton_raw) at_ton_min++;
+          else at_ton_max++;
+        end
         e = p.start + 16 * p.cfg.dt_rise + ton;
         bound = p.start + 16 * p.cfg.period;
         if (p.next_known && p.next_start < bound) bound = p.next_start;
@@ -294,8 +353,9 @@ package tvr_ref_pkg;
       end
     endfunction
 
-    // Dual edge: every edge is decided on its own with the newest on-time, and the
-    // interlock holds the high-side turn-on until DT_RISE after the low-side turn-off.
+    // Dual edge: the low-side turn-off and the high-side turn-on DT_RISE after it are one
+    // decision, taken when the low-side edge enters the commit window, and the high-side
+    // turn-off is decided on its own with the newest on-time.
     function bit decide_dual(longint c, int i, longint ton);
       ref_pulse_t p = pending[i];
       longint half = ton >>> 1;
@@ -312,20 +372,11 @@ package tvr_ref_pkg;
           clamped_to_lead++;
         end
         pending[i].ls_off = e;
-        pending[i].stage  = 1;
-        push_event(p, 0, 0, e, 0);
-        return 0;
-      end
-      if (p.stage == 1) begin
-        e = centre - half;
-        if ((e >>> 9) > c + LEAD) return 0;
-        if (e < floor_time) begin
-          e = floor_time;
-          clamped_to_lead++;
-        end
-        if (e < p.ls_off + 16 * p.cfg.dt_rise) e = p.ls_off + 16 * p.cfg.dt_rise;
-        pending[i].stage = 2;
-        push_event(p, 1, 1, e, 16 * p.cfg.dt_rise);
+        pending[i].ton_on = ton;
+        pending[i].stage  = 2;
+        // from tri-state the low side is already off
+        if (!p.from_tri) push_event(p, 0, 0, e, 0);
+        push_event(p, 1, 1, e + 16 * p.cfg.dt_rise, 16 * p.cfg.dt_rise);
         return 0;
       end
       e = centre + ton - half;
@@ -336,6 +387,7 @@ package tvr_ref_pkg;
       if ((e >>> 9) > c + LEAD) return 0;
       if (e == bound && p.next_known && p.next_start < p.start + 16 * p.cfg.period)
         clamped_to_next++;
+      if (ton != p.ton_on) dual_split++;
       if (e < floor_time) begin
         e = floor_time;
         clamped_to_lead++;
@@ -383,7 +435,11 @@ package tvr_ref_pkg;
           shadow.phase_cnt = int'(data[3:0]);
           table_write = c;
         end
-        ADDR_PWM_MODE: shadow.dual_edge = data[MODE_DUAL_EDGE];
+        ADDR_PWM_MODE: begin
+          shadow.dual_edge = data[MODE_DUAL_EDGE];
+          shadow.dither = data[MODE_DITHER];
+          shadow.diode_emu = data[MODE_DIODE_EMU];
+        end
         ADDR_DT_RISE: shadow.dt_rise = longint'(data[8:0]);
         ADDR_DT_FALL: shadow.dt_fall = longint'(data[8:0]);
         ADDR_TON_MIN: shadow.ton_min = longint'(data[9:0]);

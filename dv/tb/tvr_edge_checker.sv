@@ -28,6 +28,8 @@ module tvr_edge_checker
   real lead_time[NUM_PHASES];
   int unsigned lead_index[NUM_PHASES];
   bit lead_valid[NUM_PHASES];
+  bit de_mode[NUM_PHASES];  // the newest high-side turn-off was in diode emulation
+  bit de_tripped[NUM_PHASES];  // the low side went off early, so the next leading edge has none
   bit was_armed;
 
   function automatic void fail(string msg);
@@ -46,7 +48,21 @@ module tvr_edge_checker
       last_hs_off[k] = -1.0e9;
       last_hs_on[k] = -1.0e9;
       max_on[k] = 1.0e9;
+      de_mode[k] = 0;
+      de_tripped[k] = 0;
     end
+  endfunction
+
+  // A dithered edge may carry one more tap than the rounded code.
+  function automatic real tolerance(ref_event_t e);
+    return e.dithered ? TOL + 1.0 / tvr_tb_pkg::dl_tpc[e.phase] : TOL;
+  endfunction
+
+  // The leading edge after a diode-emulation turn-off finds the low side already off.
+  function automatic bit de_absorbed(ref_event_t e);
+    if (e.hs || e.level || !de_tripped[e.phase]) return 0;
+    de_tripped[e.phase] = 0;
+    return 1;
   endfunction
 
   // EXPECTED EDGES, kept in time order per phase and switch
@@ -85,7 +101,11 @@ module tvr_edge_checker
     while (expect_q[k][p.hs].size() > 0) begin
       e = expect_q[k][p.hs][0];
       error = t - real'(e.t) / UNITS_PER_CYCLE;
-      if (error > TOL + 1.0e-9) begin
+      if (error > tolerance(e) + 1.0e-9) begin
+        if (de_absorbed(e)) begin
+          void'(expect_q[k][p.hs].pop_front());
+          continue;
+        end
         fail($sformatf(
              "phase %0d %s %s missing at %.4f (period %0d)",
              k,
@@ -97,10 +117,17 @@ module tvr_edge_checker
         void'(expect_q[k][p.hs].pop_front());
         continue;
       end
-      if (error < -TOL - 1.0e-9) break;
+      if (error < -tolerance(e) - 1.0e-9) break;
       matched = 1;
       void'(expect_q[k][p.hs].pop_front());
       break;
+    end
+    // in diode emulation the low side turns off once a current sample is below DE_THR
+    if (!matched && !p.hs && !p.level && de_mode[k] && !de_tripped[k]) begin
+      chk_de_trips[k].push_back(t);
+      de_tripped[k]  = 1;
+      last_ls_off[k] = t;
+      return;
     end
     if (!matched) begin
       fail($sformatf(
@@ -123,8 +150,29 @@ module tvr_edge_checker
            ));
     end
     chk_edges++;
-    if ((error < 0 ? -error : error) * 32.0 > chk_worst_fs)
+    if (!e.dithered && (error < 0 ? -error : error) * 32.0 > chk_worst_fs)
       chk_worst_fs = (error < 0 ? -error : error) * 32.0;
+    if (e.hs && e.level) begin
+      chk_on_sum[k] += error;
+      chk_on_count[k]++;
+      if ((error < 0 ? -error : error) > chk_on_worst[k])
+        chk_on_worst[k] = error < 0 ? -error : error;
+    end
+    if (e.hs && !e.level) begin
+      chk_off_sum[k] += error;
+      chk_off_count[k]++;
+      if ((error < 0 ? -error : error) > chk_off_worst[k])
+        chk_off_worst[k] = error < 0 ? -error : error;
+      de_mode[k] = e.diode_emu;
+      if (e.dithered && (error < 0 ? -error : error) > 1.0 / tvr_tb_pkg::dl_tpc[k] + 1.0e-9)
+        fail($sformatf(
+             "phase %0d dithered HS off at %.4f is %.3f taps from %.4f",
+             k,
+             t,
+             error * tvr_tb_pkg::dl_tpc[k],
+             real'(e.t) / UNITS_PER_CYCLE
+             ));
+    end
 
     // dead time, on-time and spacing
     if (p.level && p.hs) begin
@@ -162,17 +210,22 @@ module tvr_edge_checker
              max_on[k]
              ));
     end
-    if (!p.level && !p.hs) begin
-      last_ls_off[k] = t;
-      lead_time[k]   = t;
-      lead_index[k]  = e.index;
-      lead_valid[k]  = 1;
-      // in dual-edge mode the low side turns off at an on-time dependent time
-      if (k > 0 && lead_valid[k-1] && lead_index[k-1] == e.index && !e.dual_edge) begin
-        real spacing = t - lead_time[k-1];
+    if (!p.level && !p.hs) last_ls_off[k] = t;
+
+    // Spacing of the leading edges, taken from the high-side turn-on so that a phase added
+    // from tri-state, which has no low side to turn off, is measured too. In dual-edge mode
+    // the pulse moves with the on-time.
+    if (p.level && p.hs && !e.dual_edge) begin
+      lead_time[k]  = t - real'(e.dead) / UNITS_PER_CYCLE;
+      lead_index[k] = e.index;
+      lead_valid[k] = 1;
+      if (k > 0 && lead_valid[k-1] && lead_index[k-1] == e.index) begin
+        real spacing = t - real'(e.dead) / UNITS_PER_CYCLE - lead_time[k-1];
         real ideal = real'(e.period) / (32.0 * e.active);
+        real miss = spacing > ideal ? spacing - ideal : ideal - spacing;
         chk_spacing_checks++;
-        if (spacing - ideal > TOL + 1.0e-9 || ideal - spacing > TOL + 1.0e-9)
+        if (miss * 32.0 > chk_worst_spacing_fs) chk_worst_spacing_fs = miss * 32.0;
+        if (miss > TOL + 1.0e-9)
           fail($sformatf(
                "phases %0d and %0d lead %.4f apart in period %0d, P/N is %.4f",
                k - 1,
@@ -190,8 +243,12 @@ module tvr_edge_checker
     for (int k = 0; k < NUM_PHASES; k++) begin
       for (int hs = 0; hs < 2; hs++) begin
         while (expect_q[k][hs].size() > 0 &&
-               real'(expect_q[k][hs][0].t) / UNITS_PER_CYCLE < horizon - TOL - 1.0e-9) begin
+               real'(expect_q[k][hs][0].t) / UNITS_PER_CYCLE <
+               horizon - tolerance(
+            expect_q[k][hs][0]
+        ) - 1.0e-9) begin
           ref_event_t e = expect_q[k][hs].pop_front();
+          if (de_absorbed(e)) continue;
           fail($sformatf(
                "phase %0d %s %s missing at %.4f (period %0d)",
                k,
@@ -253,6 +310,15 @@ module tvr_edge_checker
     chk_edges = 0;
     chk_worst_fs = 0.0;
     chk_spacing_checks = 0;
+    chk_worst_spacing_fs = 0.0;
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      chk_off_sum[k] = 0.0;
+      chk_off_worst[k] = 0.0;
+      chk_off_count[k] = 0;
+      chk_on_sum[k] = 0.0;
+      chk_on_worst[k] = 0.0;
+      chk_on_count[k] = 0;
+    end
     chk_dead_checks = 0;
     chk_first_error = "";
     was_armed = 0;

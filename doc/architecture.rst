@@ -95,7 +95,9 @@ whole number of clocks.
 
 The commit point of period ``m`` is the cycle ``coarse(T0(m+1)) -
 COMMIT_ADVANCE`` with ``COMMIT_ADVANCE = 48``. The period tick is a one-cycle
-pulse at edge ``coarse(T0(m))``.
+pulse at edge ``coarse(T0(m))``. There is no commit point before period 0, so
+period 0 runs with the reset values and a write made before ``T0(0)`` lands at
+the commit point of period 0.
 
 Shadow registers and the commit
 -------------------------------
@@ -191,6 +193,13 @@ on-time current at its own commit decision. The low side turns off at
 ``HS_on - 16*DT_RISE`` and on at ``HS_off + 16*DT_FALL``. The high side turns
 off no later than ``min(S + 16*P, S') - 8*TOFF_MIN``.
 
+The low-side turn-off and the high-side turn-on are one commit decision, taken
+when the low-side edge ``C - h - 16*DT_RISE`` first meets the commit rule. A
+low-side edge moved to ``c + COMMIT_LEAD`` takes the high-side edge with it, so
+the dead time before the turn-on is always ``DT_RISE``. The turn-off is decided
+on its own, so a pulse whose on-time changes between the two decisions is no
+longer centred on ``C``.
+
 The commit rule
 ---------------
 
@@ -268,9 +277,12 @@ The count changes only at a commit, by ``PHASE_CNT`` or by the auto mode, and
 active phases are always ``0..N-1``.
 
 - A dropped phase finishes the pulse whose leading edge belongs to the old
-  period, then stays tri-stated.
+  period, then stays tri-stated. Its low side turns on ``DT_FALL`` after the
+  high side turns off, as in every pulse, and turns off at ``S + 16*P``, where
+  the phase's next leading edge would have been.
 - An added phase starts from tri-state at its new offset in the first period
-  after the commit.
+  after the commit. Its low side is already off, so its first edge is the
+  high-side turn-on at ``S + 16*DT_RISE``.
 - Every new leading edge sits exactly on its new offset. The previous pulse's
   high-side turn-off is clamped by the ``S'`` term above.
 - Every active phase gets exactly one pulse per master period while the

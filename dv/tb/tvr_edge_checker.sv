@@ -13,6 +13,9 @@ module tvr_edge_checker
   // Calibration counts carry 6 fraction bits, so a scaled tap can land up to
   // 1/64 tap early; this is the largest effect of that on a dead time.
   localparam real SCALE_EPS = 1.0 / (64.0 * 40.0);
+  // A drifting line moves between calibration visits, which are at most one round of every
+  // built line apart, so a delay of up to one clock may be off by the drift over that round.
+  localparam real CAL_ROUND = real'(NUM_PHASES) * (256.0 + 128.0 + 8.0) + 256.0;
 
   ref_event_t expect_q[NUM_PHASES][2][$];
   tvr_tb_pkg::pin_edge_t pins[$];
@@ -29,7 +32,7 @@ module tvr_edge_checker
   int unsigned lead_index[NUM_PHASES];
   bit lead_valid[NUM_PHASES];
   bit de_mode[NUM_PHASES];  // the newest high-side turn-off was in diode emulation
-  bit de_tripped[NUM_PHASES];  // the low side went off early, so the next leading edge has none
+  bit de_tripped[NUM_PHASES];  // the low side is off early, so the next leading edge has none
   bit was_armed;
 
   function automatic void fail(string msg);
@@ -51,6 +54,11 @@ module tvr_edge_checker
       de_mode[k] = 0;
       de_tripped[k] = 0;
     end
+  endfunction
+
+  function automatic real scale_eps(int k);
+    real drift = tvr_tb_pkg::dl_drift[k] < 0 ? -tvr_tb_pkg::dl_drift[k] : tvr_tb_pkg::dl_drift[k];
+    return SCALE_EPS + drift * 1.0e-6 * CAL_ROUND / 40.0;
   endfunction
 
   // A dithered edge may carry one more tap than the rounded code.
@@ -93,6 +101,7 @@ module tvr_edge_checker
       fail($sformatf("shoot-through: phase %0d low side on at %.4f", k, t));
     if (p.hs) hs_pin[k] = p.level;
     else ls_pin[k] = p.level;
+    if (!p.hs && p.level) de_tripped[k] = 0;
 
     if (!armed || !started[k]) return;
     if (t * UNITS_PER_CYCLE < real'(first_start[k]) - 16.0) return;
@@ -177,7 +186,7 @@ module tvr_edge_checker
     // dead time, on-time and spacing
     if (p.level && p.hs) begin
       chk_dead_checks++;
-      if (t - last_ls_off[k] < real'(e.dead) / UNITS_PER_CYCLE - SCALE_EPS)
+      if (t - last_ls_off[k] < real'(e.dead) / UNITS_PER_CYCLE - scale_eps(k))
         fail($sformatf(
              "phase %0d dead time %.4f before HS on at %.4f, programmed %.4f",
              k,
@@ -190,7 +199,7 @@ module tvr_edge_checker
     end
     if (p.level && !p.hs) begin
       chk_dead_checks++;
-      if (t - last_hs_off[k] < real'(e.dead) / UNITS_PER_CYCLE - SCALE_EPS)
+      if (t - last_hs_off[k] < real'(e.dead) / UNITS_PER_CYCLE - scale_eps(k))
         fail($sformatf(
              "phase %0d dead time %.4f before LS on at %.4f, programmed %.4f",
              k,
@@ -201,7 +210,7 @@ module tvr_edge_checker
     end
     if (!p.level && p.hs) begin
       last_hs_off[k] = t;
-      if (t - last_hs_on[k] > max_on[k] + SCALE_EPS)
+      if (t - last_hs_on[k] > max_on[k] + scale_eps(k))
         fail($sformatf(
              "phase %0d HS on for %.4f cycles up to %.4f, maximum %.4f",
              k,
@@ -296,6 +305,8 @@ module tvr_edge_checker
     end else begin
       if (!was_armed) begin
         clear_state();
+        // a low side already off at arming, in pre-bias for example, has no leading edge
+        for (int k = 0; k < NUM_PHASES; k++) de_tripped[k] = !ls_pin[k];
         was_armed = 1;
       end
       while (stash.size() > 0) take_event(stash.pop_front());

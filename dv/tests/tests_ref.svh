@@ -73,8 +73,10 @@ task automatic ref_wait_scales(input int timeout);
 endtask
 
 // Open-loop start with every protection off, so only the schedule moves the gates.
+// The writes wait for the first master period to start, so that they land at the commit
+// point of period 0 (see ref_first_period for writes before it).
 task automatic ref_start_open_loop(input int period, input int phases, input int duty);
-  ref_until(4);
+  ref_until(longint'(FIRST_START));
   force ocp_flag = '0;
   ref_wr(ADDR_PROT_EN, 0);
   ref_wr(ADDR_PERIOD, period);
@@ -101,9 +103,10 @@ endtask
 task automatic ref_disarm(input longint min_edges);
   tvr_ref_pkg::chk_armed = 0;
   ref_cycles(2);
-  $display("ref: %0d edges checked, worst error %.3f fs, %0d spacing and %0d dead-time checks",
-           tvr_ref_pkg::chk_edges, tvr_ref_pkg::chk_worst_fs, tvr_ref_pkg::chk_spacing_checks,
-           tvr_ref_pkg::chk_dead_checks);
+  $display(
+      "ref: %0d edges checked, worst error %.3f fs, %0d spacing checks (worst %.3f fs), %0d dead-time checks",
+      tvr_ref_pkg::chk_edges, tvr_ref_pkg::chk_worst_fs, tvr_ref_pkg::chk_spacing_checks,
+      tvr_ref_pkg::chk_worst_spacing_fs, tvr_ref_pkg::chk_dead_checks);
   $display("ref: %0d commits, %0d skipped, %0d turn-offs at c + COMMIT_LEAD, %0d held by S'",
            tvr_ref_pkg::model.commits, tvr_ref_pkg::model.skipped,
            tvr_ref_pkg::model.clamped_to_lead, tvr_ref_pkg::model.clamped_to_next);
@@ -196,6 +199,221 @@ task automatic ref_test_edge_dual();
   ref_cycles(2 * ref_period_cycles(PERIOD_RESET));
   periods = int'((tvr_ref_pkg::ref_cycle - begin_cycle) / 425) - 3;
   ref_disarm(longint'(4 * int'(NUM_PHASES) * periods));
+endtask
+
+// WRITES BEFORE THE FIRST PERIOD
+// PHASE_CNT and PERIOD written in the first few edges after reset, so the offset table is
+// ready well before T0(0). The first commit point is that of period 0, so period 0 runs
+// with the reset values and every later start is T0(0) + P_RESET + m * P.
+task automatic ref_test_first_period();
+  int count;
+  count = (NUM_PHASES >= 3) ? 3 : int'(NUM_PHASES);
+  ref_until(1);
+  force ocp_flag = '0;
+  ref_wr(ADDR_PHASE_CNT, count);
+  ref_wr(ADDR_PERIOD, 10001);
+  ref_wr(ADDR_PROT_EN, 0);
+  ref_wr(ADDR_DUTY_OL, 'h1111);
+  ref_wr(ADDR_SS_SLEW, 424);
+  ref_wait_scales(40000);
+  ref_wr(ADDR_CTRL, (1 << CTRL_EN) | (1 << CTRL_OPEN_LOOP) | (1 << CTRL_CAL_EN));
+  ref_wait_rail(int'(RAIL_RUN), 60000);
+  ref_arm();
+  ref_cycles(20 * 10001 / 32);
+  ref_disarm(longint'(17 * 4 * count));
+endtask
+
+// EDGE MATRIX
+// Every count of the build at 250 kHz, 1 MHz and 2 MHz in one run, with the checker armed
+// through the changes between the points. With drift the lines move while calibration
+// follows them.
+task automatic ref_test_edge_matrix(input real tpc_even, input real tpc_odd, input real drift);
+  int all[7] = '{1, 2, 3, 4, 6, 8, 12};
+  int periods[3] = '{13600, 54400, 6800};
+  int duties[4] = '{'h1111, 'h0800, 'h5000, 'hB000};
+  int counts[$];
+  int points = 0;
+  longint expected = 0;
+  foreach (all[i]) if (all[i] <= int'(NUM_PHASES)) counts.push_back(all[i]);
+  for (int k = 0; k < NUM_PHASES; k++) tvr_tb_pkg::dl_tpc[k] = (k % 2 == 0) ? tpc_even : tpc_odd;
+  ref_start_open_loop(PERIOD_RESET, NUM_PHASES, 'h1111);
+  for (int k = 0; k < NUM_PHASES; k++) tvr_tb_pkg::dl_drift[k] = (k % 2 == 0) ? drift : -drift;
+  ref_arm();
+  foreach (periods[i]) begin
+    foreach (counts[j]) begin
+      ref_after_commit();
+      ref_wr(ADDR_PERIOD, periods[i]);
+      ref_wr(ADDR_PHASE_CNT, counts[j]);
+      ref_wr(ADDR_DUTY_OL, duties[points%4]);
+      repeat (4) ref_after_commit();
+      expected += longint'(3 * 3 * counts[j]);
+      points++;
+    end
+  end
+  ref_cycles(ref_period_cycles(PERIOD_RESET));
+  ref_disarm(expected);
+  $display("ref: %0d points, lines now at %.2f and %.2f taps per clock", points,
+           tvr_tb_pkg::dl_tpc[0], tvr_tb_pkg::dl_tpc[NUM_PHASES-1]);
+endtask
+
+// DUAL EDGE, ON-TIME CHANGE BETWEEN THE TWO EDGES
+// The duty is written so that it changes at the centre of phase 0's pulse, after the
+// turn-on was decided and before the turn-off is, in every other period.
+task automatic ref_test_dual_commit();
+  int pairs[4][2] = '{'{'h4000, 'h2000}, '{'h1111, 'h5000}, '{'h6000, 'h0800}, '{'h0800, 'h3000}};
+  for (int k = 0; k < NUM_PHASES; k++) tvr_tb_pkg::dl_tpc[k] = (k % 2 == 0) ? 47.37 : 55.5;
+  ref_wr(ADDR_PWM_MODE, 1 << MODE_DUAL_EDGE);
+  ref_start_open_loop(PERIOD_RESET, NUM_PHASES, 'h1111);
+  ref_arm();
+  for (int i = 0; i < 32; i++) begin
+    longint t0;
+    longint centre;
+    ref_after_commit();
+    ref_wr(ADDR_DUTY_OL, pairs[i%4][0]);
+    t0 = tvr_ref_pkg::model.t0_next - tvr_ref_pkg::model.active.period;
+    centre = (t0 + tvr_ref_pkg::model.active.period / 2) >>> 5;
+    // in use from the centre on, after the write edge, one edge to the register and ONTIME_LAT
+    ref_until(centre - 7);
+    ref_wr(ADDR_DUTY_OL, pairs[i%4][1]);
+  end
+  ref_cycles(2 * ref_period_cycles(PERIOD_RESET));
+  ref_disarm(longint'(32 * 3 * NUM_PHASES));
+  $display("ref: %0d dual-edge pulses took a new on-time between their edges",
+           tvr_ref_pkg::model.dual_split);
+  if (tvr_ref_pkg::model.dual_split < 32)
+    ref_fail($sformatf(
+             "only %0d pulses changed on-time between their edges", tvr_ref_pkg::model.dual_split));
+endtask
+
+// DITHER
+// P = 13601 moves T0 by one fine step a period, so every edge walks through every fine
+// code. Without dither the rounded-down turn-off lands half a tap early on average; with
+// dither the average over many periods is the unrounded time and each edge is within one
+// tap. In dual-edge mode the turn-on is modulated as well.
+task automatic ref_dither_means(input bit on, output real worst_mean, output real worst_edge,
+                                output longint count);
+  worst_mean = 0.0;
+  worst_edge = 0.0;
+  count = 0;
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    real sum;
+    real single;
+    longint n;
+    real mean;
+    sum  = on ? tvr_ref_pkg::chk_on_sum[k] : tvr_ref_pkg::chk_off_sum[k];
+    n    = on ? tvr_ref_pkg::chk_on_count[k] : tvr_ref_pkg::chk_off_count[k];
+    single = on ? tvr_ref_pkg::chk_on_worst[k] : tvr_ref_pkg::chk_off_worst[k];
+    if (n == 0) continue;
+    count += n;
+    mean = sum / real'(n) * tvr_tb_pkg::dl_tpc[k];
+    if ((mean < 0 ? -mean : mean) > (worst_mean < 0 ? -worst_mean : worst_mean)) worst_mean = mean;
+    if (single * tvr_tb_pkg::dl_tpc[k] > worst_edge) worst_edge = single * tvr_tb_pkg::dl_tpc[k];
+  end
+endtask
+
+task automatic ref_test_dither(input bit dual);
+  localparam int PERIODS = 192;
+  real mean_off;
+  real mean_on;
+  real edge_off;
+  real edge_on;
+  longint n_off;
+  longint n_on;
+  int mode;
+  for (int k = 0; k < NUM_PHASES; k++) tvr_tb_pkg::dl_tpc[k] = (k % 2 == 0) ? 47.37 : 58.61;
+  mode = dual ? (1 << MODE_DUAL_EDGE) : 0;
+  ref_wr(ADDR_PWM_MODE, mode);
+  ref_start_open_loop(13601, NUM_PHASES, 'h1234);
+
+  // rounded codes
+  ref_after_commit();
+  ref_after_commit();
+  ref_arm();
+  ref_cycles(40 * 425);
+  ref_disarm(longint'(40 * 3 * NUM_PHASES));
+  ref_dither_means(0, mean_off, edge_off, n_off);
+  ref_dither_means(1, mean_on, edge_on, n_on);
+  $display("ref: no dither, HS off mean %.3f taps (worst single %.3f), HS on mean %.3f taps",
+           mean_off, edge_off, mean_on);
+  if (mean_off > -0.3)
+    ref_fail($sformatf(
+             "rounded turn-offs average %.3f taps, the test cannot see the dither", mean_off));
+
+  // dithered
+  ref_wr(ADDR_PWM_MODE, mode | (1 << MODE_DITHER));
+  ref_after_commit();
+  ref_after_commit();
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    tvr_ref_pkg::chk_off_sum[k] = 0.0;
+    tvr_ref_pkg::chk_off_worst[k] = 0.0;
+    tvr_ref_pkg::chk_off_count[k] = 0;
+    tvr_ref_pkg::chk_on_sum[k] = 0.0;
+    tvr_ref_pkg::chk_on_worst[k] = 0.0;
+    tvr_ref_pkg::chk_on_count[k] = 0;
+  end
+  ref_arm();
+  ref_cycles(PERIODS * 425);
+  ref_disarm(longint'(PERIODS * 3 * NUM_PHASES));
+  ref_dither_means(0, mean_off, edge_off, n_off);
+  ref_dither_means(1, mean_on, edge_on, n_on);
+  $display("ref: dither, %0d HS off edges, worst phase mean %.3f taps, worst single %.3f taps",
+           n_off, mean_off, edge_off);
+  $display("ref: dither, %0d HS on edges, worst phase mean %.3f taps, worst single %.3f taps",
+           n_on, mean_on, edge_on);
+  if (mean_off > 0.1 || mean_off < -0.1)
+    ref_fail($sformatf("dithered turn-offs average %.3f taps from the unrounded time", mean_off));
+  if (dual && (mean_on > 0.1 || mean_on < -0.1))
+    ref_fail($sformatf(
+             "dithered dual-edge turn-ons average %.3f taps from the unrounded time", mean_on));
+endtask
+
+// ON-TIME CLAMPS
+// Duties below TON_MIN and above P - TOFF_MIN at every period, with the reset clamps and
+// with wider ones.
+task automatic ref_test_clamps();
+  int periods [3] = '{6800, 13600, 54400};
+  int duties  [4] = '{'h0000, 'h0100, 'hFFFF, 'hFC00};
+  int ton_min [2] = '{272, 1000};
+  int toff_min[2] = '{544, 1010};
+  for (int k = 0; k < NUM_PHASES; k++) tvr_tb_pkg::dl_tpc[k] = (k % 2 == 0) ? 41.3 : 62.2;
+  ref_start_open_loop(PERIOD_RESET, NUM_PHASES, 'h1111);
+  ref_arm();
+  foreach (periods[i]) begin
+    foreach (ton_min[j]) begin
+      ref_after_commit();
+      ref_wr(ADDR_PERIOD, periods[i]);
+      ref_wr(ADDR_TON_MIN, ton_min[j]);
+      ref_wr(ADDR_TOFF_MIN, toff_min[j]);
+      foreach (duties[d]) begin
+        ref_wr(ADDR_DUTY_OL, duties[d]);
+        repeat (3) ref_after_commit();
+      end
+    end
+  end
+  ref_cycles(ref_period_cycles(PERIOD_RESET));
+  ref_disarm(longint'(3 * 2 * 4 * 2 * 3 * NUM_PHASES));
+  $display("ref: %0d on-times raised to TON_MIN, %0d cut to P - TOFF_MIN",
+           tvr_ref_pkg::model.at_ton_min, tvr_ref_pkg::model.at_ton_max);
+  if (tvr_ref_pkg::model.at_ton_min < 100 || tvr_ref_pkg::model.at_ton_max < 100)
+    ref_fail("too few clamped on-times");
+endtask
+
+// FINE CODES AT THE CLOCK BOUNDARY
+// P = 13601 walks every edge through every fine code, with odd dead times, so fine code
+// plus dead time carries every edge kind into the next clock. A line above 63.02 taps per
+// clock rounds a late turn-on up to code 64, which is issued as code 0 one edge later.
+task automatic ref_test_edge_wrap();
+  for (int k = 0; k < NUM_PHASES; k++)
+    tvr_tb_pkg::dl_tpc[k] = (k % 3 == 0) ? 63.9 : ((k % 3 == 1) ? 40.0 : 63.0);
+  ref_start_open_loop(13601, (NUM_PHASES >= 3) ? 3 : NUM_PHASES, 'h2345);
+  ref_wr(ADDR_DT_RISE, 141);
+  ref_wr(ADDR_DT_FALL, 157);
+  ref_wr(ADDR_TOFF_MIN, 330);
+  ref_after_commit();
+  ref_after_commit();
+  ref_arm();
+  ref_cycles(66 * 425);
+  ref_disarm(longint'(64 * 4 * ((NUM_PHASES >= 3) ? 3 : NUM_PHASES)));
 endtask
 
 // DUTY LATENCY
@@ -480,6 +698,15 @@ task automatic run_ref_test(input string name, output bit found);
     "ref_latency": ref_test_latency();
     "ref_ramp": ref_test_ramp();
     "ref_fault_ovp": ref_test_fault_ovp();
+    "ref_edge_matrix_40": ref_test_edge_matrix(40.0, 40.0, 0.0);
+    "ref_edge_matrix_63": ref_test_edge_matrix(63.0, 63.0, 0.0);
+    "ref_edge_matrix_drift": ref_test_edge_matrix(47.37, 56.21, 20.0);
+    "ref_dual_commit": ref_test_dual_commit();
+    "ref_dither": ref_test_dither(0);
+    "ref_dither_dual": ref_test_dither(1);
+    "ref_clamps": ref_test_clamps();
+    "ref_edge_wrap": ref_test_edge_wrap();
+    "ref_first_period": ref_test_first_period();
     default: found = 0;
   endcase
 endtask

@@ -94,6 +94,24 @@ always @(posedge clk) begin
   end
 end
 
+// +SYS_TRACE prints the tracked period starts and the error-ADC strobes, which rise at
+// coarse(S(m,k)) of every active phase.
+bit sys_trace = $test$plusargs("SYS_TRACE");
+
+always @(posedge clk) begin
+  if (sys_trace && started && cycle < 4000) begin
+    if (eadc_strobe === 1'b1) tb_info($sformatf("trace: strobe seen, set at edge %0d", cycle - 1));
+    if (sys_periods.size() > 0 && (sys_periods[$].t0 >>> 5) == longint'(cycle))
+      tb_info($sformatf(
+              "trace: T0(%0d) = %0d fs, P %0d, N %0d",
+              sys_periods.size() - 1,
+              sys_periods[$].t0,
+              sys_periods[$].period,
+              sys_periods[$].count
+              ));
+  end
+end
+
 // Master period that contains edge c.
 function automatic int sys_period_at(longint c);
   for (int m = sys_periods.size() - 1; m >= 0; m--) if ((sys_periods[m].t0 >>> 5) <= c) return m;
@@ -375,6 +393,7 @@ function automatic void sys_check_periods(int m_first, int m_last, int duty, str
           real s_old;
           int  i_last;
           real t_tri;
+          real back;
           s_old = real'(sys_start(m - 1, k)) / 512.0;
           from  = s_old + real'(prev.period) / 32.0;
           sys_drop_checks++;
@@ -390,7 +409,16 @@ function automatic void sys_check_periods(int m_first, int m_last, int duty, str
                             t_tri,
                             from
                             ));
-          if (sys_count(k, 0, 1, t_tri + SYS_TOL, horizon) != 0)
+          // until the phase is added again, if it is
+          back = horizon;
+          for (int m2 = m + 1; m2 < sys_periods.size(); m2++) begin
+            if (k < sys_periods[m2].count) begin
+              back = real'(sys_periods[m2].t0) / 32.0;
+              break;
+            end
+          end
+          if (back > horizon) back = horizon;
+          if (sys_count(k, 0, 1, t_tri + SYS_TOL, back) != 0)
             sys_struct_fail($sformatf("%s: dropped phase %0d turns its low side on again", what, k
                             ));
         end
@@ -477,8 +505,11 @@ function automatic void sys_pair_walk(input int n, output int walk[$]);
 endfunction
 
 // Open loop with every protection off, from a running rail with calibrated lines.
+// The writes wait for the first master period to start, so that they land at the commit
+// point of period 0 (see ref_first_period for writes before it).
 task automatic sys_open_loop(input int period, input int count, input int duty);
   bit ok;
+  while (!started || cycle < FIRST_START) @(posedge clk);
   force ocp_flag = '0;
   u_apb.gap = 0;
   sys_wr(ADDR_PROT_EN, 0);
@@ -494,7 +525,8 @@ endtask
 
 // PHASE ADD AND DROP, OPEN LOOP
 // Every ordered pair of counts at one duty, with the reference model's edge checker armed.
-task automatic sys_test_add_drop_ol(input int period, input int duty, input bit use_ref);
+task automatic sys_test_add_drop_ol(input int period, input int duty, input bit use_ref,
+                                    input int settle);
   int counts[$];
   int walk[$];
   int m_first;
@@ -513,7 +545,7 @@ task automatic sys_test_add_drop_ol(input int period, input int duty, input bit 
   for (int i = 1; i < walk.size(); i++) begin
     sys_after_commit();
     sys_wr(ADDR_PHASE_CNT, counts[walk[i]]);
-    sys_wait_periods(3);
+    sys_wait_periods(settle);
   end
   sys_wait_periods(2);
   if (use_ref) ref_disarm(longint'(walk.size()) * 4);
@@ -527,7 +559,7 @@ task automatic sys_test_add_drop_ol(input int period, input int duty, input bit 
 endtask
 
 task automatic sys_test_add_drop(input int duty);
-  sys_test_add_drop_ol(13600, duty, 1);
+  sys_test_add_drop_ol(13600, duty, 1, 3);
 endtask
 
 // Minimum on-time while a phase is shed: a duty far below TON_MIN, so every pulse, the last
@@ -1375,7 +1407,8 @@ task automatic sys_test_cal_drift();
   wait_cycles(2 * int'(round_cycles));
   expect_reg("CAL_ERR", 0, '1);
   sys_scale_check(bound, worst);
-  ref_disarm(longint'(ROUNDS) * 100);
+  // edges grow with the phases and with the length of a round, which is NUM_PHASES visits
+  ref_disarm(longint'(ROUNDS) * 25 * NUM_PHASES * NUM_PHASES / 12);
 endtask
 
 // CLOSED-LOOP DROP AND ADD WITH THE LOAD LINE
@@ -1541,6 +1574,266 @@ task automatic sys_test_add_drop_cl();
   regulation_check(800.0, 15.0, 10 * 425, "regulation after the count changes");
 endtask
 
+// PHASE ADD AND DROP AT 2 MHZ AND 250 KHZ
+task automatic sys_test_add_drop_rate(input int period, input int duty);
+  sys_test_add_drop_ol(period, duty, 1, 2);
+endtask
+
+// CLOSED-LOOP ADD AND DROP, EVERY PAIR
+// A light load, so one phase carries it, and fewer periods per step than sys_add_drop_cl.
+task automatic sys_test_add_drop_cl_all();
+  int counts[$];
+  int walk[$];
+  int m_first;
+  bit ok;
+  void'(sys_counts(counts));
+  sys_pair_walk(counts.size(), walk);
+  load_set(0.5 * NUM_PHASES);
+  u_apb.gap = 0;
+  bring_up(40, 400_000, ok);
+  if (!ok) return;
+  wait_us(10.0);
+  sys_struct_clear();
+  sys_after_commit();
+  sys_wr(ADDR_PHASE_CNT, counts[walk[0]]);
+  sys_wait_periods(8);
+  sys_mon_start();
+  m_first = sys_periods.size() + 1;
+  for (int i = 1; i < walk.size(); i++) begin
+    sys_after_commit();
+    sys_wr(ADDR_PHASE_CNT, counts[walk[i]]);
+    sys_wait_periods(4);
+  end
+  sys_mon_on = 0;
+  wait_cycles(8);
+  sys_check_periods(m_first, sys_periods.size() - 3, -1, "closed-loop add/drop, every pair");
+  sys_struct_report("closed-loop add/drop, every pair");
+  expect_reg("IRQ_STATUS", 0, 1 << IRQ_FAULT);
+  regulation_check(800.0, 15.0, 5 * 425, "regulation after the count changes");
+endtask
+
+// DIODE EMULATION
+// Open loop with a light load. With DE_THR at its top every current sample is below it, so
+// every phase turns its low side off at its sample and stays tri-stated until its next
+// leading edge. With DE_THR at its bottom, and with the mode off, the low side stays on.
+longint sys_iadc_edges[NUM_PHASES][$];
+bit sys_iadc_watch;
+
+always @(posedge clk) begin
+  if (sys_iadc_watch && started)
+    for (int k = 0; k < NUM_PHASES; k++)
+    if (iadc_valid[k] === 1'b1) sys_iadc_edges[k].push_back(longint'(cycle));
+end
+
+function automatic int sys_de_trip_count();
+  int n;
+  n = 0;
+  for (int k = 0; k < NUM_PHASES; k++) n += tvr_ref_pkg::chk_de_trips[k].size();
+  return n;
+endfunction
+
+task automatic sys_test_diode_emu();
+  int trips[4];
+  int base;
+  real worst_latency;
+  int unmatched;
+  int periods_on;
+  load_set(0.5 * NUM_PHASES);
+  sys_open_loop(13600, NUM_PHASES, 'h1111);
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    sys_iadc_edges[k].delete();
+    tvr_ref_pkg::chk_de_trips[k].delete();
+  end
+  sys_iadc_watch = 1;
+  sys_after_commit();
+  ref_arm();
+  sys_wait_periods(3);
+
+  // enter: every sample below DE_THR
+  periods_on = 12;
+  base = sys_de_trip_count();
+  sys_wr(ADDR_DE_THR, 'h7FFF);
+  sys_wr(ADDR_PWM_MODE, 1 << MODE_DIODE_EMU);
+  sys_wait_periods(periods_on);
+  trips[0] = sys_de_trip_count() - base;
+
+  // no sample below DE_THR
+  sys_wr(ADDR_DE_THR, 'h8000);
+  sys_wait_periods(2);
+  base = sys_de_trip_count();
+  sys_wait_periods(6);
+  trips[1] = sys_de_trip_count() - base;
+
+  // back in, then the mode off with the threshold still at its top
+  sys_wr(ADDR_DE_THR, 'h7FFF);
+  sys_wait_periods(2);
+  base = sys_de_trip_count();
+  sys_wait_periods(6);
+  trips[2] = sys_de_trip_count() - base;
+  sys_wr(ADDR_PWM_MODE, 0);
+  sys_wait_periods(2);
+  base = sys_de_trip_count();
+  sys_wait_periods(6);
+  trips[3] = sys_de_trip_count() - base;
+  ref_disarm(longint'(40 * 3 * NUM_PHASES));
+  sys_iadc_watch = 0;
+
+  // every turn-off follows a current sample of its own phase within the period
+  worst_latency = 0.0;
+  unmatched = 0;
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    foreach (tvr_ref_pkg::chk_de_trips[k][i]) begin
+      real t;
+      real latency;
+      t = tvr_ref_pkg::chk_de_trips[k][i];
+      latency = -1.0;
+      foreach (sys_iadc_edges[k][j])
+      if (real'(sys_iadc_edges[k][j]) < t) latency = t - real'(sys_iadc_edges[k][j]);
+      if (latency < 0.0 || latency > 13600.0 / 32.0) unmatched++;
+      else if (latency > worst_latency) worst_latency = latency;
+    end
+  end
+  tb_info($sformatf(
+          "diode emulation: %0d, %0d, %0d and %0d low-side turn-offs (enter, low threshold, again, mode off), latest %.2f cycles after the current sample",
+          trips[0],
+          trips[1],
+          trips[2],
+          trips[3],
+          worst_latency
+          ));
+  if (trips[0] < (periods_on - 3) * int'(NUM_PHASES))
+    tb_error($sformatf(
+             "diode emulation turned the low side off %0d times in %0d periods of %0d phases",
+             trips[0],
+             periods_on,
+             NUM_PHASES
+             ));
+  if (trips[2] < 5 * int'(NUM_PHASES))
+    tb_error($sformatf("diode emulation re-entered with %0d turn-offs", trips[2]));
+  if (trips[1] != 0) tb_error("low side turned off with every sample above DE_THR");
+  if (trips[3] != 0) tb_error("low side turned off early with diode emulation off");
+  if (unmatched != 0)
+    tb_error($sformatf("%0d early low-side turn-offs without a current sample base them", unmatched
+             ));
+endtask
+
+// AUTOMATIC PHASE COUNT
+// Open loop, so the load sets the total current. The count must step one phase at a time,
+// only after PH_DWELL ticks beyond the threshold of the count in force, and must hold in the
+// band between the thresholds. The filtered total at each tick is known as an interval from
+// the current-ADC codes (see the telemetry model), so a tick near a threshold may go either
+// way. The count of each period is read from ACTIVE_PH right after its commit.
+task automatic sys_test_auto_ph();
+  localparam int DWELL = 2;
+  localparam int ADD = 256;  // 4 A per active phase
+  localparam int DROP = 192;  // 3 A per remaining phase
+  real loads[4];
+  int spans[4];
+  int m_first;
+  int m_last;
+  int changes;
+  int up_run;
+  int down_run;
+  int surely_up;
+  int surely_down;
+  int since;
+  logic [31:0] data;
+  loads = '{4.5 * NUM_PHASES, 2.0 * NUM_PHASES, 0.0, 4.5 * NUM_PHASES};
+  spans = '{14 * NUM_PHASES / 3 + 16, 30, 10 * NUM_PHASES / 3 + 16, 14 * NUM_PHASES / 3 + 16};
+  load_set(0.0);
+  sys_open_loop(13600, 1, 'h1111);
+  iadc_correction_write();
+  sys_wr(ADDR_PH_DWELL, DWELL);
+  sys_wr(ADDR_PH_ADD_THR, ADD);
+  sys_wr(ADDR_PH_DROP_THR, DROP);
+  sys_struct_clear();
+  sys_after_commit();
+  sys_mon_start();
+  m_first = sys_periods.size();
+  sys_wr(ADDR_CTRL,
+         (1 << CTRL_EN) | (1 << CTRL_OPEN_LOOP) | (1 << CTRL_CAL_EN) | (1 << CTRL_AUTO_PH));
+  foreach (loads[s]) begin
+    load_ramp(loads[s], 2000);
+    repeat (spans[s]) begin
+      sys_after_commit();
+      sys_rd(ADDR_ACTIVE_PH, data);
+      sys_periods[$].count = int'(data[3:0]);
+      sys_active.count = int'(data[3:0]);
+      sys_shadow.count = int'(data[3:0]);
+    end
+    tb_info($sformatf("load %.1f A: %0d phases", loads[s], data[3:0]));
+  end
+  sys_wait_periods(2);
+  sys_mon_on = 0;
+  wait_cycles(8);
+  m_last = sys_periods.size() - 3;
+
+  // count changes against the rule
+  changes = 0;
+  up_run = 0;
+  down_run = 0;
+  surely_up = 0;
+  surely_down = 0;
+  since = 0;
+  for (int m = m_first + 1; m < m_last; m++) begin
+    int n;
+    int n_next;
+    n = sys_periods[m].count;
+    n_next = sys_periods[m+1].count;
+    since++;
+    up_run = (n < int'(NUM_PHASES) && sys_ticks[m].it_hi > longint'(n * ADD)) ? up_run + 1 : 0;
+    surely_up = (n < int'(NUM_PHASES) && sys_ticks[m].it_lo > longint'(n * ADD)) ? surely_up + 1 : 0;
+    down_run = (n > 1 && sys_ticks[m].it_lo < longint'((n - 1) * DROP)) ? down_run + 1 : 0;
+    surely_down = (n > 1 && sys_ticks[m].it_hi < longint'((n - 1) * DROP)) ? surely_down + 1 : 0;
+    if (n_next != n) begin
+      changes++;
+      if (n_next - n > 1 || n - n_next > 1)
+        tb_error($sformatf("count went from %0d to %0d after period %0d", n, n_next, m));
+      else if (n_next > n && (up_run < DWELL || since < DWELL))
+        tb_error($sformatf(
+                 "count rose to %0d after period %0d with %0d ticks above %0d (%0d since the last change)",
+                 n_next,
+                 m,
+                 up_run,
+                 n * ADD,
+                 since
+                 ));
+      else if (n_next < n && (down_run < DWELL || since < DWELL))
+        tb_error($sformatf(
+                 "count fell to %0d after period %0d with %0d ticks below %0d (%0d since the last change)",
+                 n_next,
+                 m,
+                 down_run,
+                 (n - 1) * DROP,
+                 since
+                 ));
+      up_run = 0;
+      down_run = 0;
+      surely_up = 0;
+      surely_down = 0;
+      since = 0;
+    end else if (surely_up >= DWELL && since >= DWELL) begin
+      tb_error(
+          $sformatf(
+          "count held at %0d after period %0d with %0d ticks above %0d", n, m, surely_up, n * ADD));
+      surely_up = 0;
+    end else if (surely_down >= DWELL && since >= DWELL) begin
+      tb_error($sformatf(
+               "count held at %0d after period %0d with %0d ticks below %0d",
+               n,
+               m,
+               surely_down,
+               (n - 1) * DROP
+               ));
+      surely_down = 0;
+    end
+  end
+  sys_check_periods(m_first + 1, m_last, 'h1111, "auto phase count");
+  sys_struct_report("auto phase count");
+  tb_info($sformatf("auto phase count: %0d changes in %0d periods", changes, m_last - m_first));
+  if (changes < 2 * (int'(NUM_PHASES) - 1)) tb_error($sformatf("only %0d count changes", changes));
+endtask
+
 // DISPATCH
 task automatic run_sys_test(input string name, output bit found);
   found = 1;
@@ -1556,6 +1849,11 @@ task automatic run_sys_test(input string name, output bit found);
     "sys_cal_drift": sys_test_cal_drift();
     "sys_drop_loadline": sys_test_drop_loadline();
     "sys_add_drop_cl": sys_test_add_drop_cl();
+    "sys_add_drop_fast": sys_test_add_drop_rate(6800, 'hA000);
+    "sys_add_drop_slow": sys_test_add_drop_rate(54400, 'h0600);
+    "sys_add_drop_cl_all": sys_test_add_drop_cl_all();
+    "sys_diode_emu": sys_test_diode_emu();
+    "sys_auto_ph": sys_test_auto_ph();
     default: found = 0;
   endcase
 endtask

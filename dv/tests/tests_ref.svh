@@ -398,6 +398,22 @@ task automatic ref_test_clamps();
     ref_fail("too few clamped on-times");
 endtask
 
+// SHORT LOW-SIDE PULSES
+// At the on-time bound the low side is on for TOFF_MIN - DT_RISE - DT_FALL before the next
+// leading edge, which runs from nothing to four clocks here.
+task automatic ref_test_short_low();
+  int toff_min[8] = '{272, 280, 288, 304, 320, 336, 360, 400};
+  ref_start_open_loop(PERIOD_RESET, NUM_PHASES, 'hFFFF);
+  ref_arm();
+  foreach (toff_min[i]) begin
+    ref_after_commit();
+    ref_wr(ADDR_TOFF_MIN, toff_min[i]);
+    repeat (3) ref_after_commit();
+  end
+  ref_cycles(ref_period_cycles(PERIOD_RESET));
+  ref_disarm(longint'(8 * 2 * 4 * NUM_PHASES));
+endtask
+
 // FINE CODES AT THE CLOCK BOUNDARY
 // P = 13601 walks every edge through every fine code, with odd dead times, so fine code
 // plus dead time carries every edge kind into the next clock. A line above 63.02 taps per
@@ -707,6 +723,7 @@ task automatic run_ref_test(input string name, output bit found);
     "ref_clamps": ref_test_clamps();
     "ref_edge_wrap": ref_test_edge_wrap();
     "ref_first_period": ref_test_first_period();
+    "ref_short_low": ref_test_short_low();
     default: found = 0;
   endcase
 endtask

@@ -1602,7 +1602,7 @@ task automatic sys_test_add_drop_cl_all();
   for (int i = 1; i < walk.size(); i++) begin
     sys_after_commit();
     sys_wr(ADDR_PHASE_CNT, counts[walk[i]]);
-    sys_wait_periods(4);
+    sys_wait_periods(3);
   end
   sys_mon_on = 0;
   wait_cycles(8);
@@ -1739,7 +1739,8 @@ task automatic sys_test_auto_ph();
   int since;
   logic [31:0] data;
   loads = '{4.5 * NUM_PHASES, 2.0 * NUM_PHASES, 0.0, 4.5 * NUM_PHASES};
-  spans = '{14 * NUM_PHASES / 3 + 16, 30, 10 * NUM_PHASES / 3 + 16, 14 * NUM_PHASES / 3 + 16};
+  // the open-loop output filter rings for some 40 periods after a load step
+  spans = '{14 * NUM_PHASES / 3 + 30, 40, 10 * NUM_PHASES / 3 + 40, 14 * NUM_PHASES / 3 + 30};
   load_set(0.0);
   sys_open_loop(13600, 1, 'h1111);
   iadc_correction_write();

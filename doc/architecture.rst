@@ -184,6 +184,14 @@ The upper bound on ``H`` is the maximum on-time and, when an offset moves
 earlier at a phase add, the clamp that keeps the minimum off-time before the
 new leading edge. The bound wins over the minimum on-time.
 
+A low-side turn-on whose coarse cycle is at most one before the coarse cycle of
+the phase's next leading edge is left out, and so is the low-side turn-off at
+that leading edge. The low side then stays off through the gap. A low-side
+pulse of about one clock or less could not be placed, because a tap code never
+changes at an edge at which its own output changes. This happens only when
+``TOFF_MIN - DT_RISE - DT_FALL`` is below two clocks and the on-time is at its
+bound.
+
 Edge schedule, dual-edge mode
 -----------------------------
 

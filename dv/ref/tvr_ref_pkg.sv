@@ -82,6 +82,7 @@ package tvr_ref_pkg;
   string chk_first_error;
   longint chk_spacing_checks;
   real chk_worst_spacing_fs;
+  longint chk_short_low;  // low-side pulses of at most one clock left out
   longint chk_dead_checks;
   // high-side turn-off error per phase, pin minus ideal in cycles, for the dither average
   real chk_off_sum[NUM_PHASES];

@@ -412,6 +412,8 @@ task automatic ref_test_short_low();
   end
   ref_cycles(ref_period_cycles(PERIOD_RESET));
   ref_disarm(longint'(8 * 2 * 4 * NUM_PHASES));
+  $display("ref: %0d low-side pulses of at most one clock left out", tvr_ref_pkg::chk_short_low);
+  if (tvr_ref_pkg::chk_short_low == 0) ref_fail("no low-side pulse was short enough to leave out");
 endtask
 
 // FINE CODES AT THE CLOCK BOUNDARY

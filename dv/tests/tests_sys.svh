@@ -1459,6 +1459,19 @@ task automatic sys_test_drop_loadline();
   sys_wr(ADDR_LOADLINE, LOADLINE);
   sys_wr(ADDR_CTRL, (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_TR_EN) | (1 << CTRL_BAL_EN));
   wait_us(150.0);
+  sys_rd(ADDR_STATUS, data);
+  if (data[STATUS_FAULT]) begin
+    logic [31:0] log_word;
+    logic [31:0] stamp;
+    sys_rd(ADDR_FAULT_LOG, log_word);
+    sys_rd(ADDR_FAULT_TIME, stamp);
+    tb_error($sformatf(
+             "fault before any count change: source %0d, phase %0d, at cycle %0d",
+             log_word[3:0],
+             log_word[11:8],
+             stamp
+             ));
+  end
   sys_wr(ADDR_IRQ_STATUS, 32'h1FF);
   sys_rd(ADDR_VID_STATUS, data);
   ramp = int'(data[11:0]);

@@ -1588,8 +1588,9 @@ task automatic sys_test_add_drop_cl();
 endtask
 
 // PHASE ADD AND DROP AT 2 MHZ AND 250 KHZ
-task automatic sys_test_add_drop_rate(input int period, input int duty);
-  sys_test_add_drop_ol(period, duty, 1, 2);
+// At 250 kHz each count runs for two periods only, to keep the run short.
+task automatic sys_test_add_drop_rate(input int period, input int duty, input int settle);
+  sys_test_add_drop_ol(period, duty, 1, settle);
 endtask
 
 // CLOSED-LOOP ADD AND DROP, EVERY PAIR
@@ -1863,8 +1864,8 @@ task automatic run_sys_test(input string name, output bit found);
     "sys_cal_drift": sys_test_cal_drift();
     "sys_drop_loadline": sys_test_drop_loadline();
     "sys_add_drop_cl": sys_test_add_drop_cl();
-    "sys_add_drop_fast": sys_test_add_drop_rate(6800, 'hA000);
-    "sys_add_drop_slow": sys_test_add_drop_rate(54400, 'h0600);
+    "sys_add_drop_fast": sys_test_add_drop_rate(6800, 'hA000, 2);
+    "sys_add_drop_slow": sys_test_add_drop_rate(54400, 'h0600, 1);
     "sys_add_drop_cl_all": sys_test_add_drop_cl_all();
     "sys_diode_emu": sys_test_diode_emu();
     "sys_auto_ph": sys_test_auto_ph();

@@ -301,8 +301,8 @@ tick with the current count ``N``. If it exceeds ``N * PH_ADD_THR`` for
 ``PH_DWELL`` consecutive periods, the count rises by one (up to
 ``NUM_PHASES``). If it is below ``(N - 1) * PH_DROP_THR`` for ``PH_DWELL``
 consecutive periods, the count falls by one (down to 1). The periods are
-counted against the count in force, and the count starts again after every
-change of ``N``, so two changes are at least ``PH_DWELL`` periods apart. A
+counted against the count in force, and the run of periods starts again after
+every change of ``N``, so two changes are at least ``PH_DWELL`` periods apart. A
 step-up detected by the transient responder sets the count to ``NUM_PHASES`` at
 once, bypassing the dwell.
 

@@ -33,11 +33,30 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--status", choices=("pass", "known"), default="",
+                        help="run only the tests of this status")
+    parser.add_argument("--coverage", default="",
+                        help="folder for the coverage data of each simulation; "
+                        "tests whose model is not in the build folder are left out")
     args = parser.parse_args()
 
     tests = load(args.list, args.build)
     if args.only:
         tests = [t for t in tests if t[0] in args.only.split(",")]
+    if args.status:
+        tests = [t for t in tests if t[1] == args.status]
+    if args.coverage:
+        covdir = pathlib.Path(args.coverage)
+        covdir.mkdir(parents=True, exist_ok=True)
+        kept = []
+        for test in tests:
+            model = test[2].split()[0]
+            if model.startswith("{bdir}/") and pathlib.Path(
+                    model.format(build=args.build, bdir=args.bdir)).is_file():
+                kept.append(test)
+            else:
+                print(f"{'SKIP':10s} {test[0]} (no coverage model)", flush=True)
+        tests = kept
     if not tests:
         sys.exit("no tests selected")
 
@@ -47,6 +66,9 @@ def main():
     def run(test):
         name, status, command = test
         command = command.format(build=args.build, bdir=args.bdir)
+        if args.coverage:
+            (covdir / f"{name}.dat").unlink(missing_ok=True)
+            command += f" +verilator+coverage+file+{covdir / name}.dat"
         start = time.time()
         try:
             result = subprocess.run(command, shell=True, stdout=subprocess.PIPE,
@@ -62,6 +84,8 @@ def main():
         lines = [l for l in output.splitlines() if l.strip()]
         ok = code == 0 and bool(lines) and lines[-1].strip() == "TEST PASSED"
         tail = "" if ok else f"  ({lines[-1].strip() if lines else 'no output'})"
+        if ok and args.coverage and not (covdir / f"{name}.dat").is_file():
+            ok, tail = False, "  (no coverage data written)"
         return name, status, ok, time.time() - start, tail
 
     passed = failed = known = 0

@@ -65,6 +65,28 @@ $(BDIR):
 clean:
 	rm -rf build
 
+# COVERAGE
+# The top testbench is rebuilt with counters in its own folder. The unit tests are left
+# out: the DPWM testbench holds the unit under another hierarchy, so each of its branches
+# would be counted twice, and the compensator test builds its own model.
+COV_DIR ?= $(BDIR)/coverage
+COV_JOBS ?= 3
+
+.PHONY: coverage
+coverage:
+	mkdir -p $(COV_DIR)/top/obj
+	$(VERILATOR_SIM) --coverage-line --coverage-user dv/coverage/coverage.vlt \
+		-f $(word 1,$(TB_top)) --top-module $(word 2,$(TB_top)) -Mdir $(COV_DIR)/top/obj \
+		-o ../sim > $(COV_DIR)/top.build.log 2>&1 || (tail -40 $(COV_DIR)/top.build.log; exit 1)
+	rm -rf $(COV_DIR)/data $(COV_DIR)/annotate
+	python3 dv/run_tests.py --build $(BUILD) --bdir $(COV_DIR) --status pass \
+		--coverage $(COV_DIR)/data --jobs $(COV_JOBS)
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
+	verilator_coverage --annotate $(COV_DIR)/annotate --annotate-min 1 $(COV_DIR)/merged.dat \
+		> $(COV_DIR)/annotate.log
+	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --out $(COV_DIR) \
+		--exclusions dv/coverage/exclusions.txt --min 90
+
 # FORMAL, small build
 FORMAL_RUNS := tvr_phase_interlock:free tvr_phase_interlock:spec tvr_fault_off:prove \
 	tvr_fault_off:cover tvr_regs_commit:prove tvr_regs_commit:cover \

@@ -647,3 +647,54 @@ What the small period leaves out:
 An unbounded proof was tried first. abc pdr on this harness ran for 14 minutes
 without a result, and smtbmc k-induction at depth 20 fails its induction step
 without helper invariants, so the proof is bounded.
+
+Coverage
+--------
+
+``make coverage`` measures how much of the RTL the passing tests reach. It
+rebuilds the top-level testbench with Verilator's ``--coverage-line`` and
+``--coverage-user`` in its own folder (``COV_DIR``, by default
+``build/<build>/coverage``), runs every test that ``dv/tests.list`` marks
+``pass`` for the build, and merges the data with ``verilator_coverage``. The
+target fails when a test fails, when a step cannot run, or when the line total
+or the branch total is below 90%. It prints both figures for each unit and in
+total, and writes every missed line and branch to ``misses.txt`` in that folder.
+
+Only ``rtl/*.sv`` is counted, and the testbench is compiled without counters
+(``dv/coverage/coverage.vlt``). We count as follows:
+
+- A line is a source line under a line or branch point, taken from the DA
+  records that ``verilator_coverage --write-info`` writes. It is covered when
+  any test executes it once. Continuous assignments carry no line point, so
+  ``tvr_top`` has no figure.
+- A branch is a branch point: each arm of an ``if`` and its ``else``, which is
+  counted even when it is not written, and each arm of a ``?:``. Verilator
+  counts the earlier arms of an ``if`` and ``else if`` chain and the items of a
+  ``case`` as line points, so those appear under lines only.
+- We count branch points rather than the BRDA records of the lcov file, because
+  lcov lists a branch again on every line of a branch nested inside it. The
+  count is checked against ``verilator_coverage --report summary``.
+- The generate instances of a unit share their points, so a line of the phase
+  units is covered when any phase reaches it.
+- ``cover property`` statements are counted through ``--coverage-user``, and
+  the target lists those not hit. The RTL holds none yet.
+
+The exclusions and their reasons are listed in ``dv/coverage/exclusions.txt``:
+
+- The ``ifndef SYNTHESIS`` block at the end of each module. It holds the
+  assertions and the counters and functions that only feed them, none of which
+  is taped out.
+- The ``default`` items of the balancer, calibration and rail-sequence state
+  machines. Their ``case`` names every state, and the state register takes no
+  other value.
+- The constant function that builds the reset offset table of the phase
+  manager, which is evaluated during elaboration only.
+
+A rule names the text it matches rather than a line number, so it follows the
+source as it changes. The target stops when a rule matches nothing, or when a
+test reaches a line excluded as unreachable. Code that a build does not
+elaborate carries no points and needs no rule.
+
+The unit tests are not included. The DPWM testbench holds the unit under
+another hierarchy, so each of its branches would be counted twice, and the
+compensator test builds its own model.

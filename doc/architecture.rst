@@ -316,18 +316,18 @@ The compensator is a direct form I filter, matching SciPy
    y[n] = sat(r, 256*DUTY_MIN, 256*DUTY_MAX + 255)
    duty = min((y[n] + 128) >> 8, DUTY_MAX)
 
-``x`` is in mV, ``y`` in 1/256 duty LSB, ``acc`` in ``2^-28`` duty LSB. The
-saturated value enters the history, which is the anti-windup. During each
-sample interval a single pipelined multiplier sums the six history products at
-full width into a partial sum, so only ``b0 * x[n]`` plus that sum lies between
-the sample and the duty.
+``x`` is in mV, ``y`` in 1/256 duty LSB, ``acc`` in ``2^-28`` duty LSB. During
+each sample interval a single pipelined multiplier sums the six history
+products at full width into a partial sum, so only ``b0 * x[n]`` plus that sum
+lies between the sample and the duty.
 
 The output is rounded once per sample, and the rounding residue ``e[n]``
 (``-2^19 <= e[n] < 2^19``, before saturation) is added to the next sum. This
 first-order error feedback puts a zero at ``z = 1`` in the path from rounding
 error to output. With a pole at exactly ``z = 1`` (an integrator, as in a
 Type III design) the rounding error then stays bounded instead of walking.
-``e`` is zero after reset and while the histories are held at zero.
+``e`` is zero after reset and while the histories are held at zero, and it
+is kept with the histories by a held sample.
 
 - The new duty is latched in the DPWM at most 16 edges after ``E0``
   (``DUTY_LAT_MAX``).
@@ -351,6 +351,36 @@ Type III design) the rounding error then stays bounded instead of walking.
 - While the rail is off, searching, waiting for calibration or in a fault, the
   histories are held at zero, so every soft start begins from a known low
   duty.
+
+Anti-windup
+^^^^^^^^^^^
+
+A sample is held back from the filter state when its output is clamped and its
+own term pushes further into that limit:
+
+.. code-block:: text
+
+   hold = (r < 256*DUTY_MIN       and b0 * x[n] < 0)
+       or (r > 256*DUTY_MAX + 255 and b0 * x[n] > 0)
+
+A held sample still drives the duty with the clamped ``y[n]``, but ``x[n]``,
+``y[n]`` and ``e[n]`` do not enter the histories, which keep the values they
+had before the sample (``e[n-1]`` stays the residue for the next sum). Every
+other sample, clamped or not, shifts ``x[n]``, ``y[n]`` and ``e[n]`` in as
+above, so an output that stays inside the limits is bit-exact to the formula.
+
+We hold the whole state rather than back-calculate the error history, because
+back-calculation needs a divide by ``b0`` and the held state is a real past
+state of the linear filter. Shifting only the clamped output into ``y``, with
+the large errors still in ``x``, gives a state that no input could produce, and
+a 50 mV error step on the large build then drives the duty up while the error
+is still negative.
+
+While the hold lasts, the duty is ``sat(b0 * x[n] + P)``, where ``P`` is the
+frozen history sum, which is also the output at zero error. With ``b0 > 0`` a
+negative error therefore keeps the duty below ``P``, and the duty moves back
+towards ``P`` as the error returns, with no stored kick when the output leaves
+the limit.
 
 Setpoint and soft start
 ~~~~~~~~~~~~~~~~~~~~~~~

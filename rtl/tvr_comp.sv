@@ -93,6 +93,8 @@ module tvr_comp
   logic signed [   B0_PROD_W-1:0] head_prod_r;
   logic                           sum_valid_r;
   err_t                           sum_x_r;
+  logic                           sum_push_lo_r;  // b0*x below zero
+  logic                           sum_push_hi_r;  // b0*x above zero
   logic signed [       SUM_W-1:0] sum_r;
   logic                           out_valid_r;
   duty_t                          duty_r;
@@ -104,6 +106,10 @@ module tvr_comp
   hist_t                          limit_hi;
   logic signed [       SUM_W-1:0] limit_lo_s;
   logic signed [       SUM_W-1:0] limit_hi_s;
+  logic                           sat_lo;
+  logic                           sat_hi;
+  logic                           hist_hold;
+  logic                           hist_shift;
   hist_t                          y_nxt;
 
   // PARTIAL SUM CONTROL
@@ -206,26 +212,37 @@ module tvr_comp
     end
 
     if (sum_load) begin
-      sum_x_r <= head_x_r;
-      sum_r   <= SUM_W'(head_prod_r) + SUM_W'(psum_r);
+      sum_x_r       <= head_x_r;
+      sum_push_lo_r <= head_prod_r[B0_PROD_W-1];
+      sum_push_hi_r <= !head_prod_r[B0_PROD_W-1] && (head_prod_r != '0);
+      sum_r         <= SUM_W'(head_prod_r) + SUM_W'(psum_r);
     end
   end
 
   // OUTPUT SATURATION
-  assign limit_lo   = {i_cfg.duty_min, {COMP_FRAC{1'b0}}};
-  assign limit_hi   = {i_cfg.duty_max, {COMP_FRAC{1'b1}}};
+  assign limit_lo = {i_cfg.duty_min, {COMP_FRAC{1'b0}}};
+  assign limit_hi = {i_cfg.duty_max, {COMP_FRAC{1'b1}}};
   assign limit_lo_s = $signed(SUM_W'(limit_lo));
   assign limit_hi_s = $signed(SUM_W'(limit_hi));
 
+  assign sat_lo = (sum_r < limit_lo_s);
+  assign sat_hi = !sat_lo && (sum_r > limit_hi_s);
+
   always_comb begin
-    if (sum_r < limit_lo_s) begin
+    if (sat_lo) begin
       y_nxt = limit_lo;
-    end else if (sum_r > limit_hi_s) begin
+    end else if (sat_hi) begin
       y_nxt = limit_hi;
     end else begin
       y_nxt = sum_r[COMP_HIST_W-1:0];
     end
   end
+
+  // ANTI-WINDUP
+  // A clamped sample whose b0 term points further into the limit leaves the histories and
+  // the residue as they were. The filter then resumes from its last unclamped state.
+  assign hist_hold = (sat_lo && sum_push_lo_r) || (sat_hi && sum_push_hi_r);
+  assign hist_shift = sum_valid_r && !hist_hold;
 
   // Round the duty to nearest rather than truncate, which halves its error against an
   // exact filter. The history keeps all eight fraction bits.
@@ -233,7 +250,6 @@ module tvr_comp
       i_cfg.duty_max : y_nxt[COMP_HIST_W-1:COMP_FRAC] + duty_t'(y_nxt[COMP_FRAC-1]);
 
   // OUTPUT AND HISTORIES
-  // The saturated output enters the history, which is the anti-windup.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       out_valid_r <= 1'b0;
@@ -248,12 +264,14 @@ module tvr_comp
       out_valid_r <= sum_valid_r;
       if (sum_valid_r) begin
         duty_r <= duty_nxt;
-        y1_r   <= y_nxt;
-        y2_r   <= y1_r;
-        y3_r   <= y2_r;
-        x1_r   <= sum_x_r;
-        x2_r   <= x1_r;
-        x3_r   <= x2_r;
+      end
+      if (hist_shift) begin
+        y1_r <= y_nxt;
+        y2_r <= y1_r;
+        y3_r <= y2_r;
+        x1_r <= sum_x_r;
+        x2_r <= x1_r;
+        x3_r <= x2_r;
       end
     end
   end
@@ -383,7 +401,7 @@ module tvr_comp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       resid_r <= RESID_ZERO;
-    end else if (sum_load) begin
+    end else if (hist_shift) begin
       resid_r <= psum_resid_r;
     end
   end
@@ -498,6 +516,12 @@ module tvr_comp
   a_run_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r |-> op_r <= OP_B3);
 
+
+  a_hold_keeps_history :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    sum_valid_r && hist_hold |=> $stable(
+      {y1_r, y2_r, y3_r, x1_r, x2_r, x3_r, resid_r}
+  ));
 
   a_clear_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

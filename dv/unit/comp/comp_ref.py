@@ -31,6 +31,13 @@ DESIGNS = {
 LIFT_SAMPLES = 2000
 RAND_SPAN = 100.0
 RAND_LEVEL = 28000.0
+WINDUP_DUTY = (0x1C00, 0x2400)
+WINDUP_LIFT = 20
+WINDUP_STEPS = (127, 100, 60)
+WINDUP_HOLD = 40
+WINDUP_RAMP = 24
+WINDUP_SETTLE = 200
+KICK_TOL = 1
 
 
 def quantize(gain, zeros, poles):
@@ -71,14 +78,27 @@ def real_coefs(coefs):
     return b, a
 
 
-def exact_step(coefs, xh, yh, resid, x, lo, hi):
-    """One output of the specified arithmetic and the rounding residue it leaves."""
+def exact_step(coefs, state, x, lo, hi):
+    """One output of the specified arithmetic and the filter state it leaves.
+
+    state is (x history, y history, residue), newest first. A sample that is clamped
+    while b0 * x points further into the limit leaves the state unchanged.
+    """
     a1, a2, a3, b0, b1, b2, b3 = coefs
+    xh, yh, resid = state
     acc = (b0 * x + b1 * xh[0] + b2 * xh[1] + b3 * xh[2]) * 2**A_FRAC
     acc -= a1 * yh[0] + a2 * yh[1] + a3 * yh[2]
     acc += resid
-    y = (acc + 2 ** (A_FRAC - 1)) >> A_FRAC
-    return min(max(y, lo), hi), acc - (y << A_FRAC)
+    r = (acc + 2 ** (A_FRAC - 1)) >> A_FRAC
+    y = min(max(r, lo), hi)
+    hold = (r < lo and b0 * x < 0) or (r > hi and b0 * x > 0)
+    if hold:
+        return y, state
+    return y, ([x, xh[0], xh[1]], [y, yh[0], yh[1]], acc - (r << A_FRAC))
+
+
+def exact_duty(y, duty_hi):
+    return min((y + 2 ** (HIST_FRAC - 1)) >> HIST_FRAC, duty_hi)
 
 
 def loop_gain(coefs):
@@ -104,7 +124,7 @@ def closed_loop(coefs, target, noise, clamp=None):
     y_out = np.zeros(count)
     xh = [0, 0, 0]
     yh = [0, 0, 0]
-    resid = 0
+    state = ([0, 0, 0], [0, 0, 0], 0)
     y_prev = 0.0
     noise = noise.tolist()
     target = target.tolist()
@@ -114,19 +134,98 @@ def closed_loop(coefs, target, noise, clamp=None):
             yn = b[0] * xn + b[1] * xh[0] + b[2] * xh[1] + b[3] * xh[2]
             yn -= a[1] * yh[0] + a[2] * yh[1] + a[3] * yh[2]
             y_prev = yn
+            xh = [xn, xh[0], xh[1]]
+            yh = [yn, yh[0], yh[1]]
         else:
-            yn, resid = exact_step(coefs, xh, yh, resid, xn, *clamp)
+            yn, state = exact_step(coefs, state, xn, *clamp)
             y_prev = yn / 2**HIST_FRAC
-        xh = [xn, xh[0], xh[1]]
-        yh = [yn, yh[0], yh[1]]
         x[n] = xn
         y_out[n] = yn
     return x, y_out
 
 
+def windup_stimulus(coefs):
+    """Error steps into both limits of an integrating bank, with the exact expected duty.
+
+    The bank is first lifted to the middle of the limits and settled at zero error. Each
+    step either returns to zero at once or ramps back to zero.
+    """
+    duty_lo, duty_hi = WINDUP_DUTY
+    lo = duty_lo << HIST_FRAC
+    hi = (duty_hi << HIST_FRAC) + 2**HIST_FRAC - 1
+    state = ([0, 0, 0], [0, 0, 0], 0)
+    x = []
+    duty = []
+
+    def push(xn, count=1):
+        nonlocal state
+        for _ in range(count):
+            y, state = exact_step(coefs, state, xn, lo, hi)
+            x.append(xn)
+            duty.append(exact_duty(y, duty_hi))
+
+    while not duty or duty[-1] < (duty_lo + duty_hi) // 2:
+        if len(duty) > 20000:
+            raise ValueError("lift does not reach the middle of the limits")
+        push(WINDUP_LIFT)
+    push(0, WINDUP_SETTLE)
+    for amp in WINDUP_STEPS:
+        for sign in (-1, 1):
+            push(sign * amp, WINDUP_HOLD)
+            push(0, WINDUP_SETTLE)
+            push(sign * amp, WINDUP_HOLD)
+            for k in range(WINDUP_RAMP):
+                push(round(sign * amp * (WINDUP_RAMP - 1 - k) / WINDUP_RAMP))
+            push(0, WINDUP_SETTLE)
+    return np.array(x, dtype=np.int64), np.array(duty, dtype=float)
+
+
+def windup_faults(x, duty, duty_lo, duty_hi):
+    """Samples where the duty winds up or kicks after a constant error step.
+
+    Checked after the first settled stretch, for excursions at one constant error. Once
+    the duty reaches the limit in the direction of the error it stays there, and after a
+    step that held the duty at the limit throughout, the duty at zero error is back at
+    the level before the step within KICK_TOL. Unclamped samples and ramps are checked
+    only against the model, because there the linear filter, lead included, acts.
+    """
+    faults = []
+    zeros = 0
+    armed = False
+    level = None
+    exc_level = None
+    exc_first = 0
+    exc_pure = False
+    exc_clamped = False
+    for n in range(len(x)):
+        xn = int(x[n])
+        dn = duty[n]
+        if not armed:
+            zeros = zeros + 1 if xn == 0 else 0
+            armed = zeros >= WINDUP_SETTLE // 2
+            level = dn
+            continue
+        if xn != 0:
+            limit = duty_lo if xn < 0 else duty_hi
+            if x[n - 1] == 0:
+                exc_level, exc_first, exc_pure, exc_clamped = level, xn, True, True
+            exc_pure = exc_pure and xn == exc_first
+            exc_clamped = exc_clamped and exc_pure and dn == limit
+            if exc_pure and x[n - 1] == xn and duty[n - 1] == limit and dn != limit:
+                faults.append((n, f"duty leaves the limit {limit} to {dn:.0f} at a constant error"))
+        else:
+            level = dn
+            if exc_clamped and abs(dn - exc_level) > KICK_TOL:
+                faults.append((n, f"duty {dn:.0f} not back at the level {exc_level:.0f}"))
+    if not armed:
+        faults.append((len(x), "never settled"))
+    return faults
+
+
 # walk: closed loop around a moving duty target, checked against lfilter
 # full: full-range error samples with the widest limits, checked against lfilter
 # sat: error driving the output into narrow limits, checked exactly against the clamped formula
+# windup: with a pole at exactly 1, error steps into both limits, checked exactly
 # rand: with a pole at exactly 1, open-loop random samples after a lift to mid-range
 def make_runs(name, coefs, count, rng):
     b, a = real_coefs(coefs)
@@ -176,6 +275,15 @@ def make_runs(name, coefs, count, rng):
     x, y = closed_loop(coefs, target, noise, clamp=(lo, hi))
     duty = np.minimum(np.floor((y + 2 ** (HIST_FRAC - 1)) / 2**HIST_FRAC), duty_hi)
     runs.append((f"{name}_sat", x, duty, duty_lo, duty_hi, 0))
+
+    # windup, with the model's own duty checked against the anti-windup rule
+    if sum(coefs[0:3]) == -(2**A_FRAC):
+        x, duty = windup_stimulus(coefs)
+        faults = windup_faults(x, duty, *WINDUP_DUTY)
+        if faults:
+            sys.exit(f"{name}_windup: model breaks the anti-windup rule, first at sample {faults[0][0]}: {faults[0][1]}")
+        print(f"{name}_windup: {len(x)} samples, duty {duty.min():.0f} to {duty.max():.0f}")
+        runs.append((f"{name}_windup", x, duty, *WINDUP_DUTY, 0))
     return runs
 
 

@@ -98,24 +98,90 @@ module tb_comp;
   int         cov_sat_hi;
   int         cov_wait_promote;
   int         cov_wait_stale;
+  int         cov_hold;
+  int         cov_windup_steps;
+
+  // ANTI-WINDUP CHECK
+  // Same rule as the vector generator, applied to the duty of the design.
+  localparam int unsigned WINDUP_SETTLE = 100;
+  localparam int unsigned KICK_TOL = 1;
+  int   aw_zeros;
+  logic aw_armed;
+  int   aw_level;
+  int   aw_exc_level;
+  int   aw_exc_first;
+  logic aw_exc_pure;
+  logic aw_exc_clamped;
+  int   aw_prev_x;
+  int   aw_prev_duty;
 
   function automatic void fail(input string msg);
     if (errors < 20) $display("ERROR cycle %0d: %s", cycle, msg);
     errors++;
   endfunction
 
+  function automatic void windup_reset();
+    aw_zeros = 0;
+    aw_armed = 1'b0;
+    aw_exc_pure = 1'b0;
+    aw_exc_clamped = 1'b0;
+    aw_prev_x = 0;
+    aw_prev_duty = 0;
+  endfunction
+
+  // Once at the limit of a constant error step the duty stays there, and after a step
+  // that kept it at the limit throughout, zero error brings back the level before the step.
+  function automatic void windup_check(input int x, input int d, input int lo, input int hi);
+    int limit;
+    if (!aw_armed) begin
+      aw_zeros = (x == 0) ? aw_zeros + 1 : 0;
+      aw_armed = (aw_zeros >= WINDUP_SETTLE);
+      aw_level = d;
+    end else if (x != 0) begin
+      limit = (x < 0) ? lo : hi;
+      if (aw_prev_x == 0) begin
+        aw_exc_level = aw_level;
+        aw_exc_first = x;
+        aw_exc_pure = 1'b1;
+        aw_exc_clamped = 1'b1;
+        cov_windup_steps++;
+      end
+      aw_exc_pure = aw_exc_pure && (x == aw_exc_first);
+      aw_exc_clamped = aw_exc_clamped && aw_exc_pure && (d == limit);
+      if (aw_exc_pure && aw_prev_x == x && aw_prev_duty == limit && d != limit)
+        fail($sformatf("duty leaves the limit %0d to %0d at a constant error %0d", limit, d, x));
+    end else begin
+      aw_level = d;
+      if (aw_exc_clamped && (d > aw_exc_level + int'(KICK_TOL) || d < aw_exc_level - int'(KICK_TOL)))
+        fail($sformatf("duty %0d after a clamped step, level before it %0d", d, aw_exc_level));
+    end
+    aw_prev_x = x;
+    aw_prev_duty = d;
+  endfunction
+
   function automatic longint model_step(input coef_bank_t b, input longint x, input longint lo,
                                         input longint hi);
     longint acc;
+    longint r;
     longint y;
+    longint push;
     acc = (longint'(b.b0) * x + longint'(b.b1) * m_x1 + longint'(b.b2) * m_x2 +
            longint'(b.b3) * m_x3) * (64'sd1 <<< COEF_A_FRAC);
     acc = acc - (longint'(b.a1) * m_y1 + longint'(b.a2) * m_y2 + longint'(b.a3) * m_y3);
     acc = acc + m_resid;
-    y = (acc + (64'sd1 <<< (COEF_A_FRAC - 1))) >>> COEF_A_FRAC;
-    m_resid = acc - (y <<< COEF_A_FRAC);
+    r = (acc + (64'sd1 <<< (COEF_A_FRAC - 1))) >>> COEF_A_FRAC;
+    y = r;
     if (y < lo) y = lo;
     else if (y > hi) y = hi;
+
+    // a clamped sample pushing further into its limit leaves the state alone
+    push = longint'(b.b0) * x;
+    if ((r < lo && push < 0) || (r > hi && push > 0)) begin
+      cov_hold++;
+      return y;
+    end
+
+    m_resid = acc - (r <<< COEF_A_FRAC);
     m_y3 = m_y2;
     m_y2 = m_y1;
     m_y1 = y;
@@ -180,6 +246,10 @@ module tb_comp;
         if (lat < lat_min_all) lat_min_all = lat;
         if (lat > DUTY_LAT_MAX) fail($sformatf("latency %0d edges", lat));
         if (m_proc_idx >= 0 && run >= 0) begin
+          if (run_name[run].len() > 7 && run_name[run].substr(
+                  run_name[run].len() - 7, run_name[run].len() - 1
+              ) == "_windup")
+            windup_check(m_proc_x, int'(duty), run_duty_min[run], run_duty_max[run]);
           diff = real'(duty) - vec_y[m_proc_idx];
           if (diff < 0.0) diff = -diff;
           if (diff > run_err_max) begin
@@ -362,6 +432,7 @@ module tb_comp;
     cfg.duty_min = duty_t'(run_duty_min[run]);
     cfg.duty_max = duty_t'(run_duty_max[run]);
     clear_pulse(CLEAR_CYCLES);
+    windup_reset();
     run_err_max = 0.0;
     run_err_idx = 0;
     for (int i = 0; i < run_count[run]; i++) begin
@@ -515,6 +586,8 @@ module tb_comp;
     cov_sat_hi = 0;
     cov_wait_promote = 0;
     cov_wait_stale = 0;
+    cov_hold = 0;
+    cov_windup_steps = 0;
     outputs_expected_idx = -1;
     m_clear_prev = 1'b0;
     m_lim_lo_prev = '0;
@@ -547,6 +620,9 @@ module tb_comp;
     $display("latency, capture to duty latch: min %0d, max %0d edges", lat_min_all, lat_max_all);
     $display("coverage: switch %0d, switch at hold %0d, clear in flight %0d, limits %0d %0d",
              cov_same_cycle_switch, cov_hold_switch, cov_clear_in_flight, cov_sat_lo, cov_sat_hi);
+    $display("anti-windup: %0d held samples, %0d error steps checked", cov_hold, cov_windup_steps);
+    if (cov_hold == 0) fail("no held sample");
+    if (cov_windup_steps == 0) fail("no windup run");
     if (cov_clear_in_flight == 0) fail("no clear with a sample in flight");
     if (cov_sat_lo == 0 || cov_sat_hi == 0) fail("limits never reached");
     if (cov_wait_promote == 0) fail("no waiting sample");

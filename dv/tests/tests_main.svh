@@ -937,6 +937,106 @@ task automatic test_main_prebias();
   prebias_run(0.95, 4, 1.0);
 endtask
 
+// REFERENCE STEP INTO THE LOWER DUTY LIMIT
+// The fastest slew drops the reference by 50 mV within a few error samples, which clamps
+// the duty at DUTY_MIN under load. The duty must not climb above its level before the step
+// while every error sample since the step is negative, and the output must neither trip
+// OVP nor leave the band after the recovery.
+task automatic test_main_loop_release();
+  bit ok;
+  logic [31:0] data;
+  int duty_before;
+  int duty_low;
+  int duty_high_neg;
+  int step_edge;
+  int last_out;
+  int clamped;
+  bit error_negative;
+  real v_max;
+  localparam int TARGET_BEFORE = 1600;  // 800 mV
+  localparam int TARGET_AFTER = 1500;  // 750 mV
+  localparam int SLEW_FASTEST = 424;
+  localparam real BAND_MV = 10.0;
+  localparam int WATCH_CYCLES = 60 * 425;
+  localparam int SETTLED_CYCLES = 40 * 425;
+
+  load_set(5.0 * NUM_PHASES);
+  stats_clear();
+  bring_up(40, 400_000, ok);
+  if (!ok) return;
+  wait_us(30.0);
+  regulation_check(800.0, BAND_MV, 10 * 425, "regulation at 800 mV before the step");
+
+  // duty before the step
+  duty_before = 0;
+  for (int i = 0; i < 20 * 425; i++) begin
+    @(posedge clk);
+    if (dut.u_comp.o_duty_valid && int'(dut.u_comp.o_duty) > duty_before)
+      duty_before = int'(dut.u_comp.o_duty);
+  end
+
+  // step
+  wr("VID_SLEW", SLEW_FASTEST);
+  wr("VID_TARGET", TARGET_AFTER);
+  step_edge = int'(cycle);
+  last_out = step_edge;
+  v_max = vout;
+  duty_low = 1 << 30;
+  duty_high_neg = 0;
+  clamped = 0;
+  error_negative = 1'b1;
+  for (int i = 0; i < WATCH_CYCLES; i++) begin
+    @(posedge clk);
+    if (vout > v_max) v_max = vout;
+    if (vout * 1000.0 < TARGET_AFTER * 0.5 - BAND_MV || vout * 1000.0 > TARGET_AFTER * 0.5 + BAND_MV)
+      last_out = int'(cycle);
+    if (eadc_valid === 1'b1 && i > 200 && int'(eadc_data) >= 0) error_negative = 1'b0;
+    if (dut.u_comp.o_duty_valid) begin
+      if (int'(dut.u_comp.o_duty) < duty_low) duty_low = int'(dut.u_comp.o_duty);
+      if (dut.u_comp.o_duty == dut.u_comp.i_cfg.duty_min) clamped++;
+      if (error_negative && int'(dut.u_comp.o_duty) > duty_high_neg)
+        duty_high_neg = int'(dut.u_comp.o_duty);
+    end
+    if (fault === 1'b1) break;
+  end
+  tb_info($sformatf(
+          "reference step %0d to %0d mV: duty before %0d, lowest %0d, %0d outputs at DUTY_MIN, highest while the error stayed negative %0d",
+          TARGET_BEFORE / 2,
+          TARGET_AFTER / 2,
+          duty_before,
+          duty_low,
+          clamped,
+          duty_high_neg
+          ));
+  tb_info($sformatf(
+          "reference step: highest output %.1f mV, last outside %.0f +/- %.0f mV after %.2f us",
+          v_max * 1000.0,
+          TARGET_AFTER * 0.5,
+          BAND_MV,
+          real'(last_out - step_edge) / 425.0
+          ));
+  rd("STATUS", data);
+  if (fault === 1'b1 || data[STATUS_FAULT]) begin
+    rd("FAULT_LOG", data);
+    tb_error($sformatf("fault after the reference step, FAULT_LOG %h", data));
+    return;
+  end
+  if (clamped == 0) tb_error("reference step did not reach DUTY_MIN");
+  if (duty_high_neg > duty_before)
+    tb_error($sformatf(
+             "duty rose to %0d, above %0d before the step, while the error stayed negative",
+             duty_high_neg,
+             duty_before
+             ));
+  if (last_out - step_edge > WATCH_CYCLES - SETTLED_CYCLES)
+    tb_error($sformatf(
+             "output not back within %.0f mV %.0f us after the step",
+             BAND_MV,
+             real'(WATCH_CYCLES - SETTLED_CYCLES) / 425.0
+             ));
+  regulation_check(750.0, BAND_MV, 10 * 425, "regulation at 750 mV after the step");
+endtask
+
 // DISPATCH
 task automatic run_main_test(input string name, output bit found);
   found = 1;
@@ -952,6 +1052,7 @@ task automatic run_main_test(input string name, output bit found);
     "main_dvfs_race": test_main_dvfs_race();
     "main_dvfs_softstart": test_main_dvfs_softstart();
     "main_prebias": test_main_prebias();
+    "main_loop_release": test_main_loop_release();
     default: found = 0;
   endcase
 endtask

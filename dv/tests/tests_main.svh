@@ -937,35 +937,25 @@ task automatic test_main_prebias();
   prebias_run(0.95, 4, 1.0);
 endtask
 
-// REFERENCE STEP INTO THE LOWER DUTY LIMIT
-// The fastest slew drops the reference by 50 mV within a few error samples, which clamps
-// the duty at DUTY_MIN under load. The duty must not climb above its level before the step
-// while every error sample since the step is negative, and the output must neither trip
-// OVP nor leave the band after the recovery.
-task automatic test_main_loop_release();
-  bit ok;
+// REFERENCE STEPS INTO THE LOWER DUTY LIMIT
+// The fastest slew drops the reference within a few error samples, which clamps the duty at
+// DUTY_MIN under load. The duty must not climb above its level before the step while every
+// error sample since the step is negative, and the output must neither trip OVP nor stay
+// outside the band.
+localparam int LOOP_STEP_WATCH = 60 * 425;
+localparam int LOOP_STEP_SETTLED = 40 * 425;
+localparam real LOOP_STEP_BAND_MV = 10.0;
+
+task automatic loop_step(input int target, output int clamped, output bit ok);
   logic [31:0] data;
   int duty_before;
   int duty_low;
   int duty_high_neg;
   int step_edge;
   int last_out;
-  int clamped;
+  int from_mv;
   bit error_negative;
   real v_max;
-  localparam int TARGET_BEFORE = 1600;  // 800 mV
-  localparam int TARGET_AFTER = 1500;  // 750 mV
-  localparam int SLEW_FASTEST = 424;
-  localparam real BAND_MV = 10.0;
-  localparam int WATCH_CYCLES = 60 * 425;
-  localparam int SETTLED_CYCLES = 40 * 425;
-
-  load_set(5.0 * NUM_PHASES);
-  stats_clear();
-  bring_up(40, 400_000, ok);
-  if (!ok) return;
-  wait_us(30.0);
-  regulation_check(800.0, BAND_MV, 10 * 425, "regulation at 800 mV before the step");
 
   // duty before the step
   duty_before = 0;
@@ -974,10 +964,11 @@ task automatic test_main_loop_release();
     if (dut.u_comp.o_duty_valid && int'(dut.u_comp.o_duty) > duty_before)
       duty_before = int'(dut.u_comp.o_duty);
   end
+  rd("VID_TARGET", data);
+  from_mv = int'(data[11:0]) / 2;
 
   // step
-  wr("VID_SLEW", SLEW_FASTEST);
-  wr("VID_TARGET", TARGET_AFTER);
+  wr("VID_TARGET", target);
   step_edge = int'(cycle);
   last_out = step_edge;
   v_max = vout;
@@ -985,10 +976,11 @@ task automatic test_main_loop_release();
   duty_high_neg = 0;
   clamped = 0;
   error_negative = 1'b1;
-  for (int i = 0; i < WATCH_CYCLES; i++) begin
+  for (int i = 0; i < LOOP_STEP_WATCH; i++) begin
     @(posedge clk);
     if (vout > v_max) v_max = vout;
-    if (vout * 1000.0 < TARGET_AFTER * 0.5 - BAND_MV || vout * 1000.0 > TARGET_AFTER * 0.5 + BAND_MV)
+    if (vout * 1000.0 < target * 0.5 - LOOP_STEP_BAND_MV ||
+        vout * 1000.0 > target * 0.5 + LOOP_STEP_BAND_MV)
       last_out = int'(cycle);
     if (eadc_valid === 1'b1 && i > 200 && int'(eadc_data) >= 0) error_negative = 1'b0;
     if (dut.u_comp.o_duty_valid) begin
@@ -1001,40 +993,66 @@ task automatic test_main_loop_release();
   end
   tb_info($sformatf(
           "reference step %0d to %0d mV: duty before %0d, lowest %0d, %0d outputs at DUTY_MIN, highest while the error stayed negative %0d",
-          TARGET_BEFORE / 2,
-          TARGET_AFTER / 2,
+          from_mv,
+          target / 2,
           duty_before,
           duty_low,
           clamped,
           duty_high_neg
           ));
   tb_info($sformatf(
-          "reference step: highest output %.1f mV, last outside %.0f +/- %.0f mV after %.2f us",
+          "reference step to %0d mV: highest output %.1f mV, last outside %.1f +/- %.0f mV after %.2f us",
+          target / 2,
           v_max * 1000.0,
-          TARGET_AFTER * 0.5,
-          BAND_MV,
+          target * 0.5,
+          LOOP_STEP_BAND_MV,
           real'(last_out - step_edge) / 425.0
           ));
+  ok = 1'b0;
   rd("STATUS", data);
   if (fault === 1'b1 || data[STATUS_FAULT]) begin
     rd("FAULT_LOG", data);
-    tb_error($sformatf("fault after the reference step, FAULT_LOG %h", data));
+    tb_error($sformatf("fault after the reference step to %0d mV, FAULT_LOG %h", target / 2, data));
     return;
   end
-  if (clamped == 0) tb_error("reference step did not reach DUTY_MIN");
+  ok = 1'b1;
   if (duty_high_neg > duty_before)
     tb_error($sformatf(
              "duty rose to %0d, above %0d before the step, while the error stayed negative",
              duty_high_neg,
              duty_before
              ));
-  if (last_out - step_edge > WATCH_CYCLES - SETTLED_CYCLES)
+  if (last_out - step_edge > LOOP_STEP_WATCH - LOOP_STEP_SETTLED)
     tb_error($sformatf(
-             "output not back within %.0f mV %.0f us after the step",
-             BAND_MV,
-             real'(WATCH_CYCLES - SETTLED_CYCLES) / 425.0
+             "output not back within %.0f mV of %.1f mV %.0f us after the step",
+             LOOP_STEP_BAND_MV,
+             target * 0.5,
+             real'(LOOP_STEP_WATCH - LOOP_STEP_SETTLED) / 425.0
              ));
-  regulation_check(750.0, BAND_MV, 10 * 425, "regulation at 750 mV after the step");
+  regulation_check(target * 0.5, LOOP_STEP_BAND_MV, 10 * 425, $sformatf(
+                   "regulation at %0d mV after the step", target / 2));
+endtask
+
+// The 50 mV step clamps on the large build. The smaller build's gain needs the 100 mV step.
+task automatic test_main_loop_release();
+  bit ok;
+  int clamped_50;
+  int clamped_100;
+  localparam int SLEW_FASTEST = 424;
+
+  load_set(5.0 * NUM_PHASES);
+  stats_clear();
+  bring_up(40, 400_000, ok);
+  if (!ok) return;
+  wait_us(30.0);
+  regulation_check(800.0, LOOP_STEP_BAND_MV, 10 * 425, "regulation at 800 mV before the steps");
+  wr("VID_SLEW", SLEW_FASTEST);
+  loop_step(1500, clamped_50, ok);
+  if (!ok) return;
+  loop_step(1300, clamped_100, ok);
+  if (!ok) return;
+  if (NUM_PHASES == 12 && clamped_50 == 0) tb_error("the 50 mV step did not reach DUTY_MIN");
+  if (clamped_50 + clamped_100 == 0) tb_error("no reference step reached DUTY_MIN");
 endtask
 
 // DISPATCH

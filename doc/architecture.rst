@@ -378,9 +378,16 @@ is still negative.
 
 While the hold lasts, the duty is ``sat(b0 * x[n] + P)``, where ``P`` is the
 frozen history sum, which is also the output at zero error. With ``b0 > 0`` a
-negative error therefore keeps the duty below ``P``, and the duty moves back
-towards ``P`` as the error returns, with no stored kick when the output leaves
-the limit.
+constant or growing negative error therefore keeps the duty at or below ``P``,
+and an error that steps back to zero returns the duty to ``P`` with no stored
+kick.
+
+The first sample that is not held meets the error history from before the
+clamp, so the filter sees the error step from that history to its present
+value and acts on the rest of the recovery as a linear filter. With a strong
+derivative term (the ``main_comp`` banks) an error that returns quickly lifts
+the duty above ``P`` while it is still negative. ``main_loop_release`` measures
+this on both builds.
 
 Setpoint and soft start
 ~~~~~~~~~~~~~~~~~~~~~~~

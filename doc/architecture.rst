@@ -268,9 +268,11 @@ The count changes only at a commit, by ``PHASE_CNT`` or by the auto mode, and
 active phases are always ``0..N-1``.
 
 - A dropped phase finishes the pulse whose leading edge belongs to the old
-  period, then stays tri-stated.
+  period, then stays tri-stated. Its low side turns off at ``S + 16*P`` of that
+  pulse, where its next leading edge would have been.
 - An added phase starts from tri-state at its new offset in the first period
-  after the commit.
+  after the commit. Its low side is already off, so its first leading edge
+  makes no low-side transition at the pin.
 - Every new leading edge sits exactly on its new offset. The previous pulse's
   high-side turn-off is clamped by the ``S'`` term above.
 - Every active phase gets exactly one pulse per master period while the

@@ -121,18 +121,12 @@ module tvr_dpwm
     gen_cfg.de_thr    = i_cfg.de_thr;
   end
 
+  // An entry is read only by pulses of its own generation, armed after it is written.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int g = 0; g < NUM_GEN; g++) begin
-        bank_r[g]     <= '0;
-        ton_hold_r[g] <= '0;
-      end
-    end else begin
-      bank_r[arm_gen] <= gen_cfg;
-      for (int g = 0; g < NUM_GEN; g++) begin
-        if (ton_live[g]) begin
-          ton_hold_r[g] <= ton_raw_r;
-        end
+    bank_r[arm_gen] <= gen_cfg;
+    for (int g = 0; g < NUM_GEN; g++) begin
+      if (ton_live[g]) begin
+        ton_hold_r[g] <= ton_raw_r;
       end
     end
   end
@@ -195,78 +189,55 @@ module tvr_dpwm
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gen1_r        <= '0;
-      dual1_r       <= 1'b0;
-      dtr1_r        <= '0;
-      p8_1_r        <= '0;
-      p16_1_r       <= '0;
-      ton_min8_1_r  <= '0;
-      ton_min16_1_r <= '0;
-      toff8_1_r     <= '0;
-      span1_r       <= '0;
-      margin_te1_r  <= '0;
-      centre_on1_r  <= '0;
-      on_lo1_r      <= '0;
-      hi_dual1_r    <= '0;
-      lo_dual1_r    <= '0;
-      gen2_r        <= '0;
-      dual2_r       <= 1'b0;
-      dtr2_r        <= '0;
-      p8_2_r        <= '0;
-      p16_2_r       <= '0;
-      toff8_2_r     <= '0;
-      margin_te2_r  <= '0;
-      centre_on2_r  <= '0;
-      on_lo2_r      <= '0;
-      on_hi2_r      <= '0;
-      hi_te2_r      <= '0;
-      lo_te2_r      <= '0;
-      hi_dual2_r    <= '0;
-      lo_dual2_r    <= '0;
-      gen3_r        <= '0;
-      terms_r       <= '0;
+      gen1_r <= '0;
+      gen2_r <= '0;
+      gen3_r <= '0;
     end else begin
-      gen1_r            <= arm_gen;
-      dual1_r           <= i_cfg.dual_edge;
-      dtr1_r            <= dt_rise_rel <<< SUB_W;
-      p8_1_r            <= period_rel <<< (SUB_W - 1);
-      p16_1_r           <= period_rel <<< SUB_W;
-      ton_min8_1_r      <= ton_min_rel <<< (SUB_W - 1);
-      ton_min16_1_r     <= ton_min_rel <<< SUB_W;
-      toff8_1_r         <= toff_rel <<< (SUB_W - 1);
-      span1_r           <= (period_rel - toff_rel) <<< SUB_W;
-      margin_te1_r      <= (dt_rise_rel - toff_rel) <<< SUB_W;
-      centre_on1_r      <= (period_rel <<< (SUB_W - 1)) - (dt_rise_rel <<< SUB_W);
-      on_lo1_r          <= (toff_rel <<< (SUB_W - 1)) - (dt_rise_rel <<< SUB_W);
-      hi_dual1_r        <= (period_rel <<< SUB_W) - (toff_rel <<< (SUB_W - 1));
-      lo_dual1_r        <= (period_rel + ton_min_rel) <<< (SUB_W - 1);
-
-      gen2_r            <= gen1_r;
-      dual2_r           <= dual1_r;
-      dtr2_r            <= dtr1_r;
-      p8_2_r            <= p8_1_r;
-      p16_2_r           <= p16_1_r;
-      toff8_2_r         <= toff8_1_r;
-      margin_te2_r      <= margin_te1_r;
-      centre_on2_r      <= centre_on1_r;
-      on_lo2_r          <= on_lo1_r;
-      on_hi2_r          <= centre_on1_r - ton_min8_1_r;
-      hi_te2_r          <= dtr1_r + span1_r;
-      lo_te2_r          <= dtr1_r + ((ton_min16_1_r < span1_r) ? ton_min16_1_r : span1_r);
-      hi_dual2_r        <= hi_dual1_r;
-      lo_dual2_r        <= (lo_dual1_r < hi_dual1_r) ? lo_dual1_r : hi_dual1_r;
-
-      gen3_r            <= gen2_r;
-      terms_r.dual_edge <= dual2_r;
-      terms_r.x_base    <= dual2_r ? p8_2_r : dtr2_r;
-      terms_r.lo        <= dual2_r ? lo_dual2_r : lo_te2_r;
-      terms_r.hi        <= dual2_r ? hi_dual2_r : hi_te2_r;
-      terms_r.fixed     <= dual2_r ? centre_on2_r : dtr2_r;
-      terms_r.on_lo     <= on_lo2_r;
-      terms_r.on_hi     <= (on_hi2_r > on_lo2_r) ? on_hi2_r : on_lo2_r;
-      terms_r.tail      <= p16_2_r;
-      terms_r.margin    <= dual2_r ? -toff8_2_r : margin_te2_r;
+      gen1_r <= arm_gen;
+      gen2_r <= gen1_r;
+      gen3_r <= gen2_r;
     end
+  end
+
+  // The terms are read only at an arming, after their generation tag has changed.
+  always_ff @(posedge i_clk) begin
+    dual1_r           <= i_cfg.dual_edge;
+    dtr1_r            <= dt_rise_rel <<< SUB_W;
+    p8_1_r            <= period_rel <<< (SUB_W - 1);
+    p16_1_r           <= period_rel <<< SUB_W;
+    ton_min8_1_r      <= ton_min_rel <<< (SUB_W - 1);
+    ton_min16_1_r     <= ton_min_rel <<< SUB_W;
+    toff8_1_r         <= toff_rel <<< (SUB_W - 1);
+    span1_r           <= (period_rel - toff_rel) <<< SUB_W;
+    margin_te1_r      <= (dt_rise_rel - toff_rel) <<< SUB_W;
+    centre_on1_r      <= (period_rel <<< (SUB_W - 1)) - (dt_rise_rel <<< SUB_W);
+    on_lo1_r          <= (toff_rel <<< (SUB_W - 1)) - (dt_rise_rel <<< SUB_W);
+    hi_dual1_r        <= (period_rel <<< SUB_W) - (toff_rel <<< (SUB_W - 1));
+    lo_dual1_r        <= (period_rel + ton_min_rel) <<< (SUB_W - 1);
+
+    dual2_r           <= dual1_r;
+    dtr2_r            <= dtr1_r;
+    p8_2_r            <= p8_1_r;
+    p16_2_r           <= p16_1_r;
+    toff8_2_r         <= toff8_1_r;
+    margin_te2_r      <= margin_te1_r;
+    centre_on2_r      <= centre_on1_r;
+    on_lo2_r          <= on_lo1_r;
+    on_hi2_r          <= centre_on1_r - ton_min8_1_r;
+    hi_te2_r          <= dtr1_r + span1_r;
+    lo_te2_r          <= dtr1_r + ((ton_min16_1_r < span1_r) ? ton_min16_1_r : span1_r);
+    hi_dual2_r        <= hi_dual1_r;
+    lo_dual2_r        <= (lo_dual1_r < hi_dual1_r) ? lo_dual1_r : hi_dual1_r;
+
+    terms_r.dual_edge <= dual2_r;
+    terms_r.x_base    <= dual2_r ? p8_2_r : dtr2_r;
+    terms_r.lo        <= dual2_r ? lo_dual2_r : lo_te2_r;
+    terms_r.hi        <= dual2_r ? hi_dual2_r : hi_te2_r;
+    terms_r.fixed     <= dual2_r ? centre_on2_r : dtr2_r;
+    terms_r.on_lo     <= on_lo2_r;
+    terms_r.on_hi     <= (on_hi2_r > on_lo2_r) ? on_hi2_r : on_lo2_r;
+    terms_r.tail      <= p16_2_r;
+    terms_r.margin    <= dual2_r ? -toff8_2_r : margin_te2_r;
   end
 
   assign terms     = terms_r;

@@ -146,46 +146,50 @@ module tvr_dpwm_edge
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gen_seen_r      <= '0;
-      arm_valid_r     <= 1'b0;
-      arm_new_r       <= 1'b0;
-      arm_active_r    <= 1'b0;
-      arm_start_r     <= '0;
-      arm_trim_r      <= '0;
-      arm_gen_r       <= '0;
-      arm_ready_r     <= 1'b0;
-      succ_dist_r     <= '0;
-      succ_bound_r    <= '0;
-      latest_base_r   <= '0;
-      latest_margin_r <= '0;
-      latest_r        <= 1'b0;
-      told_r          <= 1'b1;
+      gen_seen_r   <= '0;
+      arm_valid_r  <= 1'b0;
+      arm_new_r    <= 1'b0;
+      arm_active_r <= 1'b0;
+      arm_gen_r    <= '0;
+      arm_ready_r  <= 1'b0;
+      latest_r     <= 1'b0;
+      told_r       <= 1'b1;
     end else begin
       arm_new_r <= capture;
       if (capture) begin
         gen_seen_r   <= i_terms_gen;
         arm_valid_r  <= 1'b1;
         arm_active_r <= i_active;
-        arm_start_r  <= i_arm_t0[SUCC_W-1:0] + (i_active ? start_t'(i_offset) : '0);
-        arm_trim_r   <= i_active ? i_trim : '0;
         arm_gen_r    <= i_terms_gen;
       end else if (dispatch) begin
         arm_valid_r <= 1'b0;
         arm_ready_r <= 1'b0;
         told_r      <= 1'b1;
         if (arm_active_r) begin
-          latest_r        <= target;
-          told_r          <= 1'b0;
-          latest_base_r   <= {arm_start_r[SUCC_W-1:POS_W], pos_t'(0)};
-          latest_margin_r <= i_terms.margin;
+          latest_r <= target;
+          told_r   <= 1'b0;
         end
       end
-
       if (arm_new_r) begin
-        arm_ready_r  <= 1'b1;
-        succ_dist_r  <= (|succ_diff[SUCC_W-1-:2]) ? DIST_MAX : dist_t'(succ_diff >> POS_W);
-        succ_bound_r <= (succ_bound > BOUND_W'(REL_MAX)) ? REL_MAX : rel_t'(succ_bound);
+        arm_ready_r <= 1'b1;
       end
+    end
+  end
+
+  // Start, trim and the successor bound are read only between capture and dispatch, and
+  // the latest start only after a dispatch, so they need no reset.
+  always_ff @(posedge i_clk) begin
+    if (capture) begin
+      arm_start_r <= i_arm_t0[SUCC_W-1:0] + (i_active ? start_t'(i_offset) : '0);
+      arm_trim_r  <= i_active ? i_trim : '0;
+    end
+    if (dispatch && arm_active_r) begin
+      latest_base_r   <= {arm_start_r[SUCC_W-1:POS_W], pos_t'(0)};
+      latest_margin_r <= i_terms.margin;
+    end
+    if (arm_new_r) begin
+      succ_dist_r  <= (|succ_diff[SUCC_W-1-:2]) ? DIST_MAX : dist_t'(succ_diff >> POS_W);
+      succ_bound_r <= (succ_bound > BOUND_W'(REL_MAX)) ? REL_MAX : rel_t'(succ_bound);
     end
   end
 
@@ -266,17 +270,24 @@ module tvr_dpwm_edge
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       iso_valid_r <= '0;
-      iso_pre_r   <= '0;
       isample_r   <= 1'b0;
     end else begin
       isample_r <= |iso_fire;
       for (int t = 0; t < NUM_TIMERS; t++) begin
         if (iso_load[t]) begin
           iso_valid_r[t] <= 1'b1;
-          iso_pre_r[t]   <= iso_time[SUCC_W-1:POS_W] - iso_t'(1);
         end else if (iso_fire[t]) begin
           iso_valid_r[t] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // request times, read only while their timer is valid
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_TIMERS; t++) begin
+      if (iso_load[t]) begin
+        iso_pre_r[t] <= iso_time[SUCC_W-1:POS_W] - iso_t'(1);
       end
     end
   end

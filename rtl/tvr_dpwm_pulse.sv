@@ -208,27 +208,59 @@ module tvr_dpwm_pulse
   assign done = ready && start_done_r && hs_off_done_r && ls_on_done_r && succ_known_r &&
       (succ_active_r || tail_done_r);
 
+  // EDGE TIMES
+  // Loaded at arming and read only while the engine is busy, so they need no reset.
+  always_ff @(posedge i_clk) begin
+    if (dual) begin
+      x_r    <= x_base_r + rel_t'(ton_half) + rel_t'(carry_off);
+      x_on_r <= fixed_r + ~rel_t'(ton_half) + rel_t'(!carry_on);
+    end else begin
+      x_r <= x_base_r + rel_t'(ton_sel);
+    end
+
+    if (i_arm) begin
+      start_pos_r <= i_arm_edges.start_pos;
+      trim_lsb_r  <= i_arm_edges.trim_lsb;
+      dist_r      <= i_arm_dist;
+      x_base_r    <= i_arm_edges.x_base;
+      lo_r        <= i_arm_edges.lo;
+      hi_r        <= i_arm_edges.hi;
+      fixed_r     <= i_arm_edges.fixed;
+      on_lo_r     <= i_arm_edges.on_lo;
+      on_hi_r     <= i_arm_edges.on_hi;
+      tail_r      <= i_arm_edges.tail;
+    end else begin
+      if (dist_r != DIST_MAX) begin
+        dist_r <= dist_r + dist_t'(1);
+      end
+      // next pulse of this phase: its start bounds this trailing edge
+      if (i_succ_set) begin
+        succ_dist_r <= i_succ_dist;
+        if (i_succ_active && (i_succ_bound < hi_r)) begin
+          hi_r <= i_succ_bound;
+        end
+        if (i_succ_active && (i_succ_bound < lo_r)) begin
+          lo_r <= i_succ_bound;
+        end
+      end
+      if (lead_fire) begin
+        hs_on_pos_r <= hs_sum[POS_W-1:0];
+      end
+      if (hs_off_fire) begin
+        ls_on_pos_r <= ls_sum[POS_W-1:0];
+      end
+    end
+  end
+
+  // PROGRESS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r        <= 1'b0;
       fresh_r       <= 1'b0;
       gen_r         <= '0;
-      start_pos_r   <= '0;
-      trim_lsb_r    <= 1'b0;
-      dist_r        <= '0;
-      x_base_r      <= '0;
-      lo_r          <= '0;
-      hi_r          <= '0;
-      fixed_r       <= '0;
-      on_lo_r       <= '0;
-      on_hi_r       <= '0;
-      tail_r        <= '0;
-      x_r           <= '0;
-      x_on_r        <= '0;
       succ_known_r  <= 1'b0;
       succ_active_r <= 1'b0;
       succ_dual_r   <= 1'b0;
-      succ_dist_r   <= '0;
       start_done_r  <= 1'b0;
       lead_done_r   <= 1'b0;
       hs_on_done_r  <= 1'b0;
@@ -237,37 +269,13 @@ module tvr_dpwm_pulse
       tail_done_r   <= 1'b0;
       hs_on_pend_r  <= 1'b0;
       hs_on_wait_r  <= '0;
-      hs_on_pos_r   <= '0;
       ls_on_pend_r  <= 1'b0;
       ls_on_wait_r  <= '0;
-      ls_on_pos_r   <= '0;
     end else begin
-      // newest on-time, one add per moving edge
       fresh_r <= i_arm;
-      if (dual) begin
-        x_r    <= x_base_r + rel_t'(ton_half) + rel_t'(carry_off);
-        x_on_r <= fixed_r + ~rel_t'(ton_half) + rel_t'(!carry_on);
-      end else begin
-        x_r <= x_base_r + rel_t'(ton_sel);
-      end
-
-      if (dist_r != DIST_MAX) begin
-        dist_r <= dist_r + dist_t'(1);
-      end
-
       if (i_arm) begin
         busy_r        <= 1'b1;
         gen_r         <= i_arm_gen;
-        start_pos_r   <= i_arm_edges.start_pos;
-        trim_lsb_r    <= i_arm_edges.trim_lsb;
-        dist_r        <= i_arm_dist;
-        x_base_r      <= i_arm_edges.x_base;
-        lo_r          <= i_arm_edges.lo;
-        hi_r          <= i_arm_edges.hi;
-        fixed_r       <= i_arm_edges.fixed;
-        on_lo_r       <= i_arm_edges.on_lo;
-        on_hi_r       <= i_arm_edges.on_hi;
-        tail_r        <= i_arm_edges.tail;
         succ_known_r  <= 1'b0;
         succ_active_r <= 1'b0;
         succ_dual_r   <= 1'b0;
@@ -280,18 +288,10 @@ module tvr_dpwm_pulse
         hs_on_pend_r  <= 1'b0;
         ls_on_pend_r  <= 1'b0;
       end else begin
-        // next pulse of this phase: its start bounds this trailing edge
         if (i_succ_set) begin
           succ_known_r  <= 1'b1;
           succ_active_r <= i_succ_active;
           succ_dual_r   <= i_succ_dual;
-          succ_dist_r   <= i_succ_dist;
-          if (i_succ_active && (i_succ_bound < hi_r)) begin
-            hi_r <= i_succ_bound;
-          end
-          if (i_succ_active && (i_succ_bound < lo_r)) begin
-            lo_r <= i_succ_bound;
-          end
         end
 
         if (start_fire) begin
@@ -302,7 +302,6 @@ module tvr_dpwm_pulse
           if (dual && (hs_cycles != '0)) begin
             hs_on_pend_r <= 1'b1;
             hs_on_wait_r <= hs_cycles - WAIT_W'(1);
-            hs_on_pos_r  <= hs_sum[POS_W-1:0];
           end
         end
         if (hs_on_fire) begin
@@ -317,11 +316,9 @@ module tvr_dpwm_pulse
             ls_on_done_r <= ls_on_fire || ls_on_drop;
             ls_on_pend_r <= !(ls_on_fire || ls_on_drop);
             ls_on_wait_r <= '0;
-            ls_on_pos_r  <= ls_sum[POS_W-1:0];
           end else begin
             ls_on_pend_r <= 1'b1;
             ls_on_wait_r <= ls_cycles - WAIT_W'(1);
-            ls_on_pos_r  <= ls_sum[POS_W-1:0];
           end
         end else if (ls_pend_due && (ls_on_fire || ls_on_drop)) begin
           ls_on_pend_r <= 1'b0;

@@ -24,6 +24,7 @@ module tvr_dpwm_timebase
   coarse_t cp_pre_r;
   logic    tick_r;
   logic    cp_r;
+  logic    started_r;  // first period tick seen
   gen_t    gen_r;
   time_t   arm_t0_r;
 
@@ -44,6 +45,7 @@ module tvr_dpwm_timebase
       cp_pre_r   <= FIRST_COARSE - coarse_t'(COMMIT_ADVANCE + 1);
       tick_r     <= 1'b0;
       cp_r       <= 1'b0;
+      started_r  <= 1'b0;
       gen_r      <= '0;
       arm_t0_r   <= FIRST_T0;
     end else begin
@@ -51,6 +53,7 @@ module tvr_dpwm_timebase
       now_lead_r <= now_lead_r + coarse_t'(1);
       tick_r     <= tick_nxt;
       cp_r       <= cp_nxt;
+      started_r  <= started_r || tick_r;
       tick_pre_r <= t0_coarse - coarse_t'(1);
       cp_pre_r   <= t0_coarse - coarse_t'(COMMIT_ADVANCE + 1);
 
@@ -69,7 +72,9 @@ module tvr_dpwm_timebase
 
   assign o_now          = now_r;
   assign o_now_lead     = now_lead_r;
-  assign o_commit_point = cp_r;
+  // The arming edge before period 0 is not a commit point, so period 0 runs with the reset
+  // values whatever is written in the first cycles after reset.
+  assign o_commit_point = cp_r && started_r;
   assign o_period_tick  = tick_r;
   assign o_arm_gen      = gen_r;
   assign o_arm_t0       = arm_t0_r;
@@ -79,6 +84,9 @@ module tvr_dpwm_timebase
   // every period start is announced by its commit point
   a_cp_before_tick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cp_r |-> !tick_r);
+
+  a_no_commit_before_period0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !started_r |-> !o_commit_point);
 `endif
 
 endmodule

@@ -183,6 +183,8 @@ module tb_dpwm;
   longint iso_edges[NP][$];
   longint t0_next;
   longint cp_edge;
+  // The arming edge before period 0 is no commit point.
+  localparam longint ARM_ONLY_EDGE = longint'(FIRST_START) - longint'(COMMIT_ADVANCE);
   int p_hist[16];
   int duty_hist[16];
 
@@ -550,7 +552,7 @@ module tb_dpwm;
   // STROBES
   task automatic check_strobes();
     bit exp_tick = ((n + 1) == cyc_of(t0_next));
-    bit exp_cp = ((n + 1) == cp_edge);
+    bit exp_cp = ((n + 1) == cp_edge) && (cp_edge != ARM_ONLY_EDGE);
     if (period_tick != exp_tick)
       fail($sformatf("period tick %0d, expected %0d", period_tick, exp_tick));
     if (commit_point != exp_cp)
@@ -635,7 +637,7 @@ module tb_dpwm;
   always @(negedge clk) begin
     if (edge_cnt > n) begin
       n = edge_cnt;
-      if (n == cp_edge) begin
+      if (n == cp_edge && cp_edge != ARM_ONLY_EDGE) begin
         prev = act;
         act  = pend;
         drive_settings(act);

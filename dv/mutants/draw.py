@@ -28,17 +28,17 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "old", "ne
 # builds that drive the unit. Two tests are joined by "+", and either one failing kills.
 UNIT_TESTS = {
     "adc_fe": "sys_telem+ref_latency",
-    "balance": "prot_windup+prot_fault_phase_change",
+    "balance": "sys_share",
     "comp": "comp_unit",
     "dl_cal": "prot_cal_wait+ref_edge_ol_frac",
     "dpwm": "dpwm_unit",
-    "phase_mgr": "prot_fault_phase_change+ref_edge_ol_mixed",
+    "phase_mgr": "sys_auto_ph+sys_add_drop_low",
     "protect": "prot_uvp_timing+prot_ocp_count",
     "regs": "main_reg_access+main_reg_hold",
     "setpoint": "ref_ramp+main_dvfs_race",
     "sync": "prot_ocp_cycle",
     "telemetry": "sys_telem",
-    "transient": "prot_coef_transient",
+    "transient": "prot_tr_detect+prot_coef_transient",
 }
 
 

@@ -32,10 +32,12 @@ TBS := top dpwm
 
 all: check
 
-# Everything CI runs, for both builds
+# Everything CI runs. Only the mutation rows of units with their own testbench run here,
+# because every other row rebuilds the top testbench. make mutants runs them all.
 check:
 	$(MAKE) lint elab test BUILD=large
-	$(MAKE) lint elab test formal BUILD=small
+	$(MAKE) lint elab test formal coverage BUILD=small
+	$(MAKE) mutants BUILD=small UNITS=comp,dpwm
 
 lint:
 	verilator --lint-only -Wall $(VDEFS) -f $(RTL_F) --top-module tvr_top

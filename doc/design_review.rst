@@ -43,15 +43,14 @@ assertion or run that covers the finding, or says that it has not landed.
      - Leading edges sit exactly on the new offset. The old pulse's trailing
        edge is clamped to keep the minimum off-time.
      - ``dpwm_unit`` drop and add at high duty, ``ref_period_change`` (S'
-       clamp), ``a_lead_per_period``. The add and drop matrix
-       (``sys_add_drop_*``) is a known issue and the one-pulse proof is
-       undecided.
+       clamp), ``sys_add_drop_*``, ``a_lead_per_period``, the bounded
+       one-pulse proof ``tvr_one_pulse``
    * - 5
      - A 12 to 6 drop halves the summed current, steps the load-line
        reference and trips the transient responder.
      - high
      - The total sums every built phase, and shed phases stay sampled.
-     - ``sys_drop_loadline``, a known issue (dropped phase edges)
+     - ``sys_drop_loadline``
    * - 6
      - A restart into a charged output starts the reference at 0, trips OVP
        and blanks the high sides, so every retry fails.
@@ -59,7 +58,8 @@ assertion or run that covers the finding, or says that it has not landed.
      - Soft start searches for the output level with phases tri-stated and
        ramps from it, with OVP, transient and synchronous rectification masked
        until the first step.
-     - ``main_prebias`` (known issue: reverse current), ``prot_hiccup_restart``
+     - ``main_prebias``, ``prot_hiccup_restart`` (known issue on the restart
+       duty, see the README)
    * - 7
      - A blank or fault that ends inside a scheduled pulse leaves a runt pulse.
      - medium
@@ -120,7 +120,7 @@ specification.
      - high
      - A step-up in auto mode overlaps every built phase and sets the pending
        count to ``N_PH`` at once.
-     - ``prot_auto_step``, a known issue (the rail faults before the step)
+     - ``prot_auto_step`` (known issue on the small build, see the README)
    * - 14
      - A bank switch mixes old-bank history products with a new-bank ``b0``.
      - high

@@ -53,106 +53,112 @@ faults found in review and the tests that cover them.
 ## Build and test
 
 The tools are Verilator 5.052, slang, Verible, Yosys with `read_slang`, sby,
-Python 3 with NumPy and SciPy, and for synthesis the OpenROAD flow scripts with
-the ASAP7 platform in `$FLOW_HOME`. Every target takes `BUILD=large` (default)
-or `BUILD=small`.
+`verilator_coverage`, ccache, Python 3 with NumPy and SciPy, and for synthesis
+the OpenROAD flow scripts with the ASAP7 platform in `$FLOW_HOME`. Every target
+takes `BUILD=large` (default) or `BUILD=small`.
 
 ```
-make check                  # lint, elab and test for both builds (what CI runs)
+make check                  # what CI runs: see below
 make lint BUILD=small       # Verilator -Wall, slang, Verible format check
 make elab                   # Yosys: no latch, loop, undriven or multiply driven net
 make test ONLY=comp_unit    # self-checking tests, ending in "N passed, M failed"
 make formal                 # SymbiYosys proofs on the small build
+make coverage BUILD=small   # line and branch coverage of the RTL over the passing tests
+make mutants                # every row of dv/mutants/mutants.tsv, each on a copy
 make synth                  # synthesis and slow-corner timing, outside the repository
 ```
 
+`make check` runs lint, elab and test on both builds, formal and coverage on
+the small build, and the mutation rows of the compensator and the DPWM, which
+have testbenches of their own. The other mutation rows rebuild the top
+testbench once each, so they run in `make mutants` and not in every landing.
+
 `dv/tests.list` names every test, the builds it runs on and whether it is a
-known issue. A known issue runs but does not fail `make test`. On the last run
-of `make check` from a clean clone, the large build gave 36 passed, 0 failed
-and 20 known issues, the small build 34 passed, 0 failed and 21 known issues,
-and every proof passed. The whole run took 15 minutes on 8 cores, over the
-10 minutes aimed at.
+known issue. A known issue runs but does not fail `make test`. On the last
+integration run the large build gave LARGE_TALLY and the small build
+SMALL_TALLY.
 
 ## Results
 
 Every figure below was measured on the current RTL by the make target named in
-its row. Targets are those of the requirements.
+its row, on the large build unless the row says otherwise. Targets are those of
+the requirements.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Edge placement, open loop, N = 12 at 1 MHz, lines at 40, 63 and 50.4 taps per clock | within 1 fine step | worst 0.74 fs over 1,915 edges per run | `make test` (`ref_edge_ol_*`) |
-| Edge placement with drifting lines and calibration | within 1 fine step | worst 0.76 fs over 20,352 edges | `make test` (`sys_cal_drift`, large) |
+| Edge placement, open loop, N = 12 at 1 MHz, lines at 40 taps per clock | within 1 fine step | worst 0.738 fs over 1,918 edges | `make test` (`ref_edge_ol_40`, also `_63`, `_frac`, `_mixed`) |
+| Edge matrix, N = 1, 2, 3, 4, 6, 8, 12 at 250 kHz, 1 MHz and 2 MHz, lines at 40, 63 and drifting | within 1 fine step, spacing within 1 fine step | worst 0.738, 0.497 and 0.664 fs, spacing 0.533, 0.444 and 0.615 fs | `make test` (`ref_edge_matrix_40`, `_63`, `_drift`) |
+| Minimum on and off clamps, edge across the period boundary, tap wrap | within 1 fine step | worst 0.755 and 0.713 fs | `make test` (`ref_clamps`, `ref_edge_wrap`) |
+| Dither of the high-side turn-off | average on the unrounded time | worst phase mean -0.008 taps (-0.549 without dither) | `make test` (`ref_dither`) |
+| Add and drop between every pair of counts, low and high duty | within 1 fine step, one pulse per period | worst 0.608 fs, spacing 0.533 fs, 96 adds and 96 drops per run | `make test` (`sys_add_drop_low`, `_high`) |
 | Edge placement, DPWM unit, 12 and 4 phases, 250 kHz to 2 MHz | within 1 fine step | worst 0.79 fs over 8,933 edges | `make test` (`dpwm_unit`) |
-| Duty steps across the commit window, period changes | within 1 fine step | worst 0.60 and 0.61 fs | `make test` (`ref_duty_steps`, `ref_period_change`) |
-| Compensator against SciPy `lfilter`, 100,000 samples per run | at most 2 LSB | 0.76 (PID), 1.50 (poles 0.999, 0.68, 0.68), 1.24 (close poles) | `make test` (`comp_unit`) |
-| Error-ADC valid to duty latch | at most 16 cycles | 5 to 14 edges in the unit, 4 at the top in steady state | `make test` (`comp_unit`, `ref_latency`) |
-| Fault to all gates low (UVP, OTP, OCP count) | 4 edges | 3 edges each | `make test` (`prot_*_timing`, `prot_ocp_count`) |
-| Cycle-by-cycle OCP to high side off | 3 edges | 3 edges | `make test` (`prot_ocp_cycle`) |
-| Slew at `VID_SLEW` 20 | 10 mV/us | 21.246 cycles per code, every step on the accumulator pattern | `make test` (`main_bringup`, `ref_ramp`) |
-| Regulation at 900 mV, 60 A, 12 phases | band of +/-10 mV chosen by the test | 899.22 to 899.68 mV | `make test` (`main_bringup`, large) |
-| Current sharing, +/-10% DCR and L mismatch | +/-5% within 200 us | not met, see known issues | `make test` (`sys_share`) |
+| Compensator against SciPy `lfilter`, 100,000 samples per run, PID, slow pole, close poles, Type III with an integrator at z = 1 | at most 2 LSB | worst 0.531 LSB (Type III 0.504) | `make test` (`comp_unit`) |
+| Error-ADC valid to duty latch, every used sample | at most 16 cycles | 5 to 16 edges in the unit, at most 15 at the top through 12 to 6, 6 to 12, 4 to 3, 3 to 4 changes and auto adds | `make test` (`comp_unit`, `ref_latency`) |
+| Fault to all gates low (OVP, UVP, OTP, OCP count) | 4 edges | 3 edges each | `make test` (`prot_*_timing`, `prot_ocp_count`) |
+| Cycle-by-cycle OCP to high side off | 3 edges | at most 3 edges | `make test` (`prot_ocp_cycle`) |
+| Regulation, 12 phases, 800 and 900 mV | band of +/-10 mV chosen by the test | 799.10 to 799.75 mV, 899.22 to 899.67 mV | `make test` (`main_bringup`) |
+| Load line 0.8 mOhm at 180 A | droop within one code | 291 codes against 291.8, output 753.94 to 754.75 mV against 754.50 mV, `ITOTAL` 182.36 A against 179.89 A in the plant | `make test` (`main_bringup`) |
+| Current sharing, +/-10% DCR and L mismatch, recommended balancer settings | +/-5% within 200 us | in band 18.0 us after the step (small build 41.0 us) | `make test` (`sys_share`) |
+| Load step 60 to 180 A and release, responder off and on | band of +/-10 mV chosen by the test | dip 58.5 and 59.1 mV, release overshoot 65.6 and 61.4 mV, back in 4.91 and 10.97 us | `make test` (`prot_load_step`) |
 | Interlock and dead time, output stage, all inputs free | proof | proved (abc pdr, unbounded) | `make formal` |
 | Fault drives every phase off within 4 cycles and holds | proof | proved (abc pdr, unbounded) | `make formal` |
 | Shadow commits are atomic | proof | proved (abc pdr, unbounded) | `make formal` |
-| One pulse per period through add and drop | proof | undecided, see known issues | not in `make formal` |
-| Synthesis, large build, slow corner, 425 MHz | no negative slack | 237,531 cells, setup WNS +230 ps, TNS 0 | `make synth` |
-| Synthesis, small build | | 104,657 cells, setup WNS +316 ps | `make synth BUILD=small` |
+| One pulse per period through add and drop, trailing and dual edge | proof | bounded, 180 cycles (two periods of 1,700 fs, one count change) | `make formal` |
+| RTL coverage, small build | 90% of lines and branches | COVERAGE_FIG | `make coverage BUILD=small` |
+| Mutation check, 30 drawn faults | every fault caught, at most two waived | MUTANT_FIG | `make mutants BUILD=small` |
+| Synthesis, large build, slow corner, 425 MHz | no negative slack | SYN_LARGE | `make synth` |
+| Synthesis, small build | no negative slack | SYN_SMALL | `make synth BUILD=small` |
 
 ## Known issues
 
 Each known-issue test in `dv/tests.list` runs in `make test` without failing
 it. Where a line names a test, that test shows the issue.
 
-- `sys_share`: the current-sharing target is missed. With +/-10% DCR and L
-  mismatch the phases enter the +/-5% band about 400 us after a full-load step
-  on the large build (target 200 us), and the small build faults during the
-  step.
-- `main_bringup` (large): after `wr LOADLINE 80` and a ramp to 180 A the rail
-  faults and `ITOTAL` reads 0. The small build passes the same sequence.
-- `main_prebias`, `prot_hiccup_restart`: a start into an output charged above
-  `BOOT_VID` sinks up to 6.4 A (large) and 8.6 A (small) per phase, and a
-  hiccup restart 3.3 A, against the tests' limits of 6 A and 3 A. The
-  compensator starts from a cleared history when pre-bias ends. On the small
-  build a spurious fault follows the hiccup restart.
-- `prot_ovp_timing`, `prot_aocp_timing`: after one injected -110 mV sample, or
-  after a restart by `FAULT_CLR`, every gate enable stays low for several
-  periods while the rail reports run. The cause is not found.
-- `prot_fault_softstart`: a fault latches on +110 mV samples in soft start,
-  where UVP is masked. The source is not yet identified.
-- `prot_fault_overlap`, `prot_blank`, `prot_auto_step`: with `TR_EN` set at
-  enable the rail faults before it reaches run, so the overlap, blank and
-  auto-mode step cases do not run.
-- `prot_load_step`: after a load release the output is not back within 10 mV
-  within the test's 60 us, and it faults on the large build.
-- `prot_ocp_drop`: with `PHASE_CNT` lowered while the dropped phase's
-  comparator is held, the low side stays on. The specification does not yet
-  order an OCP override against the tri-state of an inactive phase.
-- `prot_fault_log` (small): an OTP fault is logged as UVP.
-- `sys_add_drop_low`, `sys_add_drop_high`, `sys_ton_min_shed`,
-  `sys_boundary`, `sys_add_drop_cl`, `sys_drop_loadline`: the edge checker
-  finds missing or unscheduled low-side edges after count changes, and a
-  dropped phase turns its low side on again. Not yet triaged between the
-  reference model and the DPWM.
-- `ref_edge_dual` (large), `sys_cal_drift` (small), `sys_share_nobal`
-  (small): edge errors in dual-edge mode and with drifting lines on one build.
-- `main_reg_irq`: the test raises `RAMP_DONE` with a target write while the
-  rail is off. The specification now says nothing ramps and `RAMP_DONE` is not
-  raised outside soft start and run, so the test needs another interrupt
-  source.
-- The one-pulse-per-period proof is undecided: bounded runs reached depth 53
-  (about 720 needed) and abc pdr did not finish. The property runs as SVA
-  (`a_lead_per_period` in `tvr_dpwm`) in every simulation.
-- Latency rises above 16 edges (up to 28) when samples arrive closer than 17
-  cycles, which happens only when a phase-count change bunches period starts.
-- The 2 LSB compensator figure holds for varying input. With an exact
-  integrator pole the open-loop rounding error random-walks to about 3 LSB over
-  100,000 samples.
-- Dither covers the high-side turn-off only. The dual-edge turn-on is not
-  dithered.
+- `main_loop_release`: after a reference step of 50 or 100 mV clamps the duty
+  at its lower limit, the first unclamped samples meet the error history from
+  before the clamp, so the derivative term lifts the duty above its level
+  before the step (4,622 against 4,609) while the error is still negative. OVP
+  does not trip. Writing a back-calculated error into the history would remove
+  it and is not built.
+- `prot_load_step`: on the small build the release with the responder off is
+  not back within 10 mV after 60 us, because the anti-windup holds the
+  full-load history while the duty is clamped. On the large build the test
+  sees no overlap pulse with the responder on. Not yet traced.
+- `prot_hiccup_restart`, `main_prebias` (small): when the ramp reaches its
+  start level the compensator begins from a cleared history, so the duty is
+  short of what the load needs. A hiccup restart sinks 3.7 A in its first
+  20 us of run (limit 3 A), and on the small build it sags into UVP. A 0.6 V
+  start on the small build peaks at 810.4 mV. Preloading the history is not
+  built.
+- `prot_fault_softstart`: at `SS_SLEW` 10 from 0 V the minimum on-time drives
+  the output above the ramp (145 mV against 36 mV), and the rail faults. The
+  specification does not yet say whether pulses are skipped below the minimum
+  on-time.
+- `prot_auto_step` (small): in auto mode with few phases, soft start ends more
+  than 127 mV low and the recovery overshoots into OVP.
+- `ref_dither_dual`: in dual-edge mode the turn-on is not dithered and
+  averages 0.55 taps from the unrounded time.
+- UVP arms in run only once an error sample lies within `PG_WIN`. An output
+  that never reaches the window never arms UVP, and only OCP, average OCP and
+  OVP protect it.
+- At the reset widths of 128 cycles the transient responder fires hundreds of
+  times after a full-load step on 12 phases. The interface specification gives
+  recommended settings (widths of 48 cycles), which `sys_share` programs.
+- The compensator's history product (24 by 13 bits) and `b0*x` (24 by 8 bits)
+  each take one stage, wider than the 16 by 16 budget. They meet timing with
+  over 400 ps of slack at the slow corner.
+- The one-pulse-per-period proof is bounded at two periods of a quarter-size
+  period. No unbounded proof finished (abc pdr ran 14 minutes).
 - Cell counts are far above the planned 40,000 to 70,000 (large) and 25,000
-  (small). `make pnr`, hold repair and the gate-level simulation are not built,
-  and Icarus cannot read the RTL's concurrent assertions.
-- `make coverage` and `make mutants` are not built.
+  (small). A restructure of the DPWM with shared edge terms reached 174,745
+  cells (large) but was backed out before landing, because its four-entry bank
+  of per-generation settings is reused under a pulse still in flight when the
+  period shortens more than fourfold (`a_bank_free` in `ref_edge_matrix_*`).
+- MUTANT_KNOWN
+- The RTL has no cover properties for the test plan, so coverage reports
+  lines and branches only.
+- `make pnr` and the gate-level simulation are not built, and Icarus cannot
+  read the RTL's concurrent assertions.
 - The top-level testbench is compiled without C++ optimization, because
   Verilator inlines every test task into one process and an optimized build
   takes over 20 minutes.

@@ -101,16 +101,7 @@ def annotate(tokens):
         if tokens[i].text == "'" and n > 0:
             j = sig[n - 1]
             if tokens[j].text == ")":
-                start = None
-                level = 0
-                for k in range(j, -1, -1):
-                    if tokens[k].text == ")":
-                        level += 1
-                    elif tokens[k].text == "(":
-                        level -= 1
-                        if level == 0:
-                            start = k
-                            break
+                start = matching_open(tokens, j)
                 if start is not None:
                     for k in range(start, j + 1):
                         tokens[k].frozen = True
@@ -268,6 +259,19 @@ def op_invert(line):
     return None
 
 
+def matching_open(tokens, close):
+    """Index of the "(" that the ")" at index close matches, or None."""
+    level = 0
+    for k in range(close, -1, -1):
+        if tokens[k].text == ")":
+            level += 1
+        elif tokens[k].text == "(":
+            level -= 1
+            if level == 0:
+                return k
+    return None
+
+
 def operand_before(line, i):
     """Index of the first token of the operand that ends just before token i."""
     tokens = line.tokens
@@ -277,15 +281,7 @@ def operand_before(line, i):
     if k < 0:
         return None
     if tokens[k].text == ")":
-        level = 0
-        for j in range(k, -1, -1):
-            if tokens[j].text == ")":
-                level += 1
-            elif tokens[j].text == "(":
-                level -= 1
-                if level == 0:
-                    return j
-        return None
+        return matching_open(tokens, k)
     if tokens[k].kind in ("ident", "num"):
         return k
     return None

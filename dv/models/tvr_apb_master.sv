@@ -37,11 +37,14 @@ module tvr_apb_master (
   // racing the idle drive of the previous one.
   bit busy;
 
+  // Address and write data are don't-care outside a transfer, so they carry noise there.
   always @(negedge clk) begin
     if (!busy) begin
       psel = 0;
       penable = 0;
       pwrite = 0;
+      paddr = 12'($urandom);
+      pwdata = $urandom;
     end
   end
 

@@ -207,16 +207,20 @@ function automatic logic [31:0] legal_value(string name, logic [31:0] mask);
 endfunction
 
 // REGISTER TESTS
-task automatic test_main_reg_reset();
-  reg_table_build();
-  if (!$value$plusargs("APB_GAP=%d", u_apb.gap)) u_apb.gap = 0;
-  for (int k = 0; k < NUM_PHASES; k++) dl_meas_latency[k] = 128;
-  apply_reset(4);
+task automatic reset_values_check();
   foreach (reg_table[i]) begin
     reg_entry_t entry;
     entry = reg_table[i];
     expect_reg(entry.name, entry.access == ACC_WO ? 0 : entry.reset & entry.mask, '1);
   end
+endtask
+
+task automatic test_main_reg_reset();
+  reg_table_build();
+  if (!$value$plusargs("APB_GAP=%d", u_apb.gap)) u_apb.gap = 0;
+  for (int k = 0; k < NUM_PHASES; k++) dl_meas_latency[k] = 128;
+  apply_reset(4);
+  reset_values_check();
   for (int k = 0; k < MAX_PHASES; k++) begin
     rd_expect(slot(ADDR_TELEM_PH_I_BASE, k), 0, '1, 0, "reset");
     rd_expect(slot(ADDR_TELEM_PH_MIN_BASE, k), 0, '1, 0, "reset");
@@ -229,6 +233,7 @@ endtask
 task automatic test_main_reg_access();
   reg_table_build();
   u_apb.gap = 1;
+  reset_values_check();
 
   // read-write fields hold what was written and ignore the other bits
   foreach (reg_table[i]) begin

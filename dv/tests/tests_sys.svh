@@ -1207,9 +1207,17 @@ endtask
 // TELEMETRY IN CLOSED LOOP
 task automatic sys_test_telem();
   bit ok;
+  logic [31:0] data;
   logic [47:0] energy;
   logic [47:0] energy_last;
   real per_phase;
+
+  // nothing is published before the first window ends
+  sys_rd(ADDR_TELEM_IOUT, data);
+  if (data != 0) tb_error($sformatf("TELEM_IOUT 0x%08h before the first window", data));
+  sys_rd(ADDR_IRQ_STATUS, data);
+  if (data[IRQ_TELEM_DONE]) tb_error("TELEM_DONE raised before the first window");
+
   per_phase = 8.0;
   load_set(per_phase * NUM_PHASES);
   u_apb.gap = 0;

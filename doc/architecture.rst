@@ -471,8 +471,7 @@ use. Outside soft start and run it equals the active ``LOADLINE``. In soft
 start and run it moves one LSB toward ``LOADLINE`` every 64 cycles, so a
 load-line change under load moves the reference as a ramp and not as a step.
 Taken at once, ``LOADLINE`` 80 written at 60 A would drop the reference by
-about 50 mV in one cycle, which drives the compensator into its lower limit
-and the output into OVP.
+about 50 mV in one cycle and drive the compensator into its lower limit.
 
 DVFS requests and APB target writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

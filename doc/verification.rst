@@ -101,7 +101,7 @@ fault.
    * - ``tvr_adc_fe``
      - ``sys_telem``, ``ref_latency``
    * - ``tvr_balance``
-     - ``prot_windup``, ``prot_fault_phase_change``
+     - ``sys_share``
    * - ``tvr_comp``
      - ``comp_unit``
    * - ``tvr_dl_cal``
@@ -109,7 +109,7 @@ fault.
    * - DPWM
      - ``dpwm_unit``
    * - ``tvr_phase_mgr``
-     - ``prot_fault_phase_change``, ``ref_edge_ol_mixed``
+     - ``sys_auto_ph``, ``sys_add_drop_low``
    * - ``tvr_protect``
      - ``prot_uvp_timing``, ``prot_ocp_count``
    * - register block
@@ -121,7 +121,7 @@ fault.
    * - ``tvr_telemetry``
      - ``sys_telem``
    * - ``tvr_transient``
-     - ``prot_coef_transient``
+     - ``prot_tr_detect``, ``prot_coef_transient``
 
 The table has one row per fault with its id, unit, file, line, class, operator,
 test, old text, new text and waiver. It is committed before any run. Later
@@ -134,7 +134,11 @@ The run
 
 ``make mutants BUILD=small`` runs every row. ``UNITS`` and ``ONLY`` select rows
 by unit or id, so a unit's rows can join CI in the change where its own tests
-first pass.
+first pass. ``make check`` runs the rows of the compensator and the DPWM, whose
+tests have testbenches of their own. Every other row rebuilds the top
+testbench, which takes from about 1.5 minutes with ccache to 9 minutes when the
+fault changes the model's main header, so those rows run in ``make mutants``
+only.
 
 The target first builds the testbenches from an unchanged copy and runs every
 named test there. A test that fails without a fault leaves its rows not run.

@@ -48,7 +48,8 @@ parameter set.
 
 The specification is in `doc/architecture.rst` (behaviour) and
 `doc/interface.rst` (ports and registers). `doc/design_review.rst` lists the
-faults found in review and the tests that cover them.
+faults found in review and the tests that cover them, and
+`doc/verification.rst` describes the mutation check.
 
 ## Build and test
 
@@ -75,8 +76,8 @@ testbench once each, so they run in `make mutants` and not in every landing.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
 known issue. A known issue runs but does not fail `make test`. On the last
-integration run the large build gave LARGE_TALLY and the small build
-SMALL_TALLY.
+integration run the large build gave 70 passed, 0 failed and 5 known issues and the small build
+67 passed, 0 failed and 7 known issues.
 
 ## Results
 
@@ -105,8 +106,8 @@ the requirements.
 | Shadow commits are atomic | proof | proved (abc pdr, unbounded) | `make formal` |
 | One pulse per period through add and drop, trailing and dual edge | proof | bounded, 180 cycles (two periods of 1,700 fs, one count change) | `make formal` |
 | RTL coverage, small build | 90% of lines and branches | COVERAGE_FIG | `make coverage BUILD=small` |
-| Mutation check, 30 drawn faults | every fault caught, at most two waived | MUTANT_FIG | `make mutants BUILD=small` |
-| Synthesis, large build, slow corner, 425 MHz | no negative slack | SYN_LARGE | `make synth` |
+| Mutation check, 30 drawn faults | every fault caught, at most two waived | 17 of 30 rows run: 10 caught, 7 survived (M09 to M15), M18 to M30 not run | `make mutants BUILD=small` |
+| Synthesis, large build, slow corner, 425 MHz | no negative slack | 236,838 cells, setup WNS +252.7 ps, TNS 0 | `make synth` |
 | Synthesis, small build | no negative slack | SYN_SMALL | `make synth BUILD=small` |
 
 ## Known issues
@@ -154,7 +155,17 @@ it. Where a line names a test, that test shows the issue.
   cells (large) but was backed out before landing, because its four-entry bank
   of per-generation settings is reused under a pulse still in flight when the
   period shortens more than fourfold (`a_bank_free` in `ref_edge_matrix_*`).
-- MUTANT_KNOWN
+- Mutation check: of the 17 rows run by `make mutants BUILD=small`, M09 to M15
+  survived their mapped tests. They flip the reset value of the OTP episode
+  flag, of the current offsets and of two telemetry registers, invert the
+  `DUTY_OL` write enable and the pre-bias search step, and tie off the step-up
+  event. Since then the APB model drives noise on address and write data
+  between transfers, `main_reg_access` checks reset values, and `sys_telem`
+  checks that nothing is published before the first window, which aim at M10,
+  M11, M13 and M14. Those rows have not been run again, M09, M12 and M15 have no
+  test yet, and rows M18 to M30 were not run. Only the compensator and DPWM
+  rows run in `make check`, because every other row rebuilds the top
+  testbench.
 - The RTL has no cover properties for the test plan, so coverage reports
   lines and branches only.
 - `make pnr` and the gate-level simulation are not built, and Icarus cannot

@@ -108,7 +108,7 @@ the requirements.
 | RTL coverage, small build | 90% of lines and branches | COVERAGE_FIG | `make coverage BUILD=small` |
 | Mutation check, 30 drawn faults | every fault caught, at most two waived | 17 of 30 rows run: 10 caught, 7 survived (M09 to M15), M18 to M30 not run | `make mutants BUILD=small` |
 | Synthesis, large build, slow corner, 425 MHz | no negative slack | 236,838 cells, setup WNS +252.7 ps, TNS 0 | `make synth` |
-| Synthesis, small build | no negative slack | SYN_SMALL | `make synth BUILD=small` |
+| Synthesis, small build | no negative slack | 101,424 cells, setup WNS +149.3 ps, TNS 0 | `make synth BUILD=small` |
 
 ## Known issues
 
@@ -146,8 +146,9 @@ it. Where a line names a test, that test shows the issue.
   times after a full-load step on 12 phases. The interface specification gives
   recommended settings (widths of 48 cycles), which `sys_share` programs.
 - The compensator's history product (24 by 13 bits) and `b0*x` (24 by 8 bits)
-  each take one stage, wider than the 16 by 16 budget. They meet timing with
-  over 400 ps of slack at the slow corner.
+  each take one stage, wider than the 16 by 16 budget. They are the worst
+  paths of the design and meet timing with 149 ps (small build) and 253 ps
+  (large build) of slack at the slow corner.
 - The one-pulse-per-period proof is bounded at two periods of a quarter-size
   period. No unbounded proof finished (abc pdr ran 14 minutes).
 - Cell counts are far above the planned 40,000 to 70,000 (large) and 25,000

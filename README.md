@@ -73,6 +73,8 @@ make synth                  # synthesis and slow-corner timing, outside the repo
 the small build, and the mutation rows of the compensator and the DPWM, which
 have testbenches of their own. The other mutation rows rebuild the top
 testbench once each, so they run in `make mutants` and not in every landing.
+The last `.ci/run` from a clean clone took 41 minutes on 8 cores that other
+builds were sharing, over the half hour aimed at.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
 known issue. A known issue runs but does not fail `make test`. On the last
@@ -106,7 +108,7 @@ the requirements.
 | Shadow commits are atomic | proof | proved (abc pdr, unbounded) | `make formal` |
 | One pulse per period through add and drop, trailing and dual edge | proof | bounded, 180 cycles (two periods of 1,700 fs, one count change) | `make formal` |
 | RTL coverage, small build | 90% of lines and branches | lines 99.3% (2,085 of 2,100), branches 96.7% (648 of 670), after the listed exclusions | `make coverage BUILD=small` |
-| Mutation check, 30 drawn faults | every fault caught, at most two waived | 17 of 30 rows run: 10 caught, 7 survived (M09 to M15), M18 to M30 not run | `make mutants BUILD=small` |
+| Mutation check, 30 drawn faults | every fault caught, at most two waived | 20 of 30 rows run: 13 caught, 7 survived (M09 to M15), M18, M19 and M23 to M30 not run | `make mutants BUILD=small` |
 | Synthesis, large build, slow corner, 425 MHz | no negative slack | 236,838 cells, setup WNS +252.7 ps, TNS 0 | `make synth` |
 | Synthesis, small build | no negative slack | 101,424 cells, setup WNS +149.3 ps, TNS 0 | `make synth BUILD=small` |
 
@@ -156,7 +158,7 @@ it. Where a line names a test, that test shows the issue.
   cells (large) but was backed out before landing, because its four-entry bank
   of per-generation settings is reused under a pulse still in flight when the
   period shortens more than fourfold (`a_bank_free` in `ref_edge_matrix_*`).
-- Mutation check: of the 17 rows run by `make mutants BUILD=small`, M09 to M15
+- Mutation check: of the 20 rows run by `make mutants BUILD=small`, M09 to M15
   survived their mapped tests. They flip the reset value of the OTP episode
   flag, of the current offsets and of two telemetry registers, invert the
   `DUTY_OL` write enable and the pre-bias search step, and tie off the step-up
@@ -164,7 +166,7 @@ it. Where a line names a test, that test shows the issue.
   between transfers, `main_reg_access` checks reset values, and `sys_telem`
   checks that nothing is published before the first window, which aim at M10,
   M11, M13 and M14. Those rows have not been run again, M09, M12 and M15 have no
-  test yet, and rows M18 to M30 were not run. Only the compensator and DPWM
+  test yet, and rows M18, M19 and M23 to M30 were not run. Only the compensator and DPWM
   rows run in `make check`, because every other row rebuilds the top
   testbench.
 - The RTL has no cover properties for the test plan, so coverage reports

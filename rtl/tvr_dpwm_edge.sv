@@ -3,100 +3,110 @@ module tvr_dpwm_edge
   import tvr_pkg::*;
   import tvr_dpwm_pkg::*;
 (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  coarse_t    i_now,
-    input  coarse_t    i_now_lead,
-    input  gen_t       i_arm_gen,
-    input  time_t      i_arm_t0,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the pulse settings are taken
-    input  pwm_cfg_t   i_cfg,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // times within two periods need only their low bits
+    input  coarse_t                  i_now,
+    input  coarse_t                  i_now_lead,
+    input  gen_t                     i_arm_gen,
+    input  time_t                    i_arm_t0,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       i_active,
-    input  span_t      i_offset,
-    input  trim_t      i_trim,
-    input  span_t      i_ton_raw,
-    input  period_t    i_ton_period,
-    output gate_evt_t  o_hs_evt,
-    output gate_evt_t  o_ls_evt,
-    output pulse_cfg_t o_cfg,
-    output logic       o_isample
+    input  gen_terms_t               i_terms,
+    input  gen_t                     i_terms_gen,
+    input  pulse_cfg_t [NUM_GEN-1:0] i_bank,
+    input  span_t      [NUM_GEN-1:0] i_ton_sel,
+    input  logic                     i_active,
+    input  span_t                    i_offset,
+    input  trim_t                    i_trim,
+    output gate_evt_t                o_hs_evt,
+    output gate_evt_t                o_ls_evt,
+    output gen_t                     o_lead_gen,
+    output logic                     o_isample
 );
 
   localparam int unsigned NUM_ENGINES = 2;
   localparam int unsigned NUM_TIMERS = 4;  // enough for two period cuts in a row
   localparam int unsigned TIMER_W = $clog2(NUM_TIMERS);
+  localparam int unsigned ISO_W = SUCC_W - POS_W;  // request time, low bits of the coarse time
+  localparam int unsigned BOUND_W = SUCC_W + 1;
+  localparam rel_t REL_MAX = {1'b0, {(REL_W - 1) {1'b1}}};
+  localparam dist_t DIST_MAX = {1'b0, {(CNT_W - 1) {1'b1}}};
+
+  typedef logic [SUCC_W-1:0] start_t;  // low bits of an absolute time, two periods span
+  typedef logic [ISO_W-1:0] iso_t;
 
   // ARMING
-  gen_t                         gen_seen_r;
-  logic                         arm_valid_r;
-  logic                         arm_new_r;
-  logic                         arm_active_r;
-  time_t                        arm_start_r;
-  pulse_cfg_t                   arm_cfg_r;
-  logic                         latest_r;  // engine armed last
-  logic                         told_r;  // engine armed last knows its successor
+  // Capture: start and trim of this phase, once the terms of the new generation are ready.
+  gen_t                          gen_seen_r;
+  logic                          arm_valid_r;
+  logic                          arm_new_r;
+  logic                          arm_active_r;
+  start_t                        arm_start_r;
+  trim_t                         arm_trim_r;
+  gen_t                          arm_gen_r;
 
-  logic                         capture;
-  logic                         use_other;
-  logic                         use_latest;
-  logic                         dispatch;
-  logic                         target;
-  logic                         notify;
-  logic       [NUM_ENGINES-1:0] arm;
-  logic       [NUM_ENGINES-1:0] succ_set;
+  // Bound the pulse sets on the pulse armed before it
+  logic                          arm_ready_r;
+  dist_t                         succ_dist_r;
+  rel_t                          succ_bound_r;
+
+  start_t                        latest_base_r;  // start cycle of the engine armed last
+  rel_t                          latest_margin_r;
+  logic                          latest_r;  // engine armed last
+  logic                          told_r;  // engine armed last knows its successor
+
+  logic                          capture;
+  logic                          use_other;
+  logic                          use_latest;
+  logic                          dispatch;
+  logic                          target;
+  logic                          notify;
+  logic        [NUM_ENGINES-1:0] arm;
+  logic        [NUM_ENGINES-1:0] succ_set;
+  dist_t                         arm_dist;
+
+  pulse_arm_t                    arm_edges;
+  pos_t                          start_pos;
+  rel_t                          trim_x;
+  rel_t                          trim_fixed;
+  start_t                        succ_diff;
+  logic signed [    BOUND_W-1:0] succ_bound;
 
   // ENGINES
-  logic       [NUM_ENGINES-1:0] busy;
-  logic       [NUM_ENGINES-1:0] hs_req;
-  logic       [NUM_ENGINES-1:0] ls_req;
-  logic       [NUM_ENGINES-1:0] hs_block;
-  logic       [NUM_ENGINES-1:0] ls_block;
-  pulse_cfg_t [NUM_ENGINES-1:0] eng_cfg;
-  gate_evt_t  [NUM_ENGINES-1:0] eng_hs;
-  gate_evt_t  [NUM_ENGINES-1:0] eng_ls;
+  logic        [NUM_ENGINES-1:0] busy;
+  gen_t        [NUM_ENGINES-1:0] eng_gen;
+  logic        [NUM_ENGINES-1:0] hs_req;
+  logic        [NUM_ENGINES-1:0] ls_req;
+  logic        [NUM_ENGINES-1:0] hs_block;
+  logic        [NUM_ENGINES-1:0] ls_block;
+  gate_evt_t   [NUM_ENGINES-1:0] eng_hs;
+  gate_evt_t   [NUM_ENGINES-1:0] eng_ls;
 
   // COMMIT REGISTER
-  gate_evt_t                    hs_evt_r;
-  gate_evt_t                    ls_evt_r;
-  pulse_cfg_t                   cfg_r;
+  gate_evt_t                     hs_evt_r;
+  gate_evt_t                     ls_evt_r;
+  gen_t                          lead_gen_r;
 
   // CURRENT SAMPLE REQUESTS
-  logic       [ NUM_TIMERS-1:0] iso_valid_r;
-  coarse_t    [ NUM_TIMERS-1:0] iso_pre_r;  // edge before the request
-  logic                         isample_r;
+  logic        [ NUM_TIMERS-1:0] iso_valid_r;
+  iso_t        [ NUM_TIMERS-1:0] iso_pre_r;  // edge before the request
+  logic                          isample_r;
   /* verilator lint_off UNUSEDSIGNAL */  // request falls on a whole edge
-  time_t                        iso_time;
+  start_t                        iso_time;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [ NUM_TIMERS-1:0] iso_due;
-  logic       [ NUM_TIMERS-1:0] iso_fire;
-  logic                         iso_push;
-  logic       [ NUM_TIMERS-1:0] iso_load;
-  logic       [ NUM_TIMERS-1:0] iso_free;
-  logic       [    TIMER_W-1:0] iso_slot;
+  logic        [ NUM_TIMERS-1:0] iso_due;
+  logic        [ NUM_TIMERS-1:0] iso_fire;
+  logic                          iso_push;
+  logic        [ NUM_TIMERS-1:0] iso_load;
+  logic        [ NUM_TIMERS-1:0] iso_free;
+  logic        [    TIMER_W-1:0] iso_slot;
 
-  pulse_cfg_t                   cap_cfg;
-
-  always_comb begin
-    cap_cfg           = '0;
-    cap_cfg.period    = i_cfg.period;
-    cap_cfg.dual_edge = i_cfg.dual_edge;
-    cap_cfg.dither    = i_cfg.dither;
-    cap_cfg.diode_emu = i_cfg.diode_emu;
-    cap_cfg.dt_rise   = i_cfg.dt_rise;
-    cap_cfg.dt_fall   = i_cfg.dt_fall;
-    cap_cfg.ton_min   = i_cfg.ton_min;
-    cap_cfg.toff_min  = i_cfg.toff_min;
-    cap_cfg.de_thr    = i_cfg.de_thr;
-    cap_cfg.trim      = i_active ? i_trim : '0;
-  end
-
-  // one arming per commit generation, captured in the cycle after the commit edge
-  assign capture = (gen_seen_r != i_arm_gen) && !arm_valid_r;
+  // one arming per commit generation
+  assign capture = (gen_seen_r != i_terms_gen) && !arm_valid_r;
 
   assign use_other = !busy[!latest_r];
   assign use_latest = !busy[latest_r];
-  assign dispatch = arm_valid_r && (!arm_active_r || use_other || use_latest);
+  assign dispatch = arm_valid_r && arm_ready_r && (!arm_active_r || use_other || use_latest);
   assign target = use_other ? !latest_r : latest_r;
   assign notify = dispatch && busy[latest_r] && !told_r;
 
@@ -111,32 +121,75 @@ module tvr_dpwm_edge
     end
   end
 
+  // EDGE TIMES, from the start position and the generation terms
+  // Start, trim and terms hold until the dispatch, so the sums go straight to the engine.
+  assign start_pos = arm_start_r[POS_W-1:0];
+  assign trim_x = i_terms.dual_edge ? ((rel_t'(arm_trim_r) + rel_t'(1)) >>> 1) : rel_t'(arm_trim_r);
+  assign trim_fixed = i_terms.dual_edge ? -(rel_t'(arm_trim_r) >>> 1) : rel_t'(0);
+
+  always_comb begin
+    arm_edges.start_pos = start_pos;
+    arm_edges.trim_lsb  = arm_trim_r[0];
+    arm_edges.x_base    = rel_t'(start_pos) + i_terms.x_base + trim_x;
+    arm_edges.lo        = rel_t'(start_pos) + i_terms.lo;
+    arm_edges.hi        = rel_t'(start_pos) + i_terms.hi;
+    arm_edges.fixed     = rel_t'(start_pos) + i_terms.fixed + trim_fixed;
+    arm_edges.on_lo     = rel_t'(start_pos) + i_terms.on_lo;
+    arm_edges.on_hi     = rel_t'(start_pos) + i_terms.on_hi;
+    arm_edges.tail      = rel_t'(start_pos) + i_terms.tail;
+  end
+
+  // The successor's start is at most two periods after this start cycle.
+  assign succ_diff  = arm_start_r - latest_base_r;
+  assign succ_bound = BOUND_W'(succ_diff) + BOUND_W'(latest_margin_r);
+  assign arm_dist   = dist_t'(i_now_lead[CNT_W-1:0] - arm_start_r[POS_W+:CNT_W]);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gen_seen_r   <= '0;
       arm_valid_r  <= 1'b0;
       arm_new_r    <= 1'b0;
       arm_active_r <= 1'b0;
-      arm_start_r  <= '0;
-      arm_cfg_r    <= '0;
+      arm_gen_r    <= '0;
+      arm_ready_r  <= 1'b0;
       latest_r     <= 1'b0;
       told_r       <= 1'b1;
     end else begin
       arm_new_r <= capture;
       if (capture) begin
-        gen_seen_r   <= gen_seen_r + gen_t'(1);
+        gen_seen_r   <= i_terms_gen;
         arm_valid_r  <= 1'b1;
         arm_active_r <= i_active;
-        arm_start_r  <= i_arm_t0 + (i_active ? time_t'(i_offset) : '0);
-        arm_cfg_r    <= cap_cfg;
+        arm_gen_r    <= i_terms_gen;
       end else if (dispatch) begin
         arm_valid_r <= 1'b0;
+        arm_ready_r <= 1'b0;
         told_r      <= 1'b1;
         if (arm_active_r) begin
           latest_r <= target;
           told_r   <= 1'b0;
         end
       end
+      if (arm_new_r) begin
+        arm_ready_r <= 1'b1;
+      end
+    end
+  end
+
+  // Start, trim and the successor bound are read only between capture and dispatch, and
+  // the latest start only after a dispatch, so they need no reset.
+  always_ff @(posedge i_clk) begin
+    if (capture) begin
+      arm_start_r <= i_arm_t0[SUCC_W-1:0] + (i_active ? start_t'(i_offset) : '0);
+      arm_trim_r  <= i_active ? i_trim : '0;
+    end
+    if (dispatch && arm_active_r) begin
+      latest_base_r   <= {arm_start_r[SUCC_W-1:POS_W], pos_t'(0)};
+      latest_margin_r <= i_terms.margin;
+    end
+    if (arm_new_r) begin
+      succ_dist_r  <= (|succ_diff[SUCC_W-1-:2]) ? DIST_MAX : dist_t'(succ_diff >> POS_W);
+      succ_bound_r <= (succ_bound > BOUND_W'(REL_MAX)) ? REL_MAX : rel_t'(succ_bound);
     end
   end
 
@@ -151,22 +204,23 @@ module tvr_dpwm_edge
     tvr_dpwm_pulse u_pulse (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
-        .i_now_lead   (i_now_lead),
         .i_arm        (arm[e]),
-        .i_arm_start  (arm_start_r),
-        .i_arm_cfg    (arm_cfg_r),
-        .i_ton_raw    (i_ton_raw),
-        .i_ton_period (i_ton_period),
+        .i_arm_gen    (arm_gen_r),
+        .i_arm_dist   (arm_dist),
+        .i_arm_edges  (arm_edges),
+        .i_bank       (i_bank),
+        .i_ton_sel    (i_ton_sel),
         .i_succ_set   (succ_set[e]),
         .i_succ_active(arm_active_r),
-        .i_succ_dual  (arm_cfg_r.dual_edge),
-        .i_succ_start (arm_start_r),
+        .i_succ_dual  (i_terms.dual_edge),
+        .i_succ_dist  (succ_dist_r),
+        .i_succ_bound (succ_bound_r),
         .i_hs_block   (hs_block[e]),
         .i_ls_block   (ls_block[e]),
         .o_busy       (busy[e]),
+        .o_gen        (eng_gen[e]),
         .o_hs_req     (hs_req[e]),
         .o_ls_req     (ls_req[e]),
-        .o_cfg        (eng_cfg[e]),
         .o_hs_evt     (eng_hs[e]),
         .o_ls_evt     (eng_ls[e])
     );
@@ -174,29 +228,29 @@ module tvr_dpwm_edge
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hs_evt_r <= '0;
-      ls_evt_r <= '0;
-      cfg_r    <= '0;
+      hs_evt_r   <= '0;
+      ls_evt_r   <= '0;
+      lead_gen_r <= '0;
     end else begin
       hs_evt_r <= eng_hs[0] | eng_hs[1];
       ls_evt_r <= eng_ls[0] | eng_ls[1];
       if (eng_ls[0].lead) begin
-        cfg_r <= eng_cfg[0];
+        lead_gen_r <= eng_gen[0];
       end else if (eng_ls[1].lead) begin
-        cfg_r <= eng_cfg[1];
+        lead_gen_r <= eng_gen[1];
       end
     end
   end
 
   // CURRENT SAMPLE REQUESTS
   // Half a period after each start, or after the period start for a shed phase.
-  assign iso_time = arm_start_r + (time_t'(arm_cfg_r.period) << (SUB_W - 1));
+  assign iso_time = arm_start_r + start_t'(i_terms.tail[REL_W-1:1]);
   assign iso_push = arm_new_r;
 
   always_comb begin
     iso_load = '0;
     for (int t = 0; t < NUM_TIMERS; t++) begin
-      iso_due[t] = iso_valid_r[t] && ($signed(i_now - iso_pre_r[t]) >= 0);
+      iso_due[t] = iso_valid_r[t] && ($signed(i_now[ISO_W-1:0] - iso_pre_r[t]) >= 0);
     end
     // first free timer; with none free the request in timer 0 goes out now
     iso_free = '0;
@@ -216,14 +270,12 @@ module tvr_dpwm_edge
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       iso_valid_r <= '0;
-      iso_pre_r   <= '0;
       isample_r   <= 1'b0;
     end else begin
       isample_r <= |iso_fire;
       for (int t = 0; t < NUM_TIMERS; t++) begin
         if (iso_load[t]) begin
           iso_valid_r[t] <= 1'b1;
-          iso_pre_r[t]   <= iso_time[TIME_W-1-:COARSE_W] - coarse_t'(1);
         end else if (iso_fire[t]) begin
           iso_valid_r[t] <= 1'b0;
         end
@@ -231,17 +283,31 @@ module tvr_dpwm_edge
     end
   end
 
-  assign o_hs_evt  = hs_evt_r;
-  assign o_ls_evt  = ls_evt_r;
-  assign o_cfg     = cfg_r;
-  assign o_isample = isample_r;
+  // request times, read only while their timer is valid
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_TIMERS; t++) begin
+      if (iso_load[t]) begin
+        iso_pre_r[t] <= iso_time[SUCC_W-1:POS_W] - iso_t'(1);
+      end
+    end
+  end
+
+  assign o_hs_evt   = hs_evt_r;
+  assign o_ls_evt   = ls_evt_r;
+  assign o_lead_gen = lead_gen_r;
+  assign o_isample  = isample_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // an arming never waits into the next commit generation
   a_arm_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (gen_seen_r != i_arm_gen) |-> !arm_valid_r || capture || dispatch);
+      (gen_seen_r != i_terms_gen) |-> !arm_valid_r || dispatch);
+  // a generation's settings are reused only after its pulses are done
+  a_bank_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (gen_seen_r != i_arm_gen) |->
+      !(busy[0] && (eng_gen[0] == i_arm_gen)) && !(busy[1] && (eng_gen[1] == i_arm_gen)));
   a_single_hs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(eng_hs[0].valid && eng_hs[1].valid));
   a_single_ls :

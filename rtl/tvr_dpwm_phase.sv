@@ -190,12 +190,8 @@ module tvr_dpwm_phase
     if (!i_rst_n) begin
       hs1_r      <= '0;
       ls1_r      <= '0;
-      hs1_prod_r <= '0;
-      ls1_prod_r <= '0;
       hs2_r      <= '0;
       ls2_r      <= '0;
-      hs2_tap_r  <= '0;
-      ls2_tap_r  <= '0;
       hs2_late_r <= 1'b0;
       ls2_late_r <= 1'b0;
       hs3_r      <= '0;
@@ -205,13 +201,9 @@ module tvr_dpwm_phase
     end else begin
       hs1_r      <= i_hs_evt;
       ls1_r      <= i_ls_evt;
-      hs1_prod_r <= PROD_W'(i_hs_evt.pos) * PROD_W'(i_scale);
-      ls1_prod_r <= PROD_W'(i_ls_evt.pos) * PROD_W'(i_scale);
 
       hs2_r      <= hs1_r;
       ls2_r      <= ls1_r;
-      hs2_tap_r  <= tap_t'(hs_taps);
-      ls2_tap_r  <= tap_t'(ls_taps);
       hs2_late_r <= hs1_r.valid && hs_taps[TAP_W];
       ls2_late_r <= ls1_r.valid && ls_taps[TAP_W];
 
@@ -220,6 +212,14 @@ module tvr_dpwm_phase
       hs3_late_r <= hs2_late_r;
       ls3_late_r <= ls2_late_r;
     end
+  end
+
+  // products and codes follow their events and are used only with them
+  always_ff @(posedge i_clk) begin
+    hs1_prod_r <= PROD_W'(i_hs_evt.pos) * PROD_W'(i_scale);
+    ls1_prod_r <= PROD_W'(i_ls_evt.pos) * PROD_W'(i_scale);
+    hs2_tap_r  <= tap_t'(hs_taps);
+    ls2_tap_r  <= tap_t'(ls_taps);
   end
 
   // SCHEDULE AT THIS EDGE

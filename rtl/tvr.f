@@ -13,6 +13,7 @@ rtl/tvr_phase_mgr.sv
 rtl/tvr_balance.sv
 rtl/tvr_dpwm_timebase.sv
 rtl/tvr_dpwm_pulse.sv
+rtl/tvr_dpwm_terms.sv
 rtl/tvr_dpwm_edge.sv
 rtl/tvr_dpwm_phase.sv
 rtl/tvr_dpwm.sv

@@ -39,7 +39,6 @@ module tvr_dpwm
   localparam int unsigned PP_W = DUTY_W + HALF_W;
   localparam int unsigned PRODUCT_W = DUTY_W + PERIOD_W;
   localparam int unsigned DUTY_SHIFT = 12;
-  localparam int unsigned TERM_STAGES = 3;
 
   // TIME BASE
   coarse_t now;
@@ -94,154 +93,23 @@ module tvr_dpwm
   end
 
   // GENERATION TERMS
-  // Every setting and edge term that is the same for all phases of a commit generation is
-  // formed here once, ahead of the arming.
   gen_terms_t               terms;
   gen_t                     terms_gen;
   pulse_cfg_t [NUM_GEN-1:0] bank;
   span_t      [NUM_GEN-1:0] ton_sel;
 
-  // Settings per generation. The entry of the present generation follows the active
-  // configuration, which changes only at the commit edge that also starts the generation.
-  pulse_cfg_t               gen_cfg;
-  pulse_cfg_t               bank_r    [NUM_GEN];
-  span_t                    ton_hold_r[NUM_GEN];
-  logic       [NUM_GEN-1:0] ton_live;
-
-  always_comb begin
-    gen_cfg           = '0;
-    gen_cfg.period    = i_cfg.period;
-    gen_cfg.dual_edge = i_cfg.dual_edge;
-    gen_cfg.dither    = i_cfg.dither;
-    gen_cfg.diode_emu = i_cfg.diode_emu;
-    gen_cfg.dt_rise   = i_cfg.dt_rise;
-    gen_cfg.dt_fall   = i_cfg.dt_fall;
-    gen_cfg.ton_min   = i_cfg.ton_min;
-    gen_cfg.toff_min  = i_cfg.toff_min;
-    gen_cfg.de_thr    = i_cfg.de_thr;
-  end
-
-  // An entry is read only by pulses of its own generation, armed after it is written.
-  always_ff @(posedge i_clk) begin
-    bank_r[arm_gen] <= gen_cfg;
-    for (int g = 0; g < NUM_GEN; g++) begin
-      if (ton_live[g]) begin
-        ton_hold_r[g] <= ton_raw_r;
-      end
-    end
-  end
-
-  // a pulse keeps the last on-time computed with its own period
-  always_comb begin
-    for (int g = 0; g < NUM_GEN; g++) begin
-      ton_live[g] = (ton_period_r == bank_r[g].period);
-      bank[g]     = bank_r[g];
-      ton_sel[g]  = ton_live[g] ? ton_raw_r : ton_hold_r[g];
-    end
-  end
-
-  // EDGE TERMS
-  // Stage 1: differences of the settings
-  gen_t       gen1_r;
-  logic       dual1_r;
-  rel_t       dtr1_r;  // 16*DT_RISE
-  rel_t       p8_1_r;  // 8*P
-  rel_t       p16_1_r;  // 16*P
-  rel_t       ton_min8_1_r;
-  rel_t       ton_min16_1_r;
-  rel_t       toff8_1_r;
-  rel_t       span1_r;  // 16*(P - TOFF_MIN)
-  rel_t       margin_te1_r;
-  rel_t       centre_on1_r;
-  rel_t       on_lo1_r;
-  rel_t       hi_dual1_r;
-  rel_t       lo_dual1_r;
-
-  // Stage 2: bounds
-  gen_t       gen2_r;
-  logic       dual2_r;
-  rel_t       dtr2_r;
-  rel_t       p8_2_r;
-  rel_t       p16_2_r;
-  rel_t       toff8_2_r;
-  rel_t       margin_te2_r;
-  rel_t       centre_on2_r;
-  rel_t       on_lo2_r;
-  rel_t       on_hi2_r;
-  rel_t       hi_te2_r;
-  rel_t       lo_te2_r;
-  rel_t       hi_dual2_r;
-  rel_t       lo_dual2_r;
-
-  // Stage 3: terms of the pulse mode
-  gen_t       gen3_r;
-  gen_terms_t terms_r;
-
-  rel_t       dt_rise_rel;
-  rel_t       toff_rel;
-  rel_t       ton_min_rel;
-  rel_t       period_rel;
-
-  assign dt_rise_rel = rel_t'(i_cfg.dt_rise);
-  assign toff_rel    = rel_t'(i_cfg.toff_min);
-  assign ton_min_rel = rel_t'(i_cfg.ton_min);
-  assign period_rel  = rel_t'(i_cfg.period);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gen1_r <= '0;
-      gen2_r <= '0;
-      gen3_r <= '0;
-    end else begin
-      gen1_r <= arm_gen;
-      gen2_r <= gen1_r;
-      gen3_r <= gen2_r;
-    end
-  end
-
-  // The terms are read only at an arming, after their generation tag has changed.
-  always_ff @(posedge i_clk) begin
-    dual1_r           <= i_cfg.dual_edge;
-    dtr1_r            <= dt_rise_rel <<< SUB_W;
-    p8_1_r            <= period_rel <<< (SUB_W - 1);
-    p16_1_r           <= period_rel <<< SUB_W;
-    ton_min8_1_r      <= ton_min_rel <<< (SUB_W - 1);
-    ton_min16_1_r     <= ton_min_rel <<< SUB_W;
-    toff8_1_r         <= toff_rel <<< (SUB_W - 1);
-    span1_r           <= (period_rel - toff_rel) <<< SUB_W;
-    margin_te1_r      <= (dt_rise_rel - toff_rel) <<< SUB_W;
-    centre_on1_r      <= (period_rel <<< (SUB_W - 1)) - (dt_rise_rel <<< SUB_W);
-    on_lo1_r          <= (toff_rel <<< (SUB_W - 1)) - (dt_rise_rel <<< SUB_W);
-    hi_dual1_r        <= (period_rel <<< SUB_W) - (toff_rel <<< (SUB_W - 1));
-    lo_dual1_r        <= (period_rel + ton_min_rel) <<< (SUB_W - 1);
-
-    dual2_r           <= dual1_r;
-    dtr2_r            <= dtr1_r;
-    p8_2_r            <= p8_1_r;
-    p16_2_r           <= p16_1_r;
-    toff8_2_r         <= toff8_1_r;
-    margin_te2_r      <= margin_te1_r;
-    centre_on2_r      <= centre_on1_r;
-    on_lo2_r          <= on_lo1_r;
-    on_hi2_r          <= centre_on1_r - ton_min8_1_r;
-    hi_te2_r          <= dtr1_r + span1_r;
-    lo_te2_r          <= dtr1_r + ((ton_min16_1_r < span1_r) ? ton_min16_1_r : span1_r);
-    hi_dual2_r        <= hi_dual1_r;
-    lo_dual2_r        <= (lo_dual1_r < hi_dual1_r) ? lo_dual1_r : hi_dual1_r;
-
-    terms_r.dual_edge <= dual2_r;
-    terms_r.x_base    <= dual2_r ? p8_2_r : dtr2_r;
-    terms_r.lo        <= dual2_r ? lo_dual2_r : lo_te2_r;
-    terms_r.hi        <= dual2_r ? hi_dual2_r : hi_te2_r;
-    terms_r.fixed     <= dual2_r ? centre_on2_r : dtr2_r;
-    terms_r.on_lo     <= on_lo2_r;
-    terms_r.on_hi     <= (on_hi2_r > on_lo2_r) ? on_hi2_r : on_lo2_r;
-    terms_r.tail      <= p16_2_r;
-    terms_r.margin    <= dual2_r ? -toff8_2_r : margin_te2_r;
-  end
-
-  assign terms     = terms_r;
-  assign terms_gen = gen3_r;
+  tvr_dpwm_terms u_terms (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cfg       (i_cfg),
+      .i_arm_gen   (arm_gen),
+      .i_ton_raw   (ton_raw_r),
+      .i_ton_period(ton_period_r),
+      .o_terms     (terms),
+      .o_terms_gen (terms_gen),
+      .o_bank      (bank),
+      .o_ton_sel   (ton_sel)
+  );
 
   // PHASES
   for (genvar k = 0; k < NUM_PHASES; k++) begin : g_phase
@@ -304,14 +172,6 @@ module tvr_dpwm
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // terms of a generation are ready a fixed number of edges after its commit
-  a_terms_follow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(
-      arm_gen, TERM_STAGES
-  ) == terms_gen) || !$past(
-      i_rst_n, TERM_STAGES
-  ));
-
   // one leading edge per active phase in every master period
   ph_mask_t lead_due_r;
   ph_mask_t lead_seen_r;

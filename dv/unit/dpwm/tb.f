@@ -2,6 +2,7 @@ rtl/tvr_pkg.sv
 rtl/tvr_dpwm_pkg.sv
 rtl/tvr_dpwm_timebase.sv
 rtl/tvr_dpwm_pulse.sv
+rtl/tvr_dpwm_terms.sv
 rtl/tvr_dpwm_edge.sv
 rtl/tvr_dpwm_phase.sv
 rtl/tvr_dpwm.sv

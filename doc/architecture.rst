@@ -677,7 +677,7 @@ only when its log ends in ``DONE (PASS``. The harnesses are in ``dv/formal``.
      - abc pdr
      - unbounded
    * - ``tvr_one_pulse`` (``trail``, ``dual``)
-     - time base, edge unit and its two pulse engines
+     - time base, generation terms, edge unit and its two pulse engines
      - abc bmc3
      - bounded, 180 cycles
 
@@ -693,10 +693,11 @@ after the edge unit. The same rule is ``a_one_lead`` and ``a_lead_per_period``
 in ``tvr_dpwm``, which every simulation checks at the full period on both
 builds. Those assertions leave out the cycles before the first period tick.
 
-The time base and the edge unit handle every period with the same control
-logic, so we prove them at a quarter of the minimum period. The harness holds
-``PERIOD`` at 1700 fine steps (53 cycles and 4 fine steps, so successive period
-starts fall on different fine codes) and keeps these inputs free:
+The time base, the generation terms (``tvr_dpwm_terms``) and the edge unit
+handle every period with the same control logic, so we prove them at a quarter
+of the minimum period. The harness holds ``PERIOD`` at 1700 fine steps (53
+cycles and 4 fine steps, so successive period starts fall on different fine
+codes) and keeps these inputs free:
 
 - the phase under proof, any of the four, fixed for the run,
 - the phase count, any of 1 to 4 for the first period and again at each
@@ -722,10 +723,13 @@ depth, and that both pulse engines of a phase are busy at once.
 What the small period leaves out:
 
 - ``COMMIT_ADVANCE`` and ``FIRST_START`` keep their full values. At 53 cycles
-  the commit point falls 5 cycles after the period tick, so most armings wait
-  for a pulse engine, which at the full period happens only with many phases.
+  the commit point falls 5 cycles after the period tick and the arming 4 cycles
+  after the commit point, so most armings wait for a pulse engine, which at the
+  full period happens only with many phases.
 - A third period, and with it two count changes in a row.
-- Periods other than 1700, and commits that change ``PERIOD``.
+- Periods other than 1700, and commits that change ``PERIOD``. With one period
+  every generation takes the live on-time, so the held on-time of the bank is
+  not exercised.
 - The upper bits of the 24-bit time counters, which stay zero within the depth,
   and with them the wrap of the time base.
 - The full ranges of dead time, minimum times, on-time and offset, and their

@@ -158,6 +158,19 @@ A pulse whose period differs from the active period (a pulse still in flight
 after a commit that changed ``PERIOD``) uses the last ``ton_raw`` computed
 while its own period was active.
 
+Every pulse keeps the settings of the commit that armed it (``PWM_MODE``,
+``PERIOD``, the dead times, the minimum times and ``DE_THR``) until its last
+edge. The edge terms of each commit are computed once for all phases and reach
+the edge units with those settings. A pulse engine copies both when it is
+armed, holds its own on-time, and hands the settings to the output stage with
+its leading edge. No store of settings is shared between the pulses of
+different commits, so no entry can be reused under a pulse in flight and no
+commit ever waits for one. This matters because the number of commits with a
+pulse still in flight is not small. A dropped phase's last pulse at 250 kHz
+ends up to two of its periods after it started, and with 2 MHz periods
+following, up to ten commits can have pulses live at once. The number of pulses in
+flight is bounded by the two engines of each phase instead.
+
 Edge schedule, trailing-edge mode
 ---------------------------------
 
@@ -728,8 +741,8 @@ What the small period leaves out:
   full period happens only with many phases.
 - A third period, and with it two count changes in a row.
 - Periods other than 1700, and commits that change ``PERIOD``. With one period
-  every generation takes the live on-time, so the held on-time of the bank is
-  not exercised.
+  every generation takes the live on-time, so the on-time that a pulse engine
+  holds for its own period is not exercised.
 - The upper bits of the 24-bit time counters, which stay zero within the depth,
   and with them the wrap of the time base.
 - The full ranges of dead time, minimum times, on-time and offset, and their

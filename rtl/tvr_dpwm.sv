@@ -93,56 +93,45 @@ module tvr_dpwm
   end
 
   // GENERATION TERMS
-  gen_terms_t               terms;
-  gen_t                     terms_gen;
-  pulse_cfg_t [NUM_GEN-1:0] bank;
-  span_t      [NUM_GEN-1:0] ton_sel;
+  gen_terms_t terms;
+  gen_t       terms_gen;
 
   tvr_dpwm_terms u_terms (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (i_cfg),
-      .i_arm_gen   (arm_gen),
-      .i_ton_raw   (ton_raw_r),
-      .i_ton_period(ton_period_r),
-      .o_terms     (terms),
-      .o_terms_gen (terms_gen),
-      .o_bank      (bank),
-      .o_ton_sel   (ton_sel)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (i_cfg),
+      .i_arm_gen  (arm_gen),
+      .o_terms    (terms),
+      .o_terms_gen(terms_gen)
   );
 
   // PHASES
   for (genvar k = 0; k < NUM_PHASES; k++) begin : g_phase
     gate_evt_t  hs_evt;
     gate_evt_t  ls_evt;
-    gen_t       lead_gen;
-    pulse_cfg_t cfg;
+    pulse_cfg_t cfg;  // settings of the pulse whose leading edge is in the output stage
     logic       active;
 
     assign active = (PH_CNT_W'(k) < i_active_cnt);
 
     tvr_dpwm_edge u_edge (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_now      (now),
-        .i_now_lead (now_lead),
-        .i_arm_gen  (arm_gen),
-        .i_arm_t0   (arm_t0),
-        .i_terms    (terms),
-        .i_terms_gen(terms_gen),
-        .i_bank     (bank),
-        .i_ton_sel  (ton_sel),
-        .i_active   (active),
-        .i_offset   (i_offset[k]),
-        .i_trim     (i_trim[k]),
-        .o_hs_evt   (hs_evt),
-        .o_ls_evt   (ls_evt),
-        .o_lead_gen (lead_gen),
-        .o_isample  (o_isample_req[k])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_now       (now),
+        .i_now_lead  (now_lead),
+        .i_arm_t0    (arm_t0),
+        .i_terms     (terms),
+        .i_terms_gen (terms_gen),
+        .i_ton_raw   (ton_raw_r),
+        .i_ton_period(ton_period_r),
+        .i_active    (active),
+        .i_offset    (i_offset[k]),
+        .i_trim      (i_trim[k]),
+        .o_hs_evt    (hs_evt),
+        .o_ls_evt    (ls_evt),
+        .o_lead_cfg  (cfg),
+        .o_isample   (o_isample_req[k])
     );
-
-    // settings of the pulse whose leading edge is in the output stage
-    assign cfg = bank[lead_gen];
 
     tvr_dpwm_phase u_phase (
         .i_clk          (i_clk),

@@ -3,25 +3,24 @@ module tvr_dpwm_edge
   import tvr_pkg::*;
   import tvr_dpwm_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    input  logic       i_clk,
+    input  logic       i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // times within two periods need only their low bits
-    input  coarse_t                  i_now,
-    input  coarse_t                  i_now_lead,
-    input  gen_t                     i_arm_gen,
-    input  time_t                    i_arm_t0,
+    input  coarse_t    i_now,
+    input  coarse_t    i_now_lead,
+    input  time_t      i_arm_t0,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  gen_terms_t               i_terms,
-    input  gen_t                     i_terms_gen,
-    input  pulse_cfg_t [NUM_GEN-1:0] i_bank,
-    input  span_t      [NUM_GEN-1:0] i_ton_sel,
-    input  logic                     i_active,
-    input  span_t                    i_offset,
-    input  trim_t                    i_trim,
-    output gate_evt_t                o_hs_evt,
-    output gate_evt_t                o_ls_evt,
-    output gen_t                     o_lead_gen,
-    output logic                     o_isample
+    input  gen_terms_t i_terms,
+    input  gen_t       i_terms_gen,
+    input  span_t      i_ton_raw,
+    input  period_t    i_ton_period,
+    input  logic       i_active,
+    input  span_t      i_offset,
+    input  trim_t      i_trim,
+    output gate_evt_t  o_hs_evt,
+    output gate_evt_t  o_ls_evt,
+    output pulse_cfg_t o_lead_cfg,
+    output logic       o_isample
 );
 
   localparam int unsigned NUM_ENGINES = 2;
@@ -43,7 +42,6 @@ module tvr_dpwm_edge
   logic                          arm_active_r;
   start_t                        arm_start_r;
   trim_t                         arm_trim_r;
-  gen_t                          arm_gen_r;
 
   // Bound the pulse sets on the pulse armed before it
   logic                          arm_ready_r;
@@ -74,7 +72,7 @@ module tvr_dpwm_edge
 
   // ENGINES
   logic        [NUM_ENGINES-1:0] busy;
-  gen_t        [NUM_ENGINES-1:0] eng_gen;
+  pulse_cfg_t  [NUM_ENGINES-1:0] eng_cfg;
   logic        [NUM_ENGINES-1:0] hs_req;
   logic        [NUM_ENGINES-1:0] ls_req;
   logic        [NUM_ENGINES-1:0] hs_block;
@@ -85,7 +83,7 @@ module tvr_dpwm_edge
   // COMMIT REGISTER
   gate_evt_t                     hs_evt_r;
   gate_evt_t                     ls_evt_r;
-  gen_t                          lead_gen_r;
+  pulse_cfg_t                    lead_cfg_r;  // settings of the last leading edge issued
 
   // CURRENT SAMPLE REQUESTS
   logic        [ NUM_TIMERS-1:0] iso_valid_r;
@@ -124,8 +122,8 @@ module tvr_dpwm_edge
   // EDGE TIMES, from the start position and the generation terms
   // Start, trim and terms hold until the dispatch, so the sums go straight to the engine.
   assign start_pos = arm_start_r[POS_W-1:0];
-  assign trim_x = i_terms.dual_edge ? ((rel_t'(arm_trim_r) + rel_t'(1)) >>> 1) : rel_t'(arm_trim_r);
-  assign trim_fixed = i_terms.dual_edge ? -(rel_t'(arm_trim_r) >>> 1) : rel_t'(0);
+  assign trim_x = i_terms.cfg.dual_edge ? ((rel_t'(arm_trim_r) + rel_t'(1)) >>> 1) : rel_t'(arm_trim_r);
+  assign trim_fixed = i_terms.cfg.dual_edge ? -(rel_t'(arm_trim_r) >>> 1) : rel_t'(0);
 
   always_comb begin
     arm_edges.start_pos = start_pos;
@@ -150,7 +148,6 @@ module tvr_dpwm_edge
       arm_valid_r  <= 1'b0;
       arm_new_r    <= 1'b0;
       arm_active_r <= 1'b0;
-      arm_gen_r    <= '0;
       arm_ready_r  <= 1'b0;
       latest_r     <= 1'b0;
       told_r       <= 1'b1;
@@ -160,7 +157,6 @@ module tvr_dpwm_edge
         gen_seen_r   <= i_terms_gen;
         arm_valid_r  <= 1'b1;
         arm_active_r <= i_active;
-        arm_gen_r    <= i_terms_gen;
       end else if (dispatch) begin
         arm_valid_r <= 1'b0;
         arm_ready_r <= 1'b0;
@@ -205,20 +201,20 @@ module tvr_dpwm_edge
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_arm        (arm[e]),
-        .i_arm_gen    (arm_gen_r),
+        .i_arm_cfg    (i_terms.cfg),
         .i_arm_dist   (arm_dist),
         .i_arm_edges  (arm_edges),
-        .i_bank       (i_bank),
-        .i_ton_sel    (i_ton_sel),
+        .i_ton_raw    (i_ton_raw),
+        .i_ton_period (i_ton_period),
         .i_succ_set   (succ_set[e]),
         .i_succ_active(arm_active_r),
-        .i_succ_dual  (i_terms.dual_edge),
+        .i_succ_dual  (i_terms.cfg.dual_edge),
         .i_succ_dist  (succ_dist_r),
         .i_succ_bound (succ_bound_r),
         .i_hs_block   (hs_block[e]),
         .i_ls_block   (ls_block[e]),
         .o_busy       (busy[e]),
-        .o_gen        (eng_gen[e]),
+        .o_cfg        (eng_cfg[e]),
         .o_hs_req     (hs_req[e]),
         .o_ls_req     (ls_req[e]),
         .o_hs_evt     (eng_hs[e]),
@@ -230,14 +226,14 @@ module tvr_dpwm_edge
     if (!i_rst_n) begin
       hs_evt_r   <= '0;
       ls_evt_r   <= '0;
-      lead_gen_r <= '0;
+      lead_cfg_r <= '0;
     end else begin
       hs_evt_r <= eng_hs[0] | eng_hs[1];
       ls_evt_r <= eng_ls[0] | eng_ls[1];
       if (eng_ls[0].lead) begin
-        lead_gen_r <= eng_gen[0];
+        lead_cfg_r <= eng_cfg[0];
       end else if (eng_ls[1].lead) begin
-        lead_gen_r <= eng_gen[1];
+        lead_cfg_r <= eng_cfg[1];
       end
     end
   end
@@ -294,7 +290,7 @@ module tvr_dpwm_edge
 
   assign o_hs_evt   = hs_evt_r;
   assign o_ls_evt   = ls_evt_r;
-  assign o_lead_gen = lead_gen_r;
+  assign o_lead_cfg = lead_cfg_r;
   assign o_isample  = isample_r;
 
   // ASSERTIONS
@@ -303,11 +299,15 @@ module tvr_dpwm_edge
   a_arm_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (gen_seen_r != i_terms_gen) |-> !arm_valid_r || dispatch);
-  // a generation's settings are reused only after its pulses are done
-  a_bank_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (gen_seen_r != i_arm_gen) |->
-      !(busy[0] && (eng_gen[0] == i_arm_gen)) && !(busy[1] && (eng_gen[1] == i_arm_gen)));
+  // the output stage takes a pulse's settings three edges after its leading edge leaves here
+  a_lead_cfg_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ls_evt_r.lead |-> !$past(
+      ls_evt_r.lead
+  ) && !$past(
+      ls_evt_r.lead, 2
+  ) && !$past(
+      ls_evt_r.lead, 3
+  ));
   a_single_hs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(eng_hs[0].valid && eng_hs[1].valid));
   a_single_ls :

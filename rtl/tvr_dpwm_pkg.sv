@@ -4,7 +4,6 @@ package tvr_dpwm_pkg;
 
   localparam int unsigned POS_W = FINE_W + SUB_W;  // position inside a clock, 1/16 fs
   localparam int unsigned GEN_W = 2;  // commit generation counter
-  localparam int unsigned NUM_GEN = 1 << GEN_W;
   localparam int unsigned PROD_W = POS_W + SCALE_W;
   localparam int unsigned TAP_SHIFT = POS_W + SCALE_FRAC;  // x * s / 2^15 gives taps
 
@@ -45,15 +44,15 @@ package tvr_dpwm_pkg;
   // Terms of one commit generation, relative to a pulse's exact start S. Each is added to the
   // start position once per pulse.
   typedef struct packed {
-    logic dual_edge;
-    rel_t x_base;     // moving trailing edge before on-time and trim
-    rel_t lo;         // earliest trailing edge, never past hi
-    rel_t hi;         // latest trailing edge without a successor
-    rel_t fixed;      // trailing edge mode: high side on; dual edge mode: centre less DT_RISE
-    rel_t on_lo;      // dual edge mode: earliest leading edge
-    rel_t on_hi;      // dual edge mode: latest leading edge, never before on_lo
-    rel_t tail;       // S + 16*P
-    rel_t margin;     // successor start to the latest trailing edge
+    pulse_cfg_t cfg;
+    rel_t       x_base;  // moving trailing edge before on-time and trim
+    rel_t       lo;      // earliest trailing edge, never past hi
+    rel_t       hi;      // latest trailing edge without a successor
+    rel_t       fixed;   // trailing edge mode: high side on; dual edge mode: centre less DT_RISE
+    rel_t       on_lo;   // dual edge mode: earliest leading edge
+    rel_t       on_hi;   // dual edge mode: latest leading edge, never before on_lo
+    rel_t       tail;    // S + 16*P
+    rel_t       margin;  // successor start to the latest trailing edge
   } gen_terms_t;
 
   // Edge times of one armed pulse, relative to its start cycle.

@@ -3,27 +3,27 @@ module tvr_dpwm_pulse
   import tvr_pkg::*;
   import tvr_dpwm_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_arm,
-    input  gen_t                     i_arm_gen,
-    input  dist_t                    i_arm_dist,
-    input  pulse_arm_t               i_arm_edges,
-    input  pulse_cfg_t [NUM_GEN-1:0] i_bank,
-    input  span_t      [NUM_GEN-1:0] i_ton_sel,
-    input  logic                     i_succ_set,
-    input  logic                     i_succ_active,
-    input  logic                     i_succ_dual,
-    input  dist_t                    i_succ_dist,
-    input  rel_t                     i_succ_bound,
-    input  logic                     i_hs_block,
-    input  logic                     i_ls_block,
-    output logic                     o_busy,
-    output gen_t                     o_gen,
-    output logic                     o_hs_req,
-    output logic                     o_ls_req,
-    output gate_evt_t                o_hs_evt,
-    output gate_evt_t                o_ls_evt
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_arm,
+    input  pulse_cfg_t i_arm_cfg,
+    input  dist_t      i_arm_dist,
+    input  pulse_arm_t i_arm_edges,
+    input  span_t      i_ton_raw,
+    input  period_t    i_ton_period,
+    input  logic       i_succ_set,
+    input  logic       i_succ_active,
+    input  logic       i_succ_dual,
+    input  dist_t      i_succ_dist,
+    input  rel_t       i_succ_bound,
+    input  logic       i_hs_block,
+    input  logic       i_ls_block,
+    output logic       o_busy,
+    output pulse_cfg_t o_cfg,
+    output logic       o_hs_req,
+    output logic       o_ls_req,
+    output gate_evt_t  o_hs_evt,
+    output gate_evt_t  o_ls_evt
 );
 
   localparam int unsigned WAIT_W = DT_W - FINE_W + 1;
@@ -33,7 +33,10 @@ module tvr_dpwm_pulse
   // ARMED PULSE
   logic                    busy_r;
   logic                    fresh_r;  // armed at the last edge, moving edges not yet summed
-  gen_t                    gen_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // the output stage takes the rest at the leading edge
+  pulse_cfg_t              cfg_r;  // settings of the commit that armed this pulse
+  /* verilator lint_on UNUSEDSIGNAL */
+  span_t                   ton_hold_r;  // last on-time computed with this pulse's period
   pos_t                    start_pos_r;
   logic                    trim_lsb_r;
   dist_t                   dist_r;  // edge COMMIT_LEAD ahead, counted from the start cycle
@@ -69,11 +72,9 @@ module tvr_dpwm_pulse
   logic       [WAIT_W-1:0] ls_on_wait_r;
   pos_t                    ls_on_pos_r;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // dead times and mode only
-  pulse_cfg_t              cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                    ready;
   logic                    dual;
+  logic                    ton_live;
   span_t                   ton_sel;
   span_t                   ton_half;
   logic                    carry_off;
@@ -115,12 +116,13 @@ module tvr_dpwm_pulse
   logic                    tail_fire;
   logic                    done;
 
-  assign cfg = i_bank[gen_r];
-  assign dual = cfg.dual_edge;
+  assign dual = cfg_r.dual_edge;
   assign ready = busy_r && !fresh_r;
 
   // ON-TIME
-  assign ton_sel = i_ton_sel[gen_r];
+  // A pulse follows the on-time while its own period is active and keeps the last one after.
+  assign ton_live = (i_ton_period == cfg_r.period);
+  assign ton_sel = ton_live ? i_ton_raw : ton_hold_r;
   assign ton_half = ton_sel >> 1;
 
   // halving (ton_raw + trim) splits into halves plus the carry of the two low bits
@@ -165,8 +167,8 @@ module tvr_dpwm_pulse
 
   // HIGH SIDE ON
   // dual edge mode: DT_RISE after the committed low-side turn-off
-  assign hs_sum = SUM_W'(lead_pos) + SUM_W'({cfg.dt_rise[FINE_W-1:0], {SUB_W{1'b0}}});
-  assign hs_cycles = WAIT_W'(cfg.dt_rise[DT_W-1:FINE_W]) + WAIT_W'(hs_sum[POS_W]);
+  assign hs_sum = SUM_W'(lead_pos) + SUM_W'({cfg_r.dt_rise[FINE_W-1:0], {SUB_W{1'b0}}});
+  assign hs_cycles = WAIT_W'(cfg_r.dt_rise[DT_W-1:FINE_W]) + WAIT_W'(hs_sum[POS_W]);
   assign hs_on_now = dual && lead_fire && (hs_cycles == '0);
   assign hs_on_pend_due = hs_on_pend_r && (hs_on_wait_r == '0);
   always_comb begin
@@ -187,8 +189,8 @@ module tvr_dpwm_pulse
   assign hs_off_pos = (e_dist == dist_r) ? edge_e[POS_W-1:0] : '0;
 
   // LOW SIDE ON, DT_FALL after the committed high-side turn-off
-  assign ls_sum = SUM_W'(hs_off_pos) + SUM_W'({cfg.dt_fall[FINE_W-1:0], {SUB_W{1'b0}}});
-  assign ls_cycles = WAIT_W'(cfg.dt_fall[DT_W-1:FINE_W]) + WAIT_W'(ls_sum[POS_W]);
+  assign ls_sum = SUM_W'(hs_off_pos) + SUM_W'({cfg_r.dt_fall[FINE_W-1:0], {SUB_W{1'b0}}});
+  assign ls_cycles = WAIT_W'(cfg_r.dt_fall[DT_W-1:FINE_W]) + WAIT_W'(ls_sum[POS_W]);
   assign ls_now_due = hs_off_due && (ls_cycles == '0);
   assign ls_pend_due = ls_on_pend_r && (ls_on_wait_r == '0);
   assign ls_on_req = (hs_off_fire && (ls_cycles == '0)) || ls_pend_due;
@@ -219,6 +221,8 @@ module tvr_dpwm_pulse
     end
 
     if (i_arm) begin
+      cfg_r       <= i_arm_cfg;
+      ton_hold_r  <= i_ton_raw;
       start_pos_r <= i_arm_edges.start_pos;
       trim_lsb_r  <= i_arm_edges.trim_lsb;
       dist_r      <= i_arm_dist;
@@ -230,6 +234,9 @@ module tvr_dpwm_pulse
       on_hi_r     <= i_arm_edges.on_hi;
       tail_r      <= i_arm_edges.tail;
     end else begin
+      if (ton_live) begin
+        ton_hold_r <= i_ton_raw;
+      end
       if (dist_r != DIST_MAX) begin
         dist_r <= dist_r + dist_t'(1);
       end
@@ -257,7 +264,6 @@ module tvr_dpwm_pulse
     if (!i_rst_n) begin
       busy_r        <= 1'b0;
       fresh_r       <= 1'b0;
-      gen_r         <= '0;
       succ_known_r  <= 1'b0;
       succ_active_r <= 1'b0;
       succ_dual_r   <= 1'b0;
@@ -275,7 +281,6 @@ module tvr_dpwm_pulse
       fresh_r <= i_arm;
       if (i_arm) begin
         busy_r        <= 1'b1;
-        gen_r         <= i_arm_gen;
         succ_known_r  <= 1'b0;
         succ_active_r <= 1'b0;
         succ_dual_r   <= 1'b0;
@@ -364,7 +369,7 @@ module tvr_dpwm_pulse
   end
 
   assign o_busy = busy_r;
-  assign o_gen = gen_r;
+  assign o_cfg = cfg_r;
   assign o_hs_req = hs_on_due || hs_off_due;
   assign o_ls_req = lead_due || ((ls_now_due || ls_pend_due) && !succ_close) || tail_due;
 
@@ -384,6 +389,9 @@ module tvr_dpwm_pulse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {lead_fire, ls_on_fire, tail_fire}
   ));
+  // an arming comes while its own period is active, so the hold starts from a live on-time
+  a_arm_ton_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arm |-> (i_ton_period == i_arm_cfg.period));
   a_arm_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arm |-> !busy_r);
   a_succ_once :

@@ -1,31 +1,23 @@
-// Edge terms and settings bank of each commit generation, shared by all phases.
+// Edge terms and pulse settings of each commit generation, shared by all phases.
 module tvr_dpwm_terms
   import tvr_pkg::*;
   import tvr_dpwm_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    input  logic       i_clk,
+    input  logic       i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // count, load line and balance are used elsewhere
-    input  pwm_cfg_t                 i_cfg,
+    input  pwm_cfg_t   i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  gen_t                     i_arm_gen,
-    input  span_t                    i_ton_raw,
-    input  period_t                  i_ton_period,
-    output gen_terms_t               o_terms,
-    output gen_t                     o_terms_gen,
-    output pulse_cfg_t [NUM_GEN-1:0] o_bank,
-    output span_t      [NUM_GEN-1:0] o_ton_sel
+    input  gen_t       i_arm_gen,
+    output gen_terms_t o_terms,
+    output gen_t       o_terms_gen
 );
 
   localparam int unsigned TERM_STAGES = 3;
 
-  // SETTINGS BANK
-  // The entry of the present generation follows the active
-  // configuration, which changes only at the commit edge that also starts the generation.
-  pulse_cfg_t               gen_cfg;
-  pulse_cfg_t               bank_r    [NUM_GEN];
-  span_t                    ton_hold_r[NUM_GEN];
-  logic       [NUM_GEN-1:0] ton_live;
+  // PULSE SETTINGS
+  // They ride with the terms, so an arming takes the settings and the terms of one commit.
+  pulse_cfg_t gen_cfg;
 
   always_comb begin
     gen_cfg           = '0;
@@ -40,28 +32,10 @@ module tvr_dpwm_terms
     gen_cfg.de_thr    = i_cfg.de_thr;
   end
 
-  // An entry is read only by pulses of its own generation, armed after it is written.
-  always_ff @(posedge i_clk) begin
-    bank_r[i_arm_gen] <= gen_cfg;
-    for (int g = 0; g < NUM_GEN; g++) begin
-      if (ton_live[g]) begin
-        ton_hold_r[g] <= i_ton_raw;
-      end
-    end
-  end
-
-  // a pulse keeps the last on-time computed with its own period
-  always_comb begin
-    for (int g = 0; g < NUM_GEN; g++) begin
-      ton_live[g] = (i_ton_period == bank_r[g].period);
-      o_bank[g] = bank_r[g];
-      o_ton_sel[g] = ton_live[g] ? i_ton_raw : ton_hold_r[g];
-    end
-  end
-
   // EDGE TERMS
   // Stage 1: differences of the settings
   gen_t       gen1_r;
+  pulse_cfg_t cfg1_r;
   logic       dual1_r;
   rel_t       dtr1_r;  // 16*DT_RISE
   rel_t       p8_1_r;  // 8*P
@@ -78,6 +52,7 @@ module tvr_dpwm_terms
 
   // Stage 2: bounds
   gen_t       gen2_r;
+  pulse_cfg_t cfg2_r;
   logic       dual2_r;
   rel_t       dtr2_r;
   rel_t       p8_2_r;
@@ -120,43 +95,45 @@ module tvr_dpwm_terms
 
   // The terms are read only at an arming, after their generation tag has changed.
   always_ff @(posedge i_clk) begin
-    dual1_r           <= i_cfg.dual_edge;
-    dtr1_r            <= dt_rise_rel <<< SUB_W;
-    p8_1_r            <= period_rel <<< (SUB_W - 1);
-    p16_1_r           <= period_rel <<< SUB_W;
-    ton_min8_1_r      <= ton_min_rel <<< (SUB_W - 1);
-    ton_min16_1_r     <= ton_min_rel <<< SUB_W;
-    toff8_1_r         <= toff_rel <<< (SUB_W - 1);
-    span1_r           <= (period_rel - toff_rel) <<< SUB_W;
-    margin_te1_r      <= (dt_rise_rel - toff_rel) <<< SUB_W;
-    centre_on1_r      <= (period_rel <<< (SUB_W - 1)) - (dt_rise_rel <<< SUB_W);
-    on_lo1_r          <= (toff_rel <<< (SUB_W - 1)) - (dt_rise_rel <<< SUB_W);
-    hi_dual1_r        <= (period_rel <<< SUB_W) - (toff_rel <<< (SUB_W - 1));
-    lo_dual1_r        <= (period_rel + ton_min_rel) <<< (SUB_W - 1);
+    cfg1_r         <= gen_cfg;
+    dual1_r        <= i_cfg.dual_edge;
+    dtr1_r         <= dt_rise_rel <<< SUB_W;
+    p8_1_r         <= period_rel <<< (SUB_W - 1);
+    p16_1_r        <= period_rel <<< SUB_W;
+    ton_min8_1_r   <= ton_min_rel <<< (SUB_W - 1);
+    ton_min16_1_r  <= ton_min_rel <<< SUB_W;
+    toff8_1_r      <= toff_rel <<< (SUB_W - 1);
+    span1_r        <= (period_rel - toff_rel) <<< SUB_W;
+    margin_te1_r   <= (dt_rise_rel - toff_rel) <<< SUB_W;
+    centre_on1_r   <= (period_rel <<< (SUB_W - 1)) - (dt_rise_rel <<< SUB_W);
+    on_lo1_r       <= (toff_rel <<< (SUB_W - 1)) - (dt_rise_rel <<< SUB_W);
+    hi_dual1_r     <= (period_rel <<< SUB_W) - (toff_rel <<< (SUB_W - 1));
+    lo_dual1_r     <= (period_rel + ton_min_rel) <<< (SUB_W - 1);
 
-    dual2_r           <= dual1_r;
-    dtr2_r            <= dtr1_r;
-    p8_2_r            <= p8_1_r;
-    p16_2_r           <= p16_1_r;
-    toff8_2_r         <= toff8_1_r;
-    margin_te2_r      <= margin_te1_r;
-    centre_on2_r      <= centre_on1_r;
-    on_lo2_r          <= on_lo1_r;
-    on_hi2_r          <= centre_on1_r - ton_min8_1_r;
-    hi_te2_r          <= dtr1_r + span1_r;
-    lo_te2_r          <= dtr1_r + ((ton_min16_1_r < span1_r) ? ton_min16_1_r : span1_r);
-    hi_dual2_r        <= hi_dual1_r;
-    lo_dual2_r        <= (lo_dual1_r < hi_dual1_r) ? lo_dual1_r : hi_dual1_r;
+    cfg2_r         <= cfg1_r;
+    dual2_r        <= dual1_r;
+    dtr2_r         <= dtr1_r;
+    p8_2_r         <= p8_1_r;
+    p16_2_r        <= p16_1_r;
+    toff8_2_r      <= toff8_1_r;
+    margin_te2_r   <= margin_te1_r;
+    centre_on2_r   <= centre_on1_r;
+    on_lo2_r       <= on_lo1_r;
+    on_hi2_r       <= centre_on1_r - ton_min8_1_r;
+    hi_te2_r       <= dtr1_r + span1_r;
+    lo_te2_r       <= dtr1_r + ((ton_min16_1_r < span1_r) ? ton_min16_1_r : span1_r);
+    hi_dual2_r     <= hi_dual1_r;
+    lo_dual2_r     <= (lo_dual1_r < hi_dual1_r) ? lo_dual1_r : hi_dual1_r;
 
-    terms_r.dual_edge <= dual2_r;
-    terms_r.x_base    <= dual2_r ? p8_2_r : dtr2_r;
-    terms_r.lo        <= dual2_r ? lo_dual2_r : lo_te2_r;
-    terms_r.hi        <= dual2_r ? hi_dual2_r : hi_te2_r;
-    terms_r.fixed     <= dual2_r ? centre_on2_r : dtr2_r;
-    terms_r.on_lo     <= on_lo2_r;
-    terms_r.on_hi     <= (on_hi2_r > on_lo2_r) ? on_hi2_r : on_lo2_r;
-    terms_r.tail      <= p16_2_r;
-    terms_r.margin    <= dual2_r ? -toff8_2_r : margin_te2_r;
+    terms_r.cfg    <= cfg2_r;
+    terms_r.x_base <= dual2_r ? p8_2_r : dtr2_r;
+    terms_r.lo     <= dual2_r ? lo_dual2_r : lo_te2_r;
+    terms_r.hi     <= dual2_r ? hi_dual2_r : hi_te2_r;
+    terms_r.fixed  <= dual2_r ? centre_on2_r : dtr2_r;
+    terms_r.on_lo  <= on_lo2_r;
+    terms_r.on_hi  <= (on_hi2_r > on_lo2_r) ? on_hi2_r : on_lo2_r;
+    terms_r.tail   <= p16_2_r;
+    terms_r.margin <= dual2_r ? -toff8_2_r : margin_te2_r;
   end
 
   assign o_terms     = terms_r;

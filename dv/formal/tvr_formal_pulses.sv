@@ -73,23 +73,21 @@ module tvr_formal_pulses
 
   // DESIGN UNDER PROOF
   // Every module, port and internal name the proof uses is in this section.
-  logic                     period_tick;
-  logic                     commit_point;
-  logic                     start_evt;  // pulse start at the edge unit output
-  logic       [        1:0] engine_busy;
+  logic             period_tick;
+  logic             commit_point;
+  logic             start_evt;  // pulse start at the edge unit output
+  logic       [1:0] engine_busy;
 
-  coarse_t                  now;
-  coarse_t                  now_lead;
-  gen_t                     arm_gen;
-  time_t                    arm_t0;
-  gen_terms_t               terms;
-  gen_t                     terms_gen;
-  pulse_cfg_t [NUM_GEN-1:0] bank;
-  span_t      [NUM_GEN-1:0] ton_sel;
-  gate_evt_t                hs_evt;
-  gate_evt_t                ls_evt;
-  gen_t                     lead_gen;
-  logic                     isample;
+  coarse_t          now;
+  coarse_t          now_lead;
+  gen_t             arm_gen;
+  time_t            arm_t0;
+  gen_terms_t       terms;
+  gen_t             terms_gen;
+  gate_evt_t        hs_evt;
+  gate_evt_t        ls_evt;
+  pulse_cfg_t       lead_cfg;
+  logic             isample;
 
   tvr_dpwm_timebase u_timebase (
       .i_clk         (i_clk),
@@ -104,36 +102,31 @@ module tvr_formal_pulses
   );
 
   tvr_dpwm_terms u_terms (
-      .i_clk       (i_clk),
-      .i_rst_n     (rst_n),
-      .i_cfg       (cfg),
-      .i_arm_gen   (arm_gen),
-      .i_ton_raw   (i_ton_raw),
-      .i_ton_period(ton_period),
-      .o_terms     (terms),
-      .o_terms_gen (terms_gen),
-      .o_bank      (bank),
-      .o_ton_sel   (ton_sel)
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_arm_gen  (arm_gen),
+      .o_terms    (terms),
+      .o_terms_gen(terms_gen)
   );
 
   tvr_dpwm_edge u_edge (
-      .i_clk      (i_clk),
-      .i_rst_n    (rst_n),
-      .i_now      (now),
-      .i_now_lead (now_lead),
-      .i_arm_gen  (arm_gen),
-      .i_arm_t0   (arm_t0),
-      .i_terms    (terms),
-      .i_terms_gen(terms_gen),
-      .i_bank     (bank),
-      .i_ton_sel  (ton_sel),
-      .i_active   (active),
-      .i_offset   (offset),
-      .i_trim     (i_trim),
-      .o_hs_evt   (hs_evt),
-      .o_ls_evt   (ls_evt),
-      .o_lead_gen (lead_gen),
-      .o_isample  (isample)
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n),
+      .i_now       (now),
+      .i_now_lead  (now_lead),
+      .i_arm_t0    (arm_t0),
+      .i_terms     (terms),
+      .i_terms_gen (terms_gen),
+      .i_ton_raw   (i_ton_raw),
+      .i_ton_period(ton_period),
+      .i_active    (active),
+      .i_offset    (offset),
+      .i_trim      (i_trim),
+      .o_hs_evt    (hs_evt),
+      .o_ls_evt    (ls_evt),
+      .o_lead_cfg  (lead_cfg),
+      .o_isample   (isample)
   );
 
   assign start_evt   = ls_evt.start;

@@ -158,6 +158,24 @@ A pulse whose period differs from the active period (a pulse still in flight
 after a commit that changed ``PERIOD``) uses the last ``ton_raw`` computed
 while its own period was active.
 
+In diode emulation a pulse that is too short is skipped rather than stretched
+to the minimum on-time. Diode emulation here means ``PWM_MODE.DIODE_EMU`` in
+the pulse's own settings, or the rail in soft start at the decision edge. At
+the edge ``c`` of its high-side turn-on decision (given for each mode below) a
+pulse is skipped when
+
+.. code-block:: text
+
+   ton_raw + trim(k) < 16*TON_MIN
+
+where ``ton_raw`` is the value that the commit rule uses at ``c`` and
+``TON_MIN`` is the pulse's own. A skipped pulse keeps its start and its
+leading edge, so the low side turns off there as usual, but its high-side
+turn-on, high-side turn-off and low-side turn-on are left out. The phase then
+stays tri-stated until its next leading edge. A pulse that is not skipped at
+``c`` runs to its end with the clamped on-time, whatever its on-time does
+later. In synchronous switching no pulse is skipped and the clamp applies.
+
 Every pulse keeps the settings of the commit that armed it (``PWM_MODE``,
 ``PERIOD``, the dead times, the minimum times and ``DE_THR``) until its last
 edge. The edge terms of each commit are computed once for all phases and reach
@@ -197,6 +215,12 @@ The upper bound on ``H`` is the maximum on-time and, when an offset moves
 earlier at a phase add, the clamp that keeps the minimum off-time before the
 new leading edge. The bound wins over the minimum on-time.
 
+The high-side turn-on decision of a pulse is the commit of its high-side
+turn-on, at edge ``coarse(S + 16*DT_RISE) - COMMIT_LEAD`` (later only when the
+pulse was armed late, and never before its leading edge is committed). The
+skip test there compares ``S + 16*DT_RISE + ton_raw + trim(k)``, the trailing
+edge before clamping, with ``S + 16*(DT_RISE + TON_MIN)``.
+
 A low-side turn-on whose coarse cycle is at most one before the coarse cycle of
 the phase's next leading edge is left out, and so is the low-side turn-off at
 that leading edge. The low side then stays off through the gap. A low-side
@@ -220,6 +244,12 @@ low-side edge moved to ``c + COMMIT_LEAD`` takes the high-side edge with it, so
 the dead time before the turn-on is always ``DT_RISE``. The turn-off is decided
 on its own, so a pulse whose on-time changes between the two decisions is no
 longer centred on ``C``.
+
+This shared decision is the high-side turn-on decision of the skip rule. It is
+taken at the first edge ``c`` at which the low-side edge, with ``h`` from the
+on-time clamped at ``c``, meets the commit rule, and the skip test uses the
+same on-time before the clamp. A skipped pulse turns its low side off at that
+committed edge and issues no high-side edge.
 
 The commit rule
 ---------------
@@ -276,6 +306,8 @@ Diode emulation (``PWM_MODE.DIODE_EMU``, and forced during soft start): after
 the high side turns off, the low side turns off when a corrected current sample
 of that phase is below ``DE_THR``, and the phase stays tri-stated until its next
 leading edge.
+A pulse skipped under the minimum on-time (see On-time) leaves the phase
+tri-stated from its leading edge to the next.
 
 Tap codes
 ---------
@@ -719,7 +751,9 @@ codes) and keeps these inputs free:
   with ``TOFF_MIN`` at least ``DT_RISE + DT_FALL`` (the register ranges divided
   by four), changed only at a commit,
 - the phase's trim over its full 14-bit range, changed only at a commit,
-- ``ton_raw`` in every cycle, from 0 to ``16*P``.
+- ``ton_raw`` in every cycle, from 0 to ``16*P``,
+- ``PWM_MODE.DIODE_EMU`` with the other settings, and the soft-start flag in
+  every cycle, so skipped pulses are included.
 
 The offsets are the phase-manager formula evaluated for the small period. Reset
 is applied in the first cycle only. Every register of these units is reset, so a

@@ -125,6 +125,7 @@ module tvr_dpwm
         .i_ton_raw   (ton_raw_r),
         .i_ton_period(ton_period_r),
         .i_active    (active),
+        .i_diode_emu (i_pre_bias),
         .i_offset    (i_offset[k]),
         .i_trim      (i_trim[k]),
         .o_hs_evt    (hs_evt),

@@ -15,6 +15,7 @@ module tvr_dpwm_edge
     input  span_t      i_ton_raw,
     input  period_t    i_ton_period,
     input  logic       i_active,
+    input  logic       i_diode_emu,   // soft start forces diode emulation
     input  span_t      i_offset,
     input  trim_t      i_trim,
     output gate_evt_t  o_hs_evt,
@@ -135,6 +136,7 @@ module tvr_dpwm_edge
     arm_edges.on_lo     = rel_t'(start_pos) + i_terms.on_lo;
     arm_edges.on_hi     = rel_t'(start_pos) + i_terms.on_hi;
     arm_edges.tail      = rel_t'(start_pos) + i_terms.tail;
+    arm_edges.skip      = rel_t'(start_pos) + i_terms.skip;
   end
 
   // The successor's start is at most two periods after this start cycle.
@@ -206,6 +208,7 @@ module tvr_dpwm_edge
         .i_arm_edges  (arm_edges),
         .i_ton_raw    (i_ton_raw),
         .i_ton_period (i_ton_period),
+        .i_diode_emu  (i_diode_emu),
         .i_succ_set   (succ_set[e]),
         .i_succ_active(arm_active_r),
         .i_succ_dual  (i_terms.cfg.dual_edge),

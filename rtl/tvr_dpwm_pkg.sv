@@ -53,6 +53,7 @@ package tvr_dpwm_pkg;
     rel_t       on_hi;   // dual edge mode: latest leading edge, never before on_lo
     rel_t       tail;    // S + 16*P
     rel_t       margin;  // successor start to the latest trailing edge
+    rel_t       skip;    // moving edge at an on-time of exactly TON_MIN, trim left out
   } gen_terms_t;
 
   // Edge times of one armed pulse, relative to its start cycle.
@@ -66,6 +67,7 @@ package tvr_dpwm_pkg;
     rel_t on_lo;
     rel_t on_hi;
     rel_t tail;
+    rel_t skip;
   } pulse_arm_t;
 
 endpackage

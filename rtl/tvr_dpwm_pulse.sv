@@ -11,6 +11,7 @@ module tvr_dpwm_pulse
     input  pulse_arm_t i_arm_edges,
     input  span_t      i_ton_raw,
     input  period_t    i_ton_period,
+    input  logic       i_diode_emu,
     input  logic       i_succ_set,
     input  logic       i_succ_active,
     input  logic       i_succ_dual,
@@ -51,6 +52,7 @@ module tvr_dpwm_pulse
   rel_t                    tail_r;
   rel_t                    x_r;
   rel_t                    x_on_r;
+  rel_t                    skip_r;  // moving edge at an on-time of TON_MIN before the trim
 
   // SUCCESSOR
   logic                    succ_known_r;
@@ -65,6 +67,7 @@ module tvr_dpwm_pulse
   logic                    hs_off_done_r;
   logic                    ls_on_done_r;
   logic                    tail_done_r;
+  logic                    skipped_r;
   logic                    hs_on_pend_r;
   logic       [WAIT_W-1:0] hs_on_wait_r;
   pos_t                    hs_on_pos_r;
@@ -95,6 +98,8 @@ module tvr_dpwm_pulse
   pos_t                    lead_pos;
   logic       [ SUM_W-1:0] hs_sum;
   logic       [WAIT_W-1:0] hs_cycles;
+  logic                    skip_now;
+  logic                    skip_fire;
   logic                    hs_on_now;
   logic                    hs_on_pend_due;
   logic                    hs_on_due;
@@ -165,6 +170,13 @@ module tvr_dpwm_pulse
     end
   end
 
+  // PULSE SKIPPING
+  // In diode emulation a pulse whose on-time is short of TON_MIN at its high-side turn-on
+  // decision drops its high-side pulse and the low-side turn-on after it. Dual edge mode
+  // decides at the leading edge, trailing edge mode at the fixed turn-on.
+  assign skip_now = (cfg_r.diode_emu || i_diode_emu) && (dual ? (x_on_r > skip_r) : (x_r < skip_r));
+  assign skip_fire = skip_now && (dual ? lead_fire : (hs_on_due && (lead_done_r || lead_fire)));
+
   // HIGH SIDE ON
   // dual edge mode: DT_RISE after the committed low-side turn-off
   assign hs_sum = SUM_W'(lead_pos) + SUM_W'({cfg_r.dt_rise[FINE_W-1:0], {SUB_W{1'b0}}});
@@ -180,8 +192,8 @@ module tvr_dpwm_pulse
       hs_on_pos = (hs_on_dist == dist_r) ? fixed_r[POS_W-1:0] : '0;
     end
   end
-  assign hs_on_fire = hs_on_due && !i_hs_block && (dual ? (hs_on_pend_due || hs_on_now) :
-                                                          (lead_done_r || lead_fire));
+  assign hs_on_fire = hs_on_due && !i_hs_block && !skip_fire &&
+      (dual ? (hs_on_pend_due || hs_on_now) : (lead_done_r || lead_fire));
 
   // HIGH SIDE OFF
   assign hs_off_due = ready && hs_on_done_r && !hs_off_done_r && (e_dist <= dist_r);
@@ -233,6 +245,7 @@ module tvr_dpwm_pulse
       on_lo_r     <= i_arm_edges.on_lo;
       on_hi_r     <= i_arm_edges.on_hi;
       tail_r      <= i_arm_edges.tail;
+      skip_r      <= i_arm_edges.skip;
     end else begin
       if (ton_live) begin
         ton_hold_r <= i_ton_raw;
@@ -273,6 +286,7 @@ module tvr_dpwm_pulse
       hs_off_done_r <= 1'b0;
       ls_on_done_r  <= 1'b0;
       tail_done_r   <= 1'b0;
+      skipped_r     <= 1'b0;
       hs_on_pend_r  <= 1'b0;
       hs_on_wait_r  <= '0;
       ls_on_pend_r  <= 1'b0;
@@ -290,6 +304,7 @@ module tvr_dpwm_pulse
         hs_off_done_r <= 1'b0;
         ls_on_done_r  <= 1'b0;
         tail_done_r   <= 1'b0;
+        skipped_r     <= 1'b0;
         hs_on_pend_r  <= 1'b0;
         ls_on_pend_r  <= 1'b0;
       end else begin
@@ -304,7 +319,7 @@ module tvr_dpwm_pulse
         end
         if (lead_fire) begin
           lead_done_r <= 1'b1;
-          if (dual && (hs_cycles != '0)) begin
+          if (dual && (hs_cycles != '0) && !skip_fire) begin
             hs_on_pend_r <= 1'b1;
             hs_on_wait_r <= hs_cycles - WAIT_W'(1);
           end
@@ -330,6 +345,12 @@ module tvr_dpwm_pulse
           ls_on_done_r <= 1'b1;
         end else if (ls_on_pend_r && (ls_on_wait_r != '0)) begin
           ls_on_wait_r <= ls_on_wait_r - WAIT_W'(1);
+        end
+        if (skip_fire) begin
+          skipped_r     <= 1'b1;
+          hs_on_done_r  <= 1'b1;
+          hs_off_done_r <= 1'b1;
+          ls_on_done_r  <= 1'b1;
         end
         if (tail_fire) begin
           tail_done_r <= 1'b1;
@@ -370,7 +391,7 @@ module tvr_dpwm_pulse
 
   assign o_busy = busy_r;
   assign o_cfg = cfg_r;
-  assign o_hs_req = hs_on_due || hs_off_due;
+  assign o_hs_req = (hs_on_due && !(skip_now && !hs_on_pend_r)) || hs_off_due;
   assign o_ls_req = lead_due || ((ls_now_due || ls_pend_due) && !succ_close) || tail_due;
 
   // ASSERTIONS
@@ -385,6 +406,14 @@ module tvr_dpwm_pulse
   a_max_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hs_off_fire |-> ((e_dist == dist_r) || ((rel_t'(dist_r) <<< POS_W) <= hi_r)));
+  // a high side turns on in diode emulation only at an on-time of at least TON_MIN
+  a_skip_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hs_on_fire && !hs_on_pend_r |-> !skip_now);
+  // a skipped pulse keeps its high side off and its low side off after the leading edge
+  a_skip_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skipped_r |-> !o_hs_evt.valid && !ls_on_fire);
   a_ls_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {lead_fire, ls_on_fire, tail_fire}

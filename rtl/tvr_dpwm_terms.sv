@@ -64,6 +64,7 @@ module tvr_dpwm_terms
   rel_t       on_hi2_r;
   rel_t       hi_te2_r;
   rel_t       lo_te2_r;
+  rel_t       skip_te2_r;
   rel_t       hi_dual2_r;
   rel_t       lo_dual2_r;
 
@@ -122,6 +123,7 @@ module tvr_dpwm_terms
     on_hi2_r       <= centre_on1_r - ton_min8_1_r;
     hi_te2_r       <= dtr1_r + span1_r;
     lo_te2_r       <= dtr1_r + ((ton_min16_1_r < span1_r) ? ton_min16_1_r : span1_r);
+    skip_te2_r     <= dtr1_r + ton_min16_1_r;
     hi_dual2_r     <= hi_dual1_r;
     lo_dual2_r     <= (lo_dual1_r < hi_dual1_r) ? lo_dual1_r : hi_dual1_r;
 
@@ -134,6 +136,7 @@ module tvr_dpwm_terms
     terms_r.on_hi  <= (on_hi2_r > on_lo2_r) ? on_hi2_r : on_lo2_r;
     terms_r.tail   <= p16_2_r;
     terms_r.margin <= dual2_r ? -toff8_2_r : margin_te2_r;
+    terms_r.skip   <= dual2_r ? on_hi2_r : skip_te2_r;
   end
 
   assign o_terms     = terms_r;

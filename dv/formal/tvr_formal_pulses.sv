@@ -12,7 +12,8 @@ module tvr_formal_pulses
     input logic     i_commit,
     input ph_cnt_t  i_count,
     input trim_t    i_trim,
-    input span_t    i_ton_raw
+    input span_t    i_ton_raw,
+    input logic     i_diode_emu
 );
 
   // SMALL BUILD RANGES, fine steps
@@ -121,6 +122,7 @@ module tvr_formal_pulses
       .i_ton_raw   (i_ton_raw),
       .i_ton_period(ton_period),
       .i_active    (active),
+      .i_diode_emu (i_diode_emu),
       .i_offset    (offset),
       .i_trim      (i_trim),
       .o_hs_evt    (hs_evt),

@@ -158,6 +158,19 @@ A pulse whose period differs from the active period (a pulse still in flight
 after a commit that changed ``PERIOD``) uses the last ``ton_raw`` computed
 while its own period was active.
 
+Every pulse keeps the settings of the commit that armed it (``PWM_MODE``,
+``PERIOD``, the dead times, the minimum times and ``DE_THR``) until its last
+edge. The edge terms of each commit are computed once for all phases and reach
+the edge units with those settings. A pulse engine copies both when it is
+armed, holds its own on-time, and hands the settings to the output stage with
+its leading edge. No store of settings is shared between the pulses of
+different commits, so no entry can be reused under a pulse in flight and no
+commit ever waits for one. This matters because the number of commits with a
+pulse still in flight is not small. A dropped phase's last pulse at 250 kHz
+ends up to two of its periods after it started, and with 2 MHz periods
+following, up to ten commits can have pulses live at once. The number of
+pulses in flight is bounded by the two engines of each phase instead.
+
 In diode emulation a pulse that is too short is skipped rather than stretched
 to the minimum on-time. Diode emulation here means ``PWM_MODE.DIODE_EMU`` in
 the pulse's own settings, or the rail in soft start at the decision edge. At
@@ -175,19 +188,6 @@ turn-on, high-side turn-off and low-side turn-on are left out. The phase then
 stays tri-stated until its next leading edge. A pulse that is not skipped at
 ``c`` runs to its end with the clamped on-time, whatever its on-time does
 later. In synchronous switching no pulse is skipped and the clamp applies.
-
-Every pulse keeps the settings of the commit that armed it (``PWM_MODE``,
-``PERIOD``, the dead times, the minimum times and ``DE_THR``) until its last
-edge. The edge terms of each commit are computed once for all phases and reach
-the edge units with those settings. A pulse engine copies both when it is
-armed, holds its own on-time, and hands the settings to the output stage with
-its leading edge. No store of settings is shared between the pulses of
-different commits, so no entry can be reused under a pulse in flight and no
-commit ever waits for one. This matters because the number of commits with a
-pulse still in flight is not small. A dropped phase's last pulse at 250 kHz
-ends up to two of its periods after it started, and with 2 MHz periods
-following, up to ten commits can have pulses live at once. The number of pulses in
-flight is bounded by the two engines of each phase instead.
 
 Edge schedule, trailing-edge mode
 ---------------------------------

@@ -259,6 +259,16 @@ low side on again. Only an overlap in auto mode, which covers every built phase,
 switches a parked phase. A built phase that has not switched since the rail
 started is treated the same way.
 
+With dither, the low-side edge paired with a dithered high-side edge takes the
+same step, so the dead time at the pins is that of the rounded codes. The
+low-side turn-on after a turn-off that took an extra tap takes one tap more. In
+dual-edge mode, the leading low-side turn-off of a pulse whose turn-on takes one
+tap off takes one tap off as well, and the step is taken only when the low-side
+code is at least 1. The turn-on then still lies at least ``DT_RISE`` after the
+clock edge of that low-side turn-off, so a low side that an override turned off
+at an earlier edge, which the interlock records at the next edge with fine code
+0, keeps its dead time as well.
+
 Diode emulation (``PWM_MODE.DIODE_EMU``, and forced during soft start): after
 the high side turns off, the low side turns off when a corrected current sample
 of that phase is below ``DE_THR``, and the phase stays tri-stated until its next
@@ -282,10 +292,22 @@ an earlier edge. A new scale from calibration is used only for transitions
 whose code is loaded after it arrives.
 
 Dither (``PWM_MODE.DITHER``) applies a first-order sigma-delta to the modulated
-high-side edges: the fractional tap remainder of each such edge is accumulated
-per phase and adds one tap when it overflows, so the average edge lands on the
-unrounded time. The low-side edges are placed by the interlock from the dithered
-high-side times.
+high-side edges, so the average edge lands on the unrounded time. Each phase
+keeps one sum for its turn-offs and, in dual-edge mode, one for its turn-ons.
+
+- A turn-off adds the fractional remainder of its rounded-down code to its sum.
+  When the sum overflows a whole tap, the edge takes one tap more.
+- A dual-edge turn-on adds the amount by which its code was rounded up. Once the
+  sum holds a whole tap, the next pulse takes one tap off its turn-on and the sum
+  drops by one tap. The step is decided at that pulse's leading low-side
+  turn-off and is taken only when the low-side code is at least 1. A turn-on
+  whose rounded-up code is 0 keeps it. A step not taken stays in the sum for a
+  later pulse, and the sum saturates at two taps.
+
+In trailing-edge mode the turn-on is not modulated and is not dithered. The
+low-side edges move with the dithered high-side edges, as the Output stage
+section describes, so a dithered high-side edge lands within one tap of its
+unrounded time and its paired low-side edge within two.
 
 Phase count changes
 -------------------

@@ -64,6 +64,17 @@ module tvr_dpwm_phase
   logic ls_bump_r;
   logic ls_bump;
   logic [PROD_W-TAP_SHIFT:0] ls_taps;
+  logic [TAP_SHIFT:0] on_acc_r;  // summed round-up of dithered turn-ons, one whole tap of headroom
+  logic [TAP_SHIFT+1:0] on_sum;
+  logic [TAP_SHIFT-1:0] on_rise;
+  logic on_dither_r;  // the pulse led last dithers its turn-on
+  logic on_step_r;  // and its turn-on takes one tap less
+  logic lead1;
+  logic on1;
+  logic on_dither_lead;
+  logic on_step_lead;
+  logic on_dither;
+  logic on_step;
 
   // OUTPUT STATE
   logic hs_en_r;
@@ -167,8 +178,26 @@ module tvr_dpwm_phase
   assign dither_sum = {1'b0, dither_acc_r} + {1'b0, hs1_prod_r[TAP_SHIFT-1:0]};
   assign dither_carry = dither_hs && dither_sum[TAP_SHIFT];
   assign ls_bump = ls1_r.valid && ls1_r.on && (dither_hs ? dither_carry : ls_bump_r);
-  assign hs_taps = hs_round + (PROD_W - TAP_SHIFT + 1)'(dither_carry);
-  assign ls_taps = ls_round + (PROD_W - TAP_SHIFT + 1)'(ls_bump);
+
+  // Dual-edge turn-on: the round-up of each turn-on is summed, and once it reaches a whole tap
+  // the next pulse takes one tap off both its leading low-side turn-off and its turn-on. The
+  // step is decided at the low-side edge, which comes first, and only where that code is at
+  // least 1, so the turn-on never moves closer to any earlier low-side turn-off than the dead
+  // time. A turn-on at code 0 keeps its code and leaves the sum whole for the next pulse.
+  assign lead1 = ls1_r.valid && ls1_r.lead;
+  assign on1 = hs1_r.valid && hs1_r.on;
+  assign on_dither_lead = i_cfg.dual_edge && i_cfg.dither;
+  assign on_step_lead = on_dither_lead && on_acc_r[TAP_SHIFT] && (ls_round != '0);
+  assign on_dither = lead1 ? on_dither_lead : on_dither_r;
+  assign on_step = on1 && (lead1 ? on_step_lead : on_step_r) && (hs_round != '0);
+  assign on_rise = TAP_SHIFT'(-hs1_prod_r[TAP_SHIFT-1:0]);
+  assign on_sum = (TAP_SHIFT + 2)'(on_acc_r) + (TAP_SHIFT + 2)'(on_rise) -
+      (on_step ? (TAP_SHIFT + 2)'(1 << TAP_SHIFT) : '0);
+
+  assign hs_taps = hs_round + (PROD_W - TAP_SHIFT + 1)'(dither_carry) -
+      (PROD_W - TAP_SHIFT + 1)'(on_step);
+  assign ls_taps = ls_round + (PROD_W - TAP_SHIFT + 1)'(ls_bump) -
+      (PROD_W - TAP_SHIFT + 1)'(lead1 && on_step_lead);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -182,6 +211,25 @@ module tvr_dpwm_phase
         ls_bump_r <= 1'b0;
       end else if (dither_hs) begin
         ls_bump_r <= dither_carry;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      on_acc_r    <= '0;
+      on_dither_r <= 1'b0;
+      on_step_r   <= 1'b0;
+    end else begin
+      if (on1 && on_dither) begin
+        on_acc_r <= on_sum[TAP_SHIFT+1] ? '1 : on_sum[TAP_SHIFT:0];
+      end
+      if (on1) begin
+        on_dither_r <= 1'b0;
+        on_step_r   <= 1'b0;
+      end else if (lead1) begin
+        on_dither_r <= on_dither_lead;
+        on_step_r   <= on_step_lead;
       end
     end
   end
@@ -508,6 +556,9 @@ module tvr_dpwm_phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hs_def_r |-> !(hs3_r.valid && !hs3_late_r));
   a_ls_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ls_def_r |-> !(ls3_r.valid && !ls3_late_r));
+  // a turn-on step is taken by the turn-on of its own pulse, before the next leading edge
+  a_on_step_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lead1 |-> !on_step_r);
 `endif
 
 endmodule

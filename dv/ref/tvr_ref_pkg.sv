@@ -375,8 +375,12 @@ package tvr_ref_pkg;
         pending[i].ls_off = e;
         pending[i].ton_on = ton;
         pending[i].stage  = 2;
-        // from tri-state the low side is already off
-        if (!p.from_tri) push_event(p, 0, 0, e, 0);
+        // From tri-state the low side is already off. A dithered turn-on takes its low-side
+        // turn-off with it, one tap early.
+        if (!p.from_tri) begin
+          push_event(p, 0, 0, e, 0);
+          events[$].dithered = p.cfg.dither;
+        end
         push_event(p, 1, 1, e + 16 * p.cfg.dt_rise, 16 * p.cfg.dt_rise);
         return 0;
       end

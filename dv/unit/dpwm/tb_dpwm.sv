@@ -465,7 +465,12 @@ module tb_dpwm;
               // A low-side turn-on after a dithered turn-off carries the extra tap. Where that tap
               // rolled the turn-off over to the next edge, the interlock may hold the turn-on
               // to the edge after the dead time.
-              real tol = (side == 0 && en && cur_set[k].dither) ? 64.0 / tpc(k) : 1.0;
+              // In dual-edge mode a dithered turn-on and the low-side turn-off before it may
+              // both take one tap off their codes.
+              bit on_step = cur_set[k].dither && cur_set[k].dual && side == 1 && en;
+              real tol = (side == 0 && cur_set[k].dither && (en || cur_set[k].dual)) ? 64.0 / tpc(
+                  k
+              ) : 1.0;
               if (side == 0 && en && rolled[k]) begin
                 real limit = real'($ceil(last_fall[k][1] + real'(cur_set[k].dt_fall) / 32.0));
                 if ((limit - ideal) * 32.0 > tol) tol = (limit - ideal) * 32.0;
@@ -482,8 +487,9 @@ module tb_dpwm;
                      ideal
                      ));
               // a dithered high-side turn-off may land up to one tap late
-              if (en ? (pin < ideal - EPS) :
-                  (pin > ideal + ((side == 1 && cur_set[k].dither) ? 1.0 / tpc(
+              if (en ? (pin < ideal - (on_step ? 1.0 / tpc(
+                      k
+                  ) : 0.0) - EPS) : (pin > ideal + ((side == 1 && cur_set[k].dither) ? 1.0 / tpc(
                       k
                   ) : 0.0) + EPS))
                 fail($sformatf(

@@ -63,11 +63,21 @@ package tvr_ref_pkg;
     longint ton_raw;
     bit next_known;
     longint next_start;
-    int stage;  // dual edge: 0 LS off, 1 HS on, 2 HS off pending
+    int stage;  // 0 leading edge, 1 HS on, 2 HS off pending
     longint ls_off;
     bit from_tri;  // the phase was tri-stated before this pulse
     longint ton_on;  // dual edge: on-time of the turn-on decision
   } ref_pulse_t;
+
+  // Outcome of one pulse's high-side turn-on decision.
+  typedef struct {
+    int phase;
+    int unsigned index;
+    longint start;
+    longint period;
+    bit diode_emu;  // by the mode or the soft start
+    bit skipped;
+  } ref_decision_t;
 
   // SHARED STATE
   ref_event_t events[$];  // committed ideal edges, drained by tvr_edge_checker
@@ -144,6 +154,16 @@ package tvr_ref_pkg;
     int unsigned at_ton_min;  // on-times raised to TON_MIN
     int unsigned at_ton_max;  // on-times cut to P - TOFF_MIN
 
+    // PULSE SKIPPING
+    // The rail state is not modelled, so a test that checks edges in soft start sets
+    // soft_start. Trims are taken as zero, as everywhere in the model.
+    bit soft_start;
+    bit skip_tri[NUM_PHASES];  // tri-stated by a skipped pulse until the next leading edge
+    int unsigned pulses_skipped;
+    bit log_decisions;
+    ref_decision_t decisions[$];  // turn-on decisions while log_decisions is set
+    ref_pulse_t tails[$];  // dropped phases waiting for the low-side turn-off at S + 16P
+
     // SETPOINT
     bit sp_valid;
     bit sp_soft;
@@ -200,8 +220,14 @@ package tvr_ref_pkg;
       dual_split = 0;
       at_ton_min = 0;
       at_ton_max = 0;
+      soft_start = 0;
+      foreach (skip_tri[k]) skip_tri[k] = 0;
+      pulses_skipped = 0;
+      log_decisions  = 0;
+      decisions.delete();
+      tails.delete();
       sp_valid = 0;
-      sp_soft = 0;
+      sp_soft  = 0;
       sp_done.delete();
       sp_done_next   = -1;
       dvfs_conflicts = 0;
@@ -260,8 +286,7 @@ package tvr_ref_pkg;
         ref_pulse_t p;
         if (k >= active.phase_cnt) begin
           if (k < prev_cnt && last_valid[k] && last_pulse[k].index + 1 == m) begin
-            p = last_pulse[k];
-            push_event(p, 0, 0, p.start + 16 * p.cfg.period, 0);
+            tails.push_back(last_pulse[k]);
             last_valid[k] = 0;
           end
           continue;
@@ -282,10 +307,6 @@ package tvr_ref_pkg;
             pending[i].next_start = p.start;
           end
         end
-        if (!active.dual_edge) begin
-          if (!p.from_tri) push_event(p, 0, 0, p.start, 0);
-          push_event(p, 1, 1, p.start + 16 * active.dt_rise, 16 * active.dt_rise);
-        end
         pending.push_back(p);
         last_pulse[k] = p;
         last_valid[k] = 1;
@@ -300,6 +321,43 @@ package tvr_ref_pkg;
       prev_cnt = active.phase_cnt;
     endfunction
 
+    // A pulse in diode emulation whose on-time before the minimum-on clamp is below TON_MIN
+    // at its turn-on decision is skipped. An unknown on-time skips nothing.
+    function bit skip_at(longint c, ref_pulse_t p);
+      if (!(p.cfg.diode_emu || soft_start) || !duty_known(c)) return 0;
+      return p.ton_raw < 16 * p.cfg.ton_min;
+    endfunction
+
+    // Turn-on decision: a skipped pulse leaves the phase tri-stated until its next leading
+    // edge, so that edge has no low side to turn off.
+    function void decide_on(ref_pulse_t p, bit skipped);
+      ref_decision_t d;
+      d.phase = p.phase;
+      d.index = p.index;
+      d.start = p.start;
+      d.period = p.cfg.period;
+      d.diode_emu = p.cfg.diode_emu || soft_start;
+      d.skipped = skipped;
+      if (log_decisions) decisions.push_back(d);
+      skip_tri[p.phase] = skipped;
+      if (skipped) pulses_skipped++;
+    endfunction
+
+    // Low-side turn-offs of dropped phases, unless a skipped pulse left the phase off.
+    function void decide_tails(longint c);
+      int i = 0;
+      while (i < tails.size()) begin
+        ref_pulse_t p = tails[i];
+        longint t = p.start + 16 * p.cfg.period;
+        if ((t >>> 9) > c + LEAD) begin
+          i++;
+          continue;
+        end
+        if (!skip_tri[p.phase]) push_event(p, 0, 0, t, 0);
+        tails.delete(i);
+      end
+    endfunction
+
     // Whether the turn-off of a trailing-edge pulse is decided at edge c, for the clamp counts.
     function bit e_pending_decision(longint c, ref_pulse_t p, longint ton);
       if (p.cfg.dual_edge) return 0;
@@ -309,6 +367,7 @@ package tvr_ref_pkg;
     // COMMIT RULE, trailing-edge mode
     function void decide(longint c);
       int i = 0;
+      decide_tails(c);
       while (i < pending.size()) begin
         ref_pulse_t p = pending[i];
         longint ton;
@@ -333,6 +392,27 @@ package tvr_ref_pkg;
         if (p.cfg.dual_edge) begin
           if (decide_dual(c, i, ton)) pending.delete(i);
           else i++;
+          continue;
+        end
+        // leading edge at S and turn-on DT_RISE later, each decided at its commit point
+        if (p.stage == 0 && (p.start >>> 9) <= c + LEAD) begin
+          if (!p.from_tri && !skip_tri[p.phase]) push_event(p, 0, 0, p.start, 0);
+          p.stage = 1;
+          pending[i].stage = 1;
+        end
+        if (p.stage == 1 && ((p.start + 16 * p.cfg.dt_rise) >>> 9) <= c + LEAD) begin
+          if (skip_at(c, p)) begin
+            decide_on(p, 1);
+            pending.delete(i);
+            continue;
+          end
+          decide_on(p, 0);
+          push_event(p, 1, 1, p.start + 16 * p.cfg.dt_rise, 16 * p.cfg.dt_rise);
+          p.stage = 2;
+          pending[i].stage = 2;
+        end
+        if (p.stage != 2) begin
+          i++;
           continue;
         end
         if ((e >>> 9) <= c + LEAD && duty_known(c)) begin
@@ -376,11 +456,16 @@ package tvr_ref_pkg;
         pending[i].ton_on = ton;
         pending[i].stage  = 2;
         // From tri-state the low side is already off. A dithered turn-on takes its low-side
-        // turn-off with it, one tap early.
-        if (!p.from_tri) begin
+        // turn-off with it, one tap early. A skipped pulse keeps its leading edge.
+        if (!p.from_tri && !skip_tri[p.phase]) begin
           push_event(p, 0, 0, e, 0);
           events[$].dithered = p.cfg.dither;
         end
+        if (skip_at(c, p)) begin
+          decide_on(p, 1);
+          return 1;
+        end
+        decide_on(p, 0);
         push_event(p, 1, 1, e + 16 * p.cfg.dt_rise, 16 * p.cfg.dt_rise);
         return 0;
       end

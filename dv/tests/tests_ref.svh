@@ -434,6 +434,128 @@ task automatic ref_test_edge_wrap();
   ref_disarm(longint'(64 * 4 * ((NUM_PHASES >= 3) ? 3 : NUM_PHASES)));
 endtask
 
+// PULSE SKIPPING
+// In diode emulation a pulse whose on-time before the minimum-on clamp is below TON_MIN at its
+// turn-on decision is skipped, and the phase stays tri-stated until its next leading edge. In
+// synchronous switching the clamp applies. At P = 13600 and TON_MIN = 272 the threshold is duty
+// 1311 (ton_raw exactly 16*TON_MIN), so the duty steps straddle it by one LSB as well as by
+// more. The turn-ons are seen at the gate enables, apart from the edge checker.
+longint ref_hs_rise[NUM_PHASES][$];
+bit ref_hs_watch;
+bit ref_hs_prev[NUM_PHASES];
+
+always @(posedge clk) begin
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    // the enable seen at edge n was set at edge n - 1
+    if (ref_hs_watch && hs_en[k] === 1'b1 && !ref_hs_prev[k])
+      ref_hs_rise[k].push_back(longint'(cycle) - 1);
+    ref_hs_prev[k] = (hs_en[k] === 1'b1);
+  end
+end
+
+task automatic ref_test_pulse_skip();
+  int duties[8] = '{'h0000, 'h0100, 'h0400, 'h051E, 'h051F, 'h0540, 'h0800, 'h1111};
+  int modes[5] = '{
+      0,
+      1 << MODE_DIODE_EMU,
+      (1 << MODE_DIODE_EMU) | (1 << MODE_DUAL_EDGE),
+      1 << MODE_DUAL_EDGE,
+      1 << MODE_DIODE_EMU
+  };
+  int steps = 14;
+  longint first;
+  longint last;
+  int pulsed;
+  int model_skips;
+  int dut_skips;
+  int differ;
+  int de_pulsed;
+  int de_skips;
+  void'($urandom(32'h5EED_0005));
+  for (int k = 0; k < NUM_PHASES; k++) tvr_tb_pkg::dl_tpc[k] = (k % 2 == 0) ? 44.0 : 61.3;
+  ref_start_open_loop(PERIOD_RESET, NUM_PHASES, 'h0800);
+  ref_wr(ADDR_DE_THR, 'h8000);  // no current sample is below it, so only skipping stops a pulse
+  ref_after_commit();
+  ref_after_commit();
+  for (int k = 0; k < NUM_PHASES; k++) ref_hs_rise[k].delete();
+  tvr_ref_pkg::model.decisions.delete();
+  tvr_ref_pkg::model.log_decisions = 1;
+  ref_hs_watch = 1;
+  first = tvr_ref_pkg::ref_cycle + 1;
+  ref_arm();
+  foreach (modes[m]) begin
+    ref_after_commit();
+    ref_wr(ADDR_PWM_MODE, modes[m]);
+    for (int i = 0; i < steps; i++) begin
+      ref_cycles(60 + int'($urandom_range(0, 440)));
+      ref_wr(ADDR_DUTY_OL, duties[$urandom_range(0, 7)]);
+    end
+  end
+  ref_cycles(2 * ref_period_cycles(PERIOD_RESET));
+  last = tvr_ref_pkg::ref_cycle - 8;
+  tvr_ref_pkg::model.log_decisions = 0;
+  ref_hs_watch = 0;
+
+  // every decided pulse of the window against the turn-ons seen in its period
+  pulsed = 0;
+  model_skips = 0;
+  dut_skips = 0;
+  differ = 0;
+  de_pulsed = 0;
+  de_skips = 0;
+  foreach (tvr_ref_pkg::model.decisions[i]) begin
+    tvr_ref_pkg::ref_decision_t d;
+    longint from;
+    longint upto;
+    bit seen;
+    d = tvr_ref_pkg::model.decisions[i];
+    from = d.start >>> 9;
+    upto = (d.start + 16 * d.period) >>> 9;
+    if (from < first || upto > last) continue;
+    seen = 0;
+    for (int j = 0; j < ref_hs_rise[d.phase].size(); j++)
+    if (ref_hs_rise[d.phase][j] >= from && ref_hs_rise[d.phase][j] < upto) seen = 1;
+    if (d.skipped) model_skips++;
+    else pulsed++;
+    if (d.diode_emu && d.skipped) de_skips++;
+    if (d.diode_emu && !d.skipped) de_pulsed++;
+    if (!seen) dut_skips++;
+    if (seen == d.skipped) begin
+      differ++;
+      if (differ <= 5)
+        $display(
+            "ref: phase %0d period %0d starting at %.4f: model %s, gates %s",
+            d.phase,
+            d.index,
+            real'(d.start) / 512.0,
+            d.skipped ? "skips" : "pulses",
+            seen ? "pulse" : "skip"
+        );
+    end
+  end
+  ref_disarm(longint'(3 * pulsed));
+  $display("ref: %0d pulses decided, %0d skipped by the model, %0d without a turn-on at the gates",
+           pulsed + model_skips, model_skips, dut_skips);
+  $display("ref: in diode emulation %0d pulses and %0d skips, %0d on-times raised to TON_MIN",
+           de_pulsed, de_skips, tvr_ref_pkg::model.at_ton_min);
+  if (differ != 0)
+    ref_fail($sformatf(
+             "%0d pulses differ from the model, %0d skipped against %0d expected",
+             differ,
+             dut_skips,
+             model_skips
+             ));
+  if (model_skips != de_skips) ref_fail("the model skipped a pulse in synchronous switching");
+  if (de_skips < 4 * int'(NUM_PHASES) || de_pulsed < 4 * int'(NUM_PHASES))
+    ref_fail($sformatf(
+             "%0d skips and %0d pulses in diode emulation, the threshold is not crossed enough",
+             de_skips,
+             de_pulsed
+             ));
+  if (tvr_ref_pkg::model.at_ton_min == 0)
+    ref_fail("no on-time was raised to TON_MIN in synchronous switching");
+endtask
+
 // DUTY LATENCY
 // The compensator is made memoryless (b0 only) and the forced error samples step
 // through 127 values, one per cycle, so every duty names the sample it came from.
@@ -792,6 +914,7 @@ task automatic run_ref_test(input string name, output bit found);
     "ref_edge_wrap": ref_test_edge_wrap();
     "ref_first_period": ref_test_first_period();
     "ref_short_low": ref_test_short_low();
+    "ref_pulse_skip": ref_test_pulse_skip();
     default: found = 0;
   endcase
 endtask

@@ -34,6 +34,7 @@ module tvr_transient
   logic     masked;
   logic     armed_r;
   logic     armed_nxt;
+  logic     quiet;
   logic     acting;
   logic     detect;
   compare_t err_wide;
@@ -71,12 +72,15 @@ module tvr_transient
 
   // THRESHOLDS
   // The soft-start ramp leaves a tracking error that would pass for a load step, so the
-  // responder waits in run for the first sample that meets neither rule.
+  // responder waits in run for the first sample that meets neither rule. Every action disarms
+  // it the same way, because the error that follows a hold still meets the rule that started
+  // it, and acting on it again would keep the compensator held through the whole step.
   assign masked = (i_rail_state != RAIL_RUN) || i_fault || !armed_r;
   assign acting = overlap_r || blank_r;
   assign detect = i_err_valid && i_en && !masked && !acting;
+  assign quiet = i_err_valid && !acting && !up_hit && !down_hit;
   assign armed_nxt = (i_rail_state == RAIL_RUN) && !i_fault
-      && (armed_r || (i_err_valid && !up_hit && !down_hit));
+      && ((armed_r && !step_up && !release_hit) || quiet);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -196,6 +200,12 @@ module tvr_transient
 
   a_detecting_sample_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) detect && (up_hit || down_hit) |-> o_comp_hold);
+
+  a_action_disarms :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_up || release_hit |=> !armed_r);
+
+  a_rearm_on_quiet_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !armed_r && armed_nxt |-> quiet);
 
   a_step_up_is_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_up_evt |-> overlap_r);

@@ -554,6 +554,23 @@ and during a fault. In run it arms at the first sample that meets neither rule,
 because the soft-start ramp leaves a tracking error (about 60 mV at ``SS_SLEW``
 100 with the reference compensators) that would pass for a load step.
 
+Every action disarms the responder in the same way, and it re-arms at the
+first sample after the action ends that meets neither rule. That sample goes to
+the compensator as usual, and so does every sample captured while the
+responder is disarmed, which is never acted on. Without the rule the samples
+that follow a hold still meet the rule that started it, because the
+compensator has not yet responded to the step. Each of them would start the
+same action again and extend the hold, so the compensator would take no sample
+until the step was over.
+
+A second load step is detected at its first sample that meets a rule if the
+error has come back inside both rules since the last action, which takes a few
+samples after a step the action has met. A step that comes while the error
+still meets a rule is left to the compensator. With the reset settings a load
+step must give at most 2 actions (an overlap that overshoots is followed by a
+blank, and the reverse), the first one on the first sample that meets a rule.
+``prot_tr_chatter`` checks this on steps of full and half load.
+
 Protection
 ----------
 

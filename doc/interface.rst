@@ -540,12 +540,11 @@ are safe starting points, not tuned values. A trim of one LSB (1/16 fs,
      - reset value, enough for the DCR spread at full load
    * - ``TR_OVL_WIDTH``, ``TR_BLANK_WIDTH``
      - 48
-     - an overlap of 128 cycles adds about 22 A to every phase. After a
-       full-load step the output then overshoots, a release follows, and the
-       responder keeps firing for about 300 us (``make test``, ``sys_share``
-       with the reset widths on the large build), with each action moving the
-       phase currents apart by up to 22 A depending on where each phase is in
-       its period
+     - an overlap of 128 cycles adds about 22 A to every phase, close to
+       the whole full-load step on 12 phases (300 A). After a smaller step
+       the output then overshoots and a blank follows. Each action also moves the phase
+       currents apart by up to 22 A, depending on where each phase is in its
+       period
 
 Compensator
 ~~~~~~~~~~~

@@ -67,6 +67,28 @@ always @(posedge clk) begin
   end
 end
 
+// RESPONDER ACTIONS
+int prot_action_edge[$];  // responder actions, edge of the event output
+bit prot_action_up[$];
+int prot_action_err[$];  // detecting sample and its two-sample slope
+int prot_action_slope[$];
+int prot_action_duties[$];  // compensator outputs since the previous action
+int prot_duty_count;
+
+always @(posedge clk) begin
+  if (started && dut.u_comp.o_duty_valid === 1'b1) prot_duty_count++;
+  if (started && dut.u_transient.o_event_evt === 1'b1) begin
+    int n;
+    n = prot_err_hist.size();
+    prot_action_edge.push_back(int'(cycle));
+    prot_action_up.push_back(dut.u_transient.o_step_up_evt === 1'b1);
+    prot_action_err.push_back(n > 0 ? prot_err_hist[n-1] : 0);
+    prot_action_slope.push_back(n > 2 ? prot_err_hist[n-1] - prot_err_hist[n-3] : 0);
+    prot_action_duties.push_back(prot_duty_count);
+    prot_duty_count = 0;
+  end
+end
+
 function automatic real prot_pin(int k, int c, logic [TAP_W-1:0] tap);
   return real'(c) + real'(tap) / dl_tpc[k];
 endfunction
@@ -1126,9 +1148,10 @@ task automatic test_prot_load_step();
   int  ovl_width;
   int  blank_width;
   bit  retriggered;
+  int  actions_before;
   retriggered = 0;
-  ovl_width   = 128;
-  blank_width = 128;
+  ovl_width   = 48;
+  blank_width = 48;
   prot_bring_up(0, 100, 5.0, 300_000, ok);
   if (!ok) return;
   prot_settle(20.0);
@@ -1149,23 +1172,34 @@ task automatic test_prot_load_step();
   end
 
   // responder on
+  // The ESR step of this load step is 60 mV and the output never dips as far as the reset
+  // level, so the levels are set to half of it. The widths are the ones recommended for the
+  // plant, and prot_tr_chatter covers the reset settings.
+  prot_tr_up_lvl = 30;
+  prot_tr_dn_lvl = 30;
+  wr("TR_UP_LVL", prot_tr_up_lvl);
+  wr("TR_DN_LVL", prot_tr_dn_lvl);
+  wr("TR_OVL_WIDTH", ovl_width);
+  wr("TR_BLANK_WIDTH", blank_width);
   wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (1 << CTRL_TR_EN));
   wr("IRQ_STATUS", 32'h1FF);
   prot_settle(10.0);
   prot_mon_clear();
   prot_release_edge.delete();
   prot_stepup_edge.delete();
-  prot_act_mask = prot_mask(NUM_PHASES);
+  prot_act_mask  = prot_mask(NUM_PHASES);
+  actions_before = prot_action_edge.size();
   prot_load_step(1, 5.0, 15.0, 200, dip_on, rise_on);
   overlap_longest = prot_all_hs_longest;
   release_count   = prot_release_edge.size();
   prot_act_mask   = '0;
   tb_info($sformatf(
-          "prot: longest all-phase HS overlap %0d cycles (TR_OVL_WIDTH %0d), %0d step-up and %0d release captures",
+          "prot: longest all-phase HS overlap %0d cycles (TR_OVL_WIDTH %0d), %0d step-up and %0d release captures, %0d actions",
           overlap_longest,
           ovl_width,
           prot_stepup_edge.size(),
-          release_count
+          release_count,
+          prot_action_edge.size() - actions_before
           ));
   for (int i = 1; i < prot_stepup_edge.size(); i++)
     if (prot_stepup_edge[i] - prot_stepup_edge[i-1] <= ovl_width + 3) retriggered = 1;
@@ -1253,6 +1287,19 @@ task automatic prot_tr_case(input int values[$], input bit up, input int width, 
   rule_edge = -1;
   first_act = -1;
   hs_seen   = 0;
+  begin
+    int n;
+    int e;
+    n = prot_err_hist.size();
+    e = prot_err_hist[n-1];
+    tb_info(
+        $sformatf(
+        "prot: %s, newest real samples %0d %0d %0d", what, prot_err_hist[n-3], prot_err_hist[n-2], e
+        ));
+    if (e >= prot_tr_up_lvl || e <= -prot_tr_dn_lvl || e - prot_err_hist[n-3] >= prot_tr_up_slope ||
+        e - prot_err_hist[n-3] <= -prot_tr_dn_slope)
+      tb_error($sformatf("%s: the real samples before the case already meet a rule", what));
+  end
   foreach (values[i]) begin
     prot_inject(values[i], 1, e0);
     if (rule_edge < 0) begin
@@ -1286,7 +1333,15 @@ task automatic prot_tr_case(input int values[$], input bit up, input int width, 
   else if (!up && hs_seen)
     tb_error($sformatf("%s: HS on inside the blank after capture %0d", what, rule_edge));
   wait_cycles(width + 40);
-  prot_settle(5.0);
+endtask
+
+// The open loop lets the output drift away from the reference, tens of mV within a few
+// microseconds on the small build, so every case starts from a regulated output.
+task automatic prot_tr_reopen();
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (1 << CTRL_TR_EN));
+  prot_settle(10.0);
+  prot_open_loop(1 << CTRL_TR_EN);
+  prot_settle(1.0);
 endtask
 
 task automatic test_prot_tr_detect();
@@ -1299,28 +1354,143 @@ task automatic test_prot_tr_detect();
   if (!ok) return;
   wr("TR_OVL_WIDTH", width);
   wr("TR_BLANK_WIDTH", width);
-  prot_settle(10.0);
-  prot_open_loop(1 << CTRL_TR_EN);
-  prot_settle(5.0);
   prot_mon_clear();
   prot_stepup_edge.delete();
   prot_release_edge.delete();
   prot_act_mask = prot_mask(NUM_PHASES);
 
-  // slopes are taken from the newest real sample, which the open loop lets drift a little
+  // slopes are taken from the newest real sample
+  prot_tr_reopen();
   q = '{prot_tr_up_lvl};
   prot_tr_case(q, 1, width, "step-up by level");
+  prot_tr_reopen();
   base = prot_err_hist[$];
   q = '{base + prot_tr_up_slope / 2, base + prot_tr_up_slope + 4};
   prot_tr_case(q, 1, width, "step-up by two-sample slope");
+  prot_tr_reopen();
   q = '{-prot_tr_dn_lvl};
   prot_tr_case(q, 0, width, "release by level");
+  prot_tr_reopen();
   base = prot_err_hist[$];
   q = '{base - prot_tr_dn_slope / 2, base - prot_tr_dn_slope - 4};
   prot_tr_case(q, 0, width, "release by two-sample slope");
   prot_act_mask = '0;
   if (prot_runts(1) != 0) tb_error("detection: HS pulse shorter than TON_MIN");
-  if (fault !== 1'b0) tb_error("detection: fault");
+  if (fault !== 1'b0) begin
+    logic [31:0] data;
+    logic [31:0] time_data;
+    rd("FAULT_LOG", data);
+    rd("FAULT_TIME", time_data);
+    tb_error($sformatf("detection: fault (FAULT_LOG 0x%05h at edge %0d)", data, time_data));
+  end
+endtask
+
+// REPEATED ACTIONS AT THE RESET SETTINGS
+// Ramps the load and watches the responder and the output. With must_act set, the first
+// capture that meets a rule must start an action; with settle set, the output must be back
+// within +/-10 mV of v_ref within 60 us and stay there.
+task automatic prot_tr_watch(input real amps, input int ramp_cycles, input real v_ref,
+                             input real observe_us, input bit must_act, input bit settle,
+                             input string what);
+  int  step_edge;
+  int  last_out;
+  int  first_action;
+  int  first_rule;
+  int  n_action;
+  int  n_up;
+  int  n_down;
+  int  actions;
+  real recovery_us;
+  real v_min;
+  real v_max;
+  n_action = prot_action_edge.size();
+  n_up = prot_stepup_edge.size();
+  n_down = prot_release_edge.size();
+  step_edge = int'(cycle);
+  last_out = step_edge;
+  v_min = 1.0e9;
+  v_max = -1.0e9;
+  load_ramp(amps * NUM_PHASES, ramp_cycles);
+  while (int'(cycle) < step_edge + int'(observe_us * 425.0)) begin
+    @(negedge clk);
+    if (vout < v_min) v_min = vout;
+    if (vout > v_max) v_max = vout;
+    if (vout < v_ref - 0.010 || vout > v_ref + 0.010) last_out = int'(cycle);
+  end
+  actions = prot_action_edge.size() - n_action;
+  recovery_us = real'(last_out - step_edge) / 425.0;
+
+  // first capture after the ramp start that meets either rule
+  first_rule = -1;
+  if (prot_stepup_edge.size() > n_up) first_rule = prot_stepup_edge[n_up];
+  if (prot_release_edge.size() > n_down)
+    if (first_rule < 0 || prot_release_edge[n_down] < first_rule)
+      first_rule = prot_release_edge[n_down];
+  first_action = (actions > 0) ? prot_action_edge[n_action] : -1;
+  tb_info($sformatf(
+          "prot: %s: %0d actions, output %.1f to %.1f mV, back within 10 mV after %.2f us",
+          what,
+          actions,
+          (v_min - v_ref) * 1000.0,
+          (v_max - v_ref) * 1000.0,
+          recovery_us
+          ));
+  for (int i = n_action; i < prot_action_edge.size() && i < n_action + 8; i++)
+    tb_info($sformatf(
+            "prot:   %s at %.2f us, sample %0d mV, slope %0d mV, %0d compensator outputs before",
+            prot_action_up[i] ? "overlap" : "blank",
+            real'(prot_action_edge[i] - step_edge) / 425.0,
+            prot_action_err[i],
+            prot_action_slope[i],
+            prot_action_duties[i]
+            ));
+
+  if (must_act) begin
+    if (first_rule < 0) tb_error($sformatf("%s: no capture meets either rule", what));
+    else if (actions == 0) tb_error($sformatf("%s: no action", what));
+    else if (first_action - first_rule < 0 || first_action - first_rule > 3)
+      tb_error($sformatf(
+               "%s: first action at edge %0d, first capture meeting a rule at %0d",
+               what,
+               first_action,
+               first_rule
+               ));
+  end
+  if (actions > 2) tb_error($sformatf("%s: %0d actions, at most 2 allowed", what, actions));
+  if (settle && recovery_us >= observe_us - 1.0)
+    tb_error($sformatf("%s: output still outside +/-10 mV at the end", what));
+  else if (settle && recovery_us > 60.0)
+    tb_error($sformatf("%s: output not back within 10 mV after 60 us", what));
+endtask
+
+// A full-load step with the reset responder settings, a slow return to light load, then two
+// half-load steps 10 us apart, each of which must be acted on at its first capture that
+// meets a rule. A fast full-load release is left out, because on this plant it reaches OVP
+// even with every high side held off.
+task automatic test_prot_tr_chatter();
+  bit  ok;
+  real v_ref;
+  prot_bring_up(1 << CTRL_TR_EN, 100, 5.0, 300_000, ok);
+  if (!ok) return;
+  prot_settle(20.0);
+  v_ref = 0.0;
+  for (int i = 0; i < 2000; i++) begin
+    @(negedge clk);
+    v_ref += vout;
+  end
+  v_ref /= 2000.0;
+  prot_mon_clear();
+
+  prot_tr_watch(30.0, 850, v_ref, 100.0, 1, 1, "full-load step in 2 us");
+  prot_tr_watch(5.0, 40 * 425, v_ref, 100.0, 0, 1, "return to light load in 40 us");
+  prot_tr_watch(17.5, 200, v_ref, 10.0, 1, 0, "half-load step");
+  prot_tr_watch(30.0, 200, v_ref, 100.0, 1, 1, "second half-load step 10 us later");
+  if (prot_runts(1) != 0) tb_error("chatter: HS pulse shorter than TON_MIN");
+  if (fault !== 1'b0) begin
+    logic [31:0] data;
+    rd("FAULT_LOG", data);
+    tb_error($sformatf("chatter: fault (FAULT_LOG 0x%05h)", data));
+  end
 endtask
 
 // WINDUP WHILE OFF
@@ -1717,6 +1887,7 @@ task automatic run_prot_test(input string name, output bit found);
     "prot_auto_step": test_prot_auto_step();
     "prot_coef_transient": test_prot_coef_transient();
     "prot_tr_detect": test_prot_tr_detect();
+    "prot_tr_chatter": test_prot_tr_chatter();
     default: found = 0;
   endcase
 endtask

@@ -564,12 +564,11 @@ same action again and extend the hold, so the compensator would take no sample
 until the step was over.
 
 A second load step is detected at its first sample that meets a rule if the
-error has come back inside both rules since the last action, which takes a few
-samples after a step the action has met. A step that comes while the error
-still meets a rule is left to the compensator. With the reset settings a load
-step must give at most 2 actions (an overlap that overshoots is followed by a
-blank, and the reverse), the first one on the first sample that meets a rule.
-``prot_tr_chatter`` checks this on steps of full and half load.
+error has come back inside both rules since the last action. A step that comes
+while the error still meets a rule is left to the compensator. With the reset
+settings a load step must give at most 2 actions (an overlap that overshoots is
+followed by a blank, and the reverse), the first one on the first sample that
+meets a rule. ``prot_tr_chatter`` checks this on steps of full and half load.
 
 Protection
 ----------

@@ -1465,8 +1465,9 @@ endtask
 
 // A full-load step with the reset responder settings, a slow return to light load, then two
 // half-load steps 10 us apart, each of which must be acted on at its first capture that
-// meets a rule. A fast full-load release is left out, because on this plant it reaches OVP
-// even with every high side held off.
+// meets a rule. A full-load release in 2 us is left out. With every high side off the
+// inductor currents fall at about 40% of that rate, so the output passes OVP whatever the
+// responder does.
 task automatic test_prot_tr_chatter();
   bit  ok;
   real v_ref;

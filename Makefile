@@ -95,7 +95,7 @@ coverage:
 	verilator_coverage --annotate $(COV_DIR)/annotate --annotate-min 1 $(COV_DIR)/merged.dat \
 		> $(COV_DIR)/annotate.log
 	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --out $(COV_DIR) \
-		--exclusions dv/coverage/exclusions.txt --min 90
+		--exclusions dv/coverage/exclusions.txt --min 90 --build $(BUILD) --tests $(COV_DIR)/data
 
 # FORMAL, small build
 FORMAL_RUNS := tvr_phase_interlock:free tvr_phase_interlock:spec tvr_fault_off:prove \

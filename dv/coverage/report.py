@@ -8,6 +8,7 @@ import subprocess
 import sys
 
 RTL_LIST = "rtl/tvr.f"
+COVER_FILE = "dv/coverage/tvr_cover.sv"
 
 
 def fail(message):
@@ -96,20 +97,29 @@ def block_end(lines, start, kind):
     return None
 
 
-def load_exclusions(path, sources):
-    """Return the excluded (file, line) pairs, the unreachable ones and a row per rule."""
+def load_exclusions(path, sources, build):
+    """Return the excluded (file, line) pairs, the unreachable ones, a row per rule and the
+    cover points excluded on this build with their reasons."""
     excluded = set()
     unreachable = set()
     rows = []
+    covers = {}
     for number, text in enumerate(path.read_text().splitlines(), 1):
         if not text.strip() or text.lstrip().startswith("#"):
             continue
         fields = [field.strip() for field in text.split("|")]
         if len(fields) != 4 or not all(fields):
             fail(f"{path}:{number}: expected 'files | kind | text | reason'")
-        pattern, kind, match, _ = fields
+        pattern, kind, match, reason = fields
+        if kind == "cover":
+            builds = pattern.split(",")
+            if not set(builds) <= {"large", "small"}:
+                fail(f"{path}:{number}: a cover rule names its builds, large or small")
+            if build in builds:
+                covers[match] = reason
+            continue
         if kind not in ("block", "unreachable"):
-            fail(f"{path}:{number}: kind must be block or unreachable")
+            fail(f"{path}:{number}: kind must be block, unreachable or cover")
         count = 0
         for source in sources:
             if not fnmatch.fnmatch(source, pattern):
@@ -131,7 +141,86 @@ def load_exclusions(path, sources):
         if kind == "unreachable" and count != 1:
             fail(f"{path}:{number}: '{match}' matches {count} lines in {pattern}, not one")
         rows.append((pattern, kind, match, count))
-    return excluded, unreachable, rows
+    return excluded, unreachable, rows, covers
+
+
+def cover_labels(path):
+    """Return (label, guard) for each cover property of the test-plan module, where guard is
+    the phase count its generate block needs, or 0."""
+    labels = []
+    guard = 0
+    for text in pathlib.Path(path).read_text().splitlines():
+        found = re.match(r"\s*if \(NUM_PHASES >= (\d+)\) begin", text)
+        if found:
+            guard = int(found.group(1))
+        elif re.match(r"\s*end\b", text):
+            guard = 0
+        found = re.match(r"\s*(c_\w+)\s*:", text)
+        if found:
+            labels.append((found.group(1), guard))
+    if not labels:
+        fail(f"no cover property in {path}")
+    return labels
+
+
+def test_hits(folder):
+    """Return {cover point: [tests that hit it]} from the data file of each test."""
+    hits = {}
+    files = sorted(pathlib.Path(folder).glob("*.dat"))
+    if not files:
+        fail(f"no coverage data of single tests in {folder}")
+    for data in files:
+        for kind, source, _, name, count in read_points(data):
+            if kind == "user" and source == COVER_FILE and count > 0:
+                hits.setdefault(name, []).append(data.stem)
+    return hits
+
+
+def cover_report(points, excluded, hits, out):
+    """Print every cover point of the test plan with its count, and return the reason the
+    target fails, or an empty string."""
+    counts = {}
+    for kind, source, line, name, count in points:
+        if kind == "user" and source == COVER_FILE:
+            if name in counts:
+                fail(f"cover point {name} appears twice in the data")
+            counts[name] = (line, count)
+    if not counts:
+        fail(f"no cover point of {COVER_FILE} in the data, built without --coverage-user?")
+    built = set(counts)
+    for label, guard in cover_labels(COVER_FILE):
+        if label not in built and guard == 0:
+            fail(f"cover point {label} is not in the data")
+    unknown = sorted(set(excluded) - built)
+    if unknown:
+        fail(f"exclusion names cover point {unknown[0]}, which this build does not have")
+
+    missed = []
+    wrong = []
+    rows = []
+    print(f"cover points: {len(counts)}")
+    for name, (line, count) in sorted(counts.items(), key=lambda item: item[1][0]):
+        tests = hits.get(name, [])
+        if name in excluded:
+            verdict = "excluded"
+            if count > 0:
+                wrong.append(name)
+        else:
+            verdict = "hit" if count > 0 else "MISSED"
+            if count == 0:
+                missed.append(name)
+        print(f"  {name:26s} {count:9d}  {verdict:8s} {len(tests):3d} tests")
+        rows.append(f"{name} {count} {verdict} {' '.join(tests)}\n")
+    (out / "cover.txt").write_text("".join(rows))
+    print(f"cover points hit {len(counts) - len(missed) - len(excluded)}, "
+          f"missed {len(missed)}, excluded {len(excluded)}; the tests that hit each point "
+          f"are listed in {out / 'cover.txt'}")
+    reasons = []
+    if missed:
+        reasons.append(f"cover points never hit: {', '.join(missed)}")
+    if wrong:
+        reasons.append(f"cover points excluded but hit: {', '.join(wrong)}")
+    return "; ".join(reasons)
 
 
 def percent(hit, found):
@@ -144,6 +233,8 @@ def main():
     parser.add_argument("--out", required=True, help="folder for the lcov files and the list of misses")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--min", type=float, required=True, help="lowest passing total, percent")
+    parser.add_argument("--build", required=True, choices=("large", "small"))
+    parser.add_argument("--tests", required=True, help="folder of the data file of each test")
     args = parser.parse_args()
 
     data = pathlib.Path(args.data)
@@ -152,7 +243,8 @@ def main():
         fail(f"no coverage data {data}")
     sources = [line.strip() for line in pathlib.Path(RTL_LIST).read_text().splitlines()
                if re.fullmatch(r"rtl/\S+\.sv", line.strip())]
-    excluded, unreachable, exclusion_rows = load_exclusions(pathlib.Path(args.exclusions), sources)
+    excluded, unreachable, exclusion_rows, cover_excluded = load_exclusions(
+        pathlib.Path(args.exclusions), sources, args.build)
 
     # Lines are the DA records of line and branch points. Branches are counted as points,
     # because lcov lists a branch again on every line of a nested branch inside it.
@@ -209,17 +301,21 @@ def main():
     for source, line, comment, count in covers:
         if count == 0:
             print(f"  not hit: {source}:{line} {comment}")
+    cover_fails = cover_report(points, cover_excluded, test_hits(args.tests), out)
 
     (out / "misses.txt").write_text("".join(f"{m}\n" for m in misses))
     print(f"missed lines and branches are listed in {out / 'misses.txt'}")
 
     if not lf or not bf:
         fail("no lines or no branches counted")
+    if cover_fails:
+        fail(cover_fails)
     short = [name for name, hit, found in (("lines", lh, lf), ("branches", bh, bf))
              if 100.0 * hit / found < args.min]
     if short:
         fail(f"{' and '.join(short)} below {args.min:g}%")
-    print(f"COVERAGE PASSED: lines and branches at or above {args.min:g}%")
+    print(f"COVERAGE PASSED: lines and branches at or above {args.min:g}%, "
+          "every cover point hit or excluded")
     return 0
 
 

@@ -15,5 +15,6 @@ dv/models/tvr_iadc_model.sv
 dv/models/tvr_sensor_model.sv
 dv/ref/tvr_ref_mon.sv
 dv/tb/tvr_edge_checker.sv
+dv/coverage/tvr_cover.sv
 dv/tb/tvr_tb_top.sv
 dv/tb/tvr_tb_exit.cpp

@@ -744,12 +744,16 @@ rebuilds the top-level testbench with Verilator's ``--coverage-line`` and
 ``--coverage-user`` in its own folder (``COV_DIR``, by default
 ``build/<build>/coverage``), runs every test that ``dv/tests.list`` marks
 ``pass`` for the build, and merges the data with ``verilator_coverage``. The
-target fails when a test fails, when a step cannot run, or when the line total
-or the branch total is below 90%. It prints both figures for each unit and in
-total, and writes every missed line and branch to ``misses.txt`` in that folder.
+target fails when a test fails, when a step cannot run, when the line total or
+the branch total is below 90%, or when a cover point of the test plan that is
+not excluded is never hit. It prints both figures for each unit and in total,
+and every cover point with its count. In that folder it writes every missed
+line and branch to ``misses.txt``, and every cover point with the tests that
+hit it to ``cover.txt``.
 
-Only ``rtl/*.sv`` is counted, and the testbench is compiled without counters
-(``dv/coverage/coverage.vlt``). We count as follows:
+Lines and branches are counted in ``rtl/*.sv`` only, and the testbench is
+compiled without line counters (``dv/coverage/coverage.vlt``). We count as
+follows:
 
 - A line is a source line under a line or branch point, taken from the DA
   records that ``verilator_coverage --write-info`` writes. It is covered when
@@ -764,8 +768,12 @@ Only ``rtl/*.sv`` is counted, and the testbench is compiled without counters
   count is checked against ``verilator_coverage --report summary``.
 - The generate instances of a unit share their points, so a line of the phase
   units is covered when any phase reaches it.
-- ``cover property`` statements are counted through ``--coverage-user``, and
-  the target lists those not hit. The RTL holds none yet.
+- The cover points of the test plan are the ``cover property`` statements of
+  ``dv/coverage/tvr_cover.sv``, counted through ``--coverage-user``. The module
+  is bound into ``tvr_top`` in both builds and is described in
+  :doc:`verification`. A point counts every cycle in which its event holds. A
+  ``cover property`` in the RTL would be counted and listed as well, but does
+  not fail the target.
 
 The exclusions and their reasons are listed in ``dv/coverage/exclusions.txt``:
 
@@ -777,6 +785,13 @@ The exclusions and their reasons are listed in ``dv/coverage/exclusions.txt``:
   other value.
 - The constant function that builds the reset offset table of the phase
   manager, which is evaluated during elaboration only.
+- The cover point ``c_strobe_skip`` on the small build, where period starts
+  are at least 53 cycles apart and none comes within ``COMP_INTERVAL`` of the
+  previous strobe.
+
+A cover point is excluded only where the specification makes it unreachable in
+that build. A point that no passing test reaches needs a test, and the target
+also stops when an excluded point is hit.
 
 A rule names the text it matches rather than a line number, so it follows the
 source as it changes. The target stops when a rule matches nothing, or when a

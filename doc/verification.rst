@@ -3,7 +3,197 @@ Verification
 
 The tests in ``dv/tests.list`` check the RTL against the reference model, SciPy
 and the limits in :doc:`architecture`. This note covers how we check the tests
-themselves.
+themselves: the cover points of the test plan and the mutation check.
+
+Test plan
+---------
+
+Each scenario of the test plan is a ``cover property`` in
+``dv/coverage/tvr_cover.sv``. The module is bound into ``tvr_top`` and compiled
+into the top-level testbench of both builds, so the points are built in every
+``make test`` and counted in ``make coverage`` (see Coverage in
+:doc:`architecture`). They watch the top-level ports and the nets between the
+units, so a unit can be restructured without moving them. The exceptions are
+the protection unit's latch set and source (``fault_set``, ``set_src``) and the
+setpoint's load line in use (``ll_use_r``), which no port carries.
+
+A point is a plain event or a short run of cycles. Where the event needs a
+formula, the module computes it from the specification, not from the unit:
+
+- The on-time clamps apply ``ton = ton_raw + trim(k)`` to the duty in use
+  (``DUTY_OL`` in open loop, else the last compensator output) and the active
+  period.
+- A phase change lasts from a ``PHASE_CNT`` write that differs from the active
+  count (outside auto mode) until a dropped phase has finished its last pulse.
+- A low-side turn-on lands in the next period when the dead time that follows
+  its high-side turn-off spans a period tick.
+- Diode emulation is entered when the low side turns off within 6 cycles of a
+  current sample below ``DE_THR`` taken after the high-side turn-off. It is left
+  at the next high-side turn-on.
+- A bank switch and a transient entry count as the same sample when
+  ``COEF_SEL`` changes within 4 cycles of the transient event.
+
+The per-count points exist for every built count: ``c_count_N`` for each count
+from 1 to ``NUM_PHASES``, ``c_add_from_N`` for each count below it and
+``c_drop_from_N`` for each count above 1. The small build has 52 points and the
+large build 76.
+
+The table gives the tests that hit each point on the small build, from the
+data of one ``make coverage BUILD=small`` run (``cover.txt`` in its folder
+lists them all). "All" means every test that brings the rail up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Cover point
+     - Event
+     - Tests
+   * - ``c_count_N``
+     - the rail switches with ``N`` active phases
+     - ``ref_edge_matrix_*``, ``sys_add_drop_*``, ``ref_latency``; 4 phases
+       in all
+   * - ``c_add_from_N``
+     - the count rises at a commit from ``N``
+     - ``ref_edge_matrix_*``, ``sys_add_drop_*``, ``ref_latency``
+   * - ``c_drop_from_N``
+     - the count falls at a commit from ``N``
+     - ``sys_add_drop_*``, ``sys_ton_min_shed``, ``prot_ocp_drop``
+   * - ``c_auto_add``, ``c_auto_drop``
+     - auto mode raises or lowers the count
+     - ``sys_auto_ph``, ``ref_latency`` (add)
+   * - ``c_trail_dither``
+     - a trailing-edge pulse starts with dither on
+     - ``ref_dither``
+   * - ``c_dual_dither``
+     - a dual-edge pulse starts with dither on
+     - none
+   * - ``c_ton_min_clamp``
+     - a pulse starts with its on-time raised to ``TON_MIN``
+     - ``ref_clamps`` and 34 others
+   * - ``c_toff_min_clamp``
+     - a pulse starts with its on-time cut to ``P - TOFF_MIN``
+     - ``ref_clamps``, ``ref_duty_steps``, ``ref_short_low``
+   * - ``c_ton_min_shed``
+     - the count falls while a dropped phase's last pulse is at ``TON_MIN``
+     - ``sys_ton_min_shed``
+   * - ``c_ls_on_next_period``
+     - a low-side turn-on lands in the period after its high-side turn-off
+     - ``sys_boundary``, ``ref_duty_steps``, ``ref_edge_matrix_*``,
+       ``sys_add_drop_fast``
+   * - ``c_diode_emu_enter``, ``c_diode_emu_leave``
+     - diode emulation tri-states a phase, and the phase leaves it
+     - ``sys_diode_emu``, ``prot_aocp_timing``, ``prot_hiccup_lock``,
+       ``prot_prebias_high``
+   * - ``c_diode_emu_soft_start``
+     - diode emulation is entered during soft start
+     - ``prot_aocp_timing``, ``prot_hiccup_lock``, ``prot_hiccup_off``,
+       ``prot_prebias_high``
+   * - ``c_ocp_truncate``
+     - cycle-by-cycle OCP truncates a pulse
+     - ``prot_ocp_cycle``, ``prot_ocp_count``, ``prot_ocp_drop``
+   * - ``c_ocp_shed_phase``
+     - the OCP flag of a dropped phase is high during its last pulse
+     - ``prot_ocp_drop``
+   * - ``c_fault_ovp``
+     - OVP sets the fault latch
+     - ``prot_ovp_timing``, ``ref_fault_ovp``, ``prot_hiccup_*``,
+       ``prot_prebias_high``, ``prot_windup``
+   * - ``c_fault_uvp``
+     - UVP sets the fault latch
+     - ``prot_uvp_timing``, ``prot_fault_log``
+   * - ``c_fault_otp``
+     - OTP sets the fault latch
+     - ``prot_otp_timing``, ``prot_fault_log``
+   * - ``c_fault_ocp_count``
+     - the OCP count sets the fault latch
+     - ``prot_ocp_count``
+   * - ``c_fault_aocp``
+     - average OCP sets the fault latch
+     - ``prot_aocp_timing``, ``prot_fault_overlap``, ``prot_fault_phase_change``
+   * - ``c_hiccup_restart``
+     - hiccup clears the latch and counts a retry
+     - ``ref_fault_ovp``, ``prot_hiccup_lock``, ``prot_windup``
+   * - ``c_retry_limit``
+     - a fault past ``RETRY_MAX`` locks the latch
+     - ``prot_hiccup_lock``
+   * - ``c_fault_soft_start``
+     - a fault is latched in soft start
+     - ``prot_hiccup_lock``, ``prot_prebias_high``
+   * - ``c_fault_phase_change``
+     - a fault is latched during a phase change
+     - none
+   * - ``c_fault_overlap``
+     - a fault is latched during a transient overlap
+     - ``prot_fault_overlap``
+   * - ``c_step_up_overlap``
+     - a step-up starts the overlap
+     - ``prot_tr_detect``, ``prot_coef_transient``, ``prot_fault_overlap``,
+       ``sys_share``, ``sys_share_nobal``
+   * - ``c_release_blank``
+     - a release starts the high-side blank
+     - ``prot_blank``, ``prot_tr_detect``
+   * - ``c_bank_switch_transient``
+     - ``COEF_SEL`` changes in the sample that enters a transient
+     - ``prot_coef_transient``
+   * - ``c_rail_off``
+     - the rail returns to off
+     - ``main_reg_irq``, ``prot_fault_log``
+   * - ``c_rail_wait_cal``, ``c_rail_search``, ``c_rail_soft_start``,
+       ``c_rail_run``
+     - the rail is in that state
+     - all
+   * - ``c_rail_fault``
+     - the rail is in fault
+     - ``prot_*`` fault tests, ``ref_fault_ovp``
+   * - ``c_dvfs_soft_start``
+     - a DVFS request is accepted in soft start
+     - ``main_dvfs_softstart``
+   * - ``c_dvfs_apb_race``
+     - a DVFS request and a ``VID_TARGET`` write end at the same edge
+     - ``main_dvfs_race``
+   * - ``c_loadline_step``
+     - the load line in use takes a paced step
+     - ``main_bringup``, ``sys_drop_loadline``
+   * - ``c_strobe_skip``
+     - a period start gets no error strobe
+     - excluded on the small build
+   * - ``c_sample_drop``
+     - the compensator drops a sample (``SAMPLE_DROP``)
+     - ``ref_latency``
+   * - ``c_sample_replaced``
+     - a newer sample replaces a waiting one
+     - none
+   * - ``c_apb_error``
+     - an APB transfer ends with ``PSLVERR``
+     - ``main_reg_access``, ``main_reg_pslverr``
+   * - ``c_telem_window``
+     - a telemetry window is published (``TELEM_DONE``)
+     - all
+   * - ``c_energy_lo_read``
+     - ``ENERGY_LO`` is read
+     - ``main_reg_reset``, ``sys_telem``
+   * - ``c_scale_change``
+     - a calibrated line's scale changes
+     - all
+
+Three points are not hit by a passing test on the small build, so ``make
+coverage BUILD=small`` fails until each has one:
+
+- ``c_dual_dither``. Only ``ref_dither_dual`` runs dual-edge mode with dither,
+  and it is a known issue.
+- ``c_fault_phase_change``. ``prot_fault_phase_change`` aims its fault at the
+  last pulse of a dropped phase, but on the small build the fault is latched
+  after the drop has landed and both dropped phases have parked. The test
+  takes its write to have missed the commit point less than 120 cycles ahead,
+  while the offset table needs only ``NUM_PHASES + 6`` cycles, so it aims one
+  period late. The large build hits the point.
+- ``c_sample_replaced``. ``ref_latency`` varies the ADC latency for 16 periods.
+  On the small build that drops 11 samples, each by expiry. On the large build
+  one of its 35 drops is a replacement.
+
+``c_strobe_skip`` is excluded on the small build, because period starts there
+are at least 53 cycles apart.
 
 Mutation testing
 ----------------

@@ -123,6 +123,7 @@ module tvr_cover
     end
   end
 
+  // EVENTS
   logic     switching;
   logic     count_up;
   logic     count_down;
@@ -153,7 +154,6 @@ module tvr_cover
   end
 
   // ON-TIME CLAMPS
-  // The duty in use and the clamp test follow the on-time formula of the specification.
   duty_t                        duty_used_r;
   logic     [SPAN_W+DUTY_W-1:0] ton_raw_wide;
   span_t                        ton_raw;

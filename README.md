@@ -107,7 +107,7 @@ the requirements.
 | Fault drives every phase off within 4 cycles and holds | proof | proved (abc pdr, unbounded) | `make formal` |
 | Shadow commits are atomic | proof | proved (abc pdr, unbounded) | `make formal` |
 | One pulse per period through add and drop, trailing and dual edge | proof | bounded, 180 cycles (two periods of 1,700 fs, one count change) | `make formal` |
-| RTL coverage, small build | 90% of lines and branches | lines 99.3% (2,085 of 2,100), branches 96.7% (648 of 670), after the listed exclusions | `make coverage BUILD=small` |
+| RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.3% (2,085 of 2,100), branches 96.7% (648 of 670), after the listed exclusions; cover points 48 of 52 hit, 3 missed, 1 excluded | `make coverage BUILD=small` |
 | Mutation check, 30 drawn faults | every fault caught, at most two waived | 20 of 30 rows run: 13 caught, 7 survived (M09 to M15), M18, M19 and M23 to M30 not run | `make mutants BUILD=small` |
 | Synthesis, large build, slow corner, 425 MHz | no negative slack | 236,838 cells, setup WNS +252.7 ps, TNS 0 | `make synth` |
 | Synthesis, small build | no negative slack | 101,424 cells, setup WNS +149.3 ps, TNS 0 | `make synth BUILD=small` |
@@ -169,8 +169,12 @@ it. Where a line names a test, that test shows the issue.
   test yet, and rows M18, M19 and M23 to M30 were not run. Only the compensator and DPWM
   rows run in `make check`, because every other row rebuilds the top
   testbench.
-- The RTL has no cover properties for the test plan, so coverage reports
-  lines and branches only.
+- `make coverage BUILD=small` fails on three test-plan cover points that no
+  passing test hits: `c_dual_dither` (only the known issue `ref_dither_dual`
+  runs it), `c_fault_phase_change` (`prot_fault_phase_change` latches its
+  fault one period after the drop on the small build) and `c_sample_replaced`
+  (hit by `ref_latency` on the large build only). `doc/verification.rst` lists
+  the points and the tests that hit them.
 - `make pnr` and the gate-level simulation are not built, and Icarus cannot
   read the RTL's concurrent assertions.
 - The top-level testbench is compiled without C++ optimization, because

@@ -357,8 +357,8 @@ The output is rounded once per sample, and the rounding residue ``e[n]``
 first-order error feedback puts a zero at ``z = 1`` in the path from rounding
 error to output. With a pole at exactly ``z = 1`` (an integrator, as in a
 Type III design) the rounding error then stays bounded instead of walking.
-``e`` is zero after reset and while the histories are held at zero, and it
-is kept with the histories by a held sample.
+``e`` is zero after reset, while the compensator is cleared and after a
+clamped sample.
 
 - The new duty is latched in the DPWM at most 16 edges after ``E0``
   (``DUTY_LAT_MAX``).
@@ -369,7 +369,7 @@ is kept with the histories by a held sample.
   dropped, so every sample that reaches the duty meets ``DUTY_LAT_MAX``.
 - Each sample that is dropped, whether replaced or expired, sets
   ``IRQ_STATUS.SAMPLE_DROP`` and counts once in ``SAMPLE_DROP_CNT``. A sample
-  ignored during a transient hold or while the histories are held is not
+  ignored during a transient hold or while the compensator is cleared is not
   counted.
 - The compensator starts a partial sum after each output, and again whenever
   ``COEF_SEL`` differs from the bank of the current partial sum while no sample
@@ -380,45 +380,73 @@ is kept with the histories by a held sample.
 - While the transient responder holds it, the compensator ignores samples and
   keeps its histories.
 - While the rail is off, searching, waiting for calibration or in a fault, the
-  histories are held at zero, so every soft start begins from a known low
-  duty.
+  compensator is cleared and its histories are held at the start-up state
+  described below.
 
 Anti-windup
 ^^^^^^^^^^^
 
-A sample is held back from the filter state when its output is clamped and its
-own term pushes further into that limit:
+A sample whose ``r`` lies outside the limits drives the duty with the clamped
+``y[n]``, and the filter state is then made consistent with that clamped
+output. The clamped ``y[n]`` enters the output history, and in place of
+``x[n]`` the input history takes the error that would have produced exactly
+``y[n]`` from the same history:
 
 .. code-block:: text
 
-   hold = (r < 256*DUTY_MIN       and b0 * x[n] < 0)
-       or (r > 256*DUTY_MAX + 255 and b0 * x[n] > 0)
+   P    = r - b0 * x[n]                        history sum, residue included
+   d    = y[n] - P
+   q    = min(floor(16 * |d| / |b0|), 4095)    q = 4095 when b0 = 0
+   xb   = sign(d) * sign(b0) * q / 16          sign(b0) = +1 when b0 = 0
+   x history takes xb, y history takes y[n], e[n] = 0
 
-A held sample still drives the duty with the clamped ``y[n]``, but ``x[n]``,
-``y[n]`` and ``e[n]`` do not enter the histories, which keep the values they
-had before the sample (``e[n-1]`` stays the residue for the next sum). Every
-other sample, clamped or not, shifts ``x[n]``, ``y[n]`` and ``e[n]`` in as
-above, so an output that stays inside the limits is bit-exact to the formula.
+The input history therefore holds errors in 1/16 mV over ``-256`` to
+``+255.9375`` mV. An error sample that is not clamped enters as ``16 * x[n]``,
+so an output that stays inside the limits is bit-exact to the formula above.
+``xb`` is truncated toward zero. When ``|d| >= 256 * |b0|`` it is held at
+``+/-4095/16`` mV, and the state then differs from a consistent one until the
+next clamped sample corrects it.
 
-We hold the whole state rather than back-calculate the error history, because
-back-calculation needs a divide by ``b0`` and the held state is a real past
-state of the linear filter. Shifting only the clamped output into ``y``, with
-the large errors still in ``x``, gives a state that no input could produce, and
-a 50 mV error step on the large build then drives the duty up while the error
-is still negative.
+We back-calculate the input rather than hold the state or shift in the clamped
+output alone, for these reasons:
 
-While the hold lasts, the duty is ``sat(b0 * x[n] + P)``, where ``P`` is the
-frozen history sum, which is also the output at zero error. With ``b0 > 0`` a
-constant or growing negative error therefore keeps the duty at or below ``P``,
-and an error that steps back to zero returns the duty to ``P`` with no stored
-kick.
+- The state stays a real state of the linear filter, with ``y[n]`` as its last
+  output. Holding the whole state keeps the history from before the clamp, so
+  the first sample that is not held meets a stale error history and the lead
+  term lifts the duty. Shifting in ``y[n]`` with the large ``x[n]`` leaves a
+  state that no input could produce and that winds the duty far past the
+  limit.
+- While an error holds the duty at a limit, the state settles at that limit
+  with an input history near zero. When the error falls back, the duty leaves
+  the limit as a linear filter would from a settled state, with no stored kick
+  and no integrator to unwind.
+- A held state keeps the integrator at its level from before the clamp. After
+  a load release the duty at zero error is then the full-load duty, and the
+  output stays high for as long as the integrator takes to walk it down.
 
-The first sample that is not held meets the error history from before the
-clamp, so the filter sees the error step from that history to its present
-value and acts on the rest of the recovery as a linear filter. With a strong
-derivative term (the ``main_comp`` banks) an error that returns quickly lifts
-the duty above ``P`` while it is still negative. ``main_loop_release`` measures
-this on both builds.
+``q`` is found by a radix-4 restoring divider of six steps after the sample's
+output, which ends before the ``b1`` product of the next partial sum is issued.
+It adds nothing to the path from the sample to the duty.
+
+Start-up state
+^^^^^^^^^^^^^^
+
+While the compensator is cleared, its output history is held at the start-up
+duty and its input history and residue at zero:
+
+.. code-block:: text
+
+   ff   = min((R * FF_GAIN) >> 12, 0xFFFF)
+   y    = clamp(256 * ff, 256*DUTY_MIN, 256*DUTY_MAX + 255)     all three taps
+
+``R`` is the ramp code. It is the start level ``L`` from the soft-start entry
+on, and the clear is held for two cycles after the entry so that the last
+start-up duty is the one for ``L``. ``FF_GAIN`` is the duty per reference code
+in ``2^-12`` duty LSB, ``65536 / (2000 * Vin)`` for an input of ``Vin`` volts
+(11185 for 12 V, the reset value). A soft start that begins at a charged output,
+including the restart after a hiccup, then starts from about the duty that
+holds the output at ``L``, and the loop corrects only the losses. From 0 V the
+start-up duty is zero. With ``FF_GAIN`` at 0 every start begins from zero.
 
 Setpoint and soft start
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -441,10 +469,10 @@ and fault (``STATUS.RAIL``). The target register ``T`` takes APB
 #. Soft start: the ramp code starts at ``L`` and slews to ``T`` at
    ``SS_SLEW``. Until its first code step, or at once if ``L = T``, the rail is
    in pre-bias and OVP is masked. Phases run in diode emulation for the whole
-   soft start, because the compensator starts from zero and a phase that
-   switched synchronously at that duty would sink current from a charged
-   output. UVP and the transient responder are masked for the whole soft
-   start. The ramp reaching ``T`` raises ``RAMP_DONE`` and enters run.
+   soft start, because a phase that switched synchronously before the loop
+   has settled could sink current from a charged output. The compensator
+   starts from the start-up duty for ``L`` (see Start-up state). UVP and
+   the transient responder are masked for the whole soft start. The ramp reaching ``T`` raises ``RAMP_DONE`` and enters run.
 #. Run: a new ``T`` slews at ``VID_SLEW`` from the present ramp code.
 #. Fault: entered when the fault latch sets. Phases off. ``T`` is reloaded
    with ``BOOT_VID``. When the latch clears, the sequencer goes to

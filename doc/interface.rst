@@ -560,6 +560,13 @@ Compensator
      - Access
      - Reset
      - Meaning
+   * - 0x078
+     - ``FF_GAIN``
+     - 15:0
+     - RW
+     - 11185
+     - start-up duty per reference code, ``2^-12`` duty LSB. The reset value
+       suits a 12 V input. 0 starts every soft start from zero duty
    * - 0x07C
      - ``COEF_SEL``
      - 0

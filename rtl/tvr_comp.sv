@@ -11,6 +11,7 @@ module tvr_comp
     input  err_t       i_err,
     input  logic       i_hold,
     input  logic       i_clear,
+    input  duty_t      i_preload,
     output logic       o_duty_valid,
     output duty_t      o_duty,
     output logic       o_bank_active,
@@ -22,6 +23,8 @@ module tvr_comp
   localparam int unsigned OPERAND_W = HALF_W + 1;
   localparam int unsigned MUL_W = COEF_W + OPERAND_W;
   localparam int unsigned ROUND_SHIFT = COEF_A_FRAC;
+  localparam int unsigned X_FRAC = 4;  // input history in 1/16 mV
+  localparam int unsigned B_SHIFT = ROUND_SHIFT - X_FRAC;
   localparam int unsigned ACC_W = 56;  // 2^-28 duty LSB, three products of each kind fit
   localparam int unsigned ACC_LO_W = ACC_W / 2;
   localparam int unsigned ACC_HI_W = ACC_W - ACC_LO_W;
@@ -31,6 +34,17 @@ module tvr_comp
   localparam int unsigned SUM_W = PSUM_W + 1;
   localparam int unsigned OP_W = 4;
   localparam int unsigned NUM_OPS = 9;
+
+  // BACK-CALCULATION DIVIDER
+  localparam int unsigned D_W = PSUM_W + 2;  // signed limit minus partial sum
+  localparam int unsigned DMAG_W = D_W - 1;
+  localparam int unsigned DIV_W = COEF_W;  // |b0|
+  localparam int unsigned REM_W = DIV_W + 2;  // partial remainder below 4*|b0|
+  localparam int unsigned Q_W = OPERAND_W - 1;  // quotient magnitude, 1/16 mV
+  localparam int unsigned DIV_STEPS = Q_W / 2;
+  localparam int unsigned LOW_W = Q_W - 2;  // dividend bits below the first step
+  localparam int unsigned STEP_W = 3;
+  localparam int unsigned SAT_SHIFT = Q_W - X_FRAC;  // |d| >= 2^8 * |b0| saturates q
 
   // LATENCY BUDGET
   // A partial sum started at an output is ready after the issue sequence plus the
@@ -44,7 +58,8 @@ module tvr_comp
   localparam logic signed [PSUM_W-1:0] PSUM_MIN = {1'b1, {(PSUM_W - 1) {1'b0}}};
   localparam logic [ROUND_SHIFT-1:0] RESID_ZERO = ROUND_SHIFT'(1) << (ROUND_SHIFT - 1);
 
-  // History products in issue order. An a*y product is split into y halves.
+  // History products in issue order. An a*y product is split into y halves. b1 goes last,
+  // because a clamped sample writes its back-calculated x1 only after the divider.
   typedef enum logic [OP_W-1:0] {
     OP_A1_LO = 4'd0,
     OP_A1_HI = 4'd1,
@@ -52,9 +67,9 @@ module tvr_comp
     OP_A2_HI = 4'd3,
     OP_A3_LO = 4'd4,
     OP_A3_HI = 4'd5,
-    OP_B1    = 4'd6,
-    OP_B2    = 4'd7,
-    OP_B3    = 4'd8
+    OP_B2    = 4'd6,
+    OP_B3    = 4'd7,
+    OP_B1    = 4'd8
   } op_e;
 
   typedef enum logic [1:0] {
@@ -64,14 +79,15 @@ module tvr_comp
   } term_e;
 
   typedef logic [COMP_HIST_W-1:0] hist_t;
+  typedef logic signed [OPERAND_W-1:0] xhist_t;
 
   // HISTORIES
   hist_t                          y1_r;
   hist_t                          y2_r;
   hist_t                          y3_r;
-  err_t                           x1_r;
-  err_t                           x2_r;
-  err_t                           x3_r;
+  xhist_t                         x1_r;
+  xhist_t                         x2_r;
+  xhist_t                         x3_r;
 
   // SAMPLE PATH
   logic                           accept;
@@ -93,8 +109,6 @@ module tvr_comp
   logic signed [   B0_PROD_W-1:0] head_prod_r;
   logic                           sum_valid_r;
   err_t                           sum_x_r;
-  logic                           sum_push_lo_r;  // b0*x below zero
-  logic                           sum_push_hi_r;  // b0*x above zero
   logic signed [       SUM_W-1:0] sum_r;
   logic                           out_valid_r;
   duty_t                          duty_r;
@@ -108,12 +122,43 @@ module tvr_comp
   logic signed [       SUM_W-1:0] limit_hi_s;
   logic                           sat_lo;
   logic                           sat_hi;
-  logic                           hist_hold;
+  logic                           sat;
   logic                           hist_shift;
   hist_t                          y_nxt;
+  hist_t                          preload_hist;
+  hist_t                          preload_raw;
+
+  // BACK-CALCULATION
+  logic signed [         D_W-1:0] d_lo_r;
+  logic signed [         D_W-1:0] d_hi_r;
+  logic                           bc_load_r;  // limit minus history sum selected
+  logic signed [         D_W-1:0] bc_d_r;
+  logic        [       DIV_W-1:0] bc_div_r;
+  logic                           bc_b0_neg_r;
+  logic                           bc_norm_r;  // magnitudes ready for the first step
+  logic        [      DMAG_W-1:0] bc_mag_r;
+  logic        [       REM_W-1:0] bc_div3_r;
+  logic                           bc_neg_r;
+  logic                           bc_run_r;
+  logic        [      STEP_W-1:0] bc_step_r;
+  logic        [       REM_W-1:0] bc_rem_r;
+  logic        [       LOW_W-1:0] bc_low_r;
+  logic        [         Q_W-1:0] bc_q_r;
+  logic                           bc_sat_r;
+  logic                           bc_done_r;
+  logic        [       REM_W-1:0] bc_rem_cur;
+  logic        [       REM_W-1:0] bc_div1;
+  logic        [       REM_W-1:0] bc_div2;
+  logic        [             1:0] bc_digit;
+  logic        [       REM_W-1:0] bc_rem_sub;
+  logic        [      DMAG_W-1:0] bc_d_mag;
+  logic        [         Q_W-1:0] bc_q_mag;
+  xhist_t                         bc_x;
 
   // PARTIAL SUM CONTROL
   logic                           bank_r;
+  logic                           clear_d_r;
+  logic                           warm_start;  // partial sum of the start-up history
   logic                           start;
   logic                           restart;
   logic                           bank_sel;
@@ -156,7 +201,8 @@ module tvr_comp
   assign accept = i_err_valid && !i_hold && !i_clear;
   assign in_progress = wait_valid_r || head_valid_r || sum_valid_r;
   assign restart = !out_valid_r && !in_progress && !accept && (i_cfg.coef_sel != bank_r);
-  assign start = out_valid_r || restart;
+  assign warm_start = clear_d_r && !i_clear;
+  assign start = out_valid_r || restart || warm_start;
   assign bank_sel = start ? i_cfg.coef_sel : bank_r;
   assign bank = bank_sel ? i_bank1 : i_bank0;
 
@@ -212,10 +258,8 @@ module tvr_comp
     end
 
     if (sum_load) begin
-      sum_x_r       <= head_x_r;
-      sum_push_lo_r <= head_prod_r[B0_PROD_W-1];
-      sum_push_hi_r <= !head_prod_r[B0_PROD_W-1] && (head_prod_r != '0);
-      sum_r         <= SUM_W'(head_prod_r) + SUM_W'(psum_r);
+      sum_x_r <= head_x_r;
+      sum_r   <= SUM_W'(head_prod_r) + SUM_W'(psum_r);
     end
   end
 
@@ -227,6 +271,7 @@ module tvr_comp
 
   assign sat_lo = (sum_r < limit_lo_s);
   assign sat_hi = !sat_lo && (sum_r > limit_hi_s);
+  assign sat = sat_lo || sat_hi;
 
   always_comb begin
     if (sat_lo) begin
@@ -238,11 +283,20 @@ module tvr_comp
     end
   end
 
-  // ANTI-WINDUP
-  // A clamped sample whose b0 term points further into the limit leaves the histories and
-  // the residue as they were. The filter then resumes from its last unclamped state.
-  assign hist_hold = (sat_lo && sum_push_lo_r) || (sat_hi && sum_push_hi_r);
-  assign hist_shift = sum_valid_r && !hist_hold;
+  assign hist_shift  = sum_valid_r;
+
+  // START-UP STATE
+  assign preload_raw = {i_preload, {COMP_FRAC{1'b0}}};
+
+  always_comb begin
+    if (preload_raw < limit_lo) begin
+      preload_hist = limit_lo;
+    end else if (preload_raw > limit_hi) begin
+      preload_hist = limit_hi;
+    end else begin
+      preload_hist = preload_raw;
+    end
+  end
 
   // Round the duty to nearest rather than truncate, which halves its error against an
   // exact filter. The history keeps all eight fraction bits.
@@ -250,13 +304,23 @@ module tvr_comp
       i_cfg.duty_max : y_nxt[COMP_HIST_W-1:COMP_FRAC] + duty_t'(y_nxt[COMP_FRAC-1]);
 
   // OUTPUT AND HISTORIES
+  // A clamped sample shifts in a zero x1, which the divider overwrites before b1 is issued.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n) begin
       out_valid_r <= 1'b0;
       duty_r      <= '0;
       y1_r        <= '0;
       y2_r        <= '0;
       y3_r        <= '0;
+      x1_r        <= '0;
+      x2_r        <= '0;
+      x3_r        <= '0;
+    end else if (i_clear) begin
+      out_valid_r <= 1'b0;
+      duty_r      <= '0;
+      y1_r        <= preload_hist;
+      y2_r        <= preload_hist;
+      y3_r        <= preload_hist;
       x1_r        <= '0;
       x2_r        <= '0;
       x3_r        <= '0;
@@ -269,10 +333,96 @@ module tvr_comp
         y1_r <= y_nxt;
         y2_r <= y1_r;
         y3_r <= y2_r;
-        x1_r <= sum_x_r;
+        x1_r <= sat ? '0 : (xhist_t'(sum_x_r) <<< X_FRAC);
         x2_r <= x1_r;
         x3_r <= x2_r;
+      end else if (bc_done_r) begin
+        x1_r <= bc_x;
       end
+    end
+  end
+
+  // BACK-CALCULATION
+  // Limit minus history sum for both limits, one cycle ahead of the clamp decision.
+  always_ff @(posedge i_clk) begin
+    d_lo_r <= D_W'(limit_lo_s) - D_W'(psum_r);
+    d_hi_r <= D_W'(limit_hi_s) - D_W'(psum_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sum_valid_r && sat) begin
+      bc_d_r      <= sat_lo ? d_lo_r : d_hi_r;
+      bc_div_r    <= bank.b0[COEF_W-1] ? DIV_W'(-bank.b0) : DIV_W'(bank.b0);
+      bc_b0_neg_r <= bank.b0[COEF_W-1];
+    end
+  end
+
+  assign bc_d_mag = bc_d_r[D_W-1] ? DMAG_W'(-bc_d_r) : DMAG_W'(bc_d_r);
+
+  always_ff @(posedge i_clk) begin
+    if (bc_load_r) begin
+      bc_mag_r  <= bc_d_mag;
+      bc_neg_r  <= bc_d_r[D_W-1] ^ bc_b0_neg_r;
+      bc_div3_r <= REM_W'(bc_div_r) + (REM_W'(bc_div_r) << 1);
+    end
+  end
+
+  // Radix-4 restoring steps on a partial remainder below 4*|b0|. The dividend is 16*|d|,
+  // so its low LOW_W bits are |d| bits 5:0 and four zeros.
+  assign bc_rem_cur = bc_norm_r ? REM_W'(bc_mag_r >> (LOW_W - X_FRAC)) : bc_rem_r;
+  assign bc_div1 = REM_W'(bc_div_r);
+  assign bc_div2 = REM_W'(bc_div_r) << 1;
+
+  always_comb begin
+    if (bc_rem_cur >= bc_div3_r) begin
+      bc_digit   = 2'd3;
+      bc_rem_sub = bc_rem_cur - bc_div3_r;
+    end else if (bc_rem_cur >= bc_div2) begin
+      bc_digit   = 2'd2;
+      bc_rem_sub = bc_rem_cur - bc_div2;
+    end else if (bc_rem_cur >= bc_div1) begin
+      bc_digit   = 2'd1;
+      bc_rem_sub = bc_rem_cur - bc_div1;
+    end else begin
+      bc_digit   = 2'd0;
+      bc_rem_sub = bc_rem_cur;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (bc_norm_r) begin
+      bc_low_r <= {bc_mag_r[LOW_W-X_FRAC-1:0], {X_FRAC{1'b0}}} << 2;
+      bc_rem_r <= {bc_rem_sub[REM_W-3:0], bc_mag_r[LOW_W-X_FRAC-1-:2]};
+      bc_q_r   <= Q_W'(bc_digit);
+      bc_sat_r <= (bc_mag_r >= (DMAG_W'(bc_div_r) << SAT_SHIFT));
+    end else if (bc_run_r) begin
+      bc_low_r <= bc_low_r << 2;
+      bc_rem_r <= {bc_rem_sub[REM_W-3:0], bc_low_r[LOW_W-1-:2]};
+      bc_q_r   <= {bc_q_r[Q_W-3:0], bc_digit};
+    end
+  end
+
+  assign bc_q_mag = bc_sat_r ? '1 : bc_q_r;
+  assign bc_x = bc_neg_r ? -xhist_t'(bc_q_mag) : xhist_t'(bc_q_mag);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      bc_load_r <= 1'b0;
+      bc_norm_r <= 1'b0;
+      bc_run_r  <= 1'b0;
+      bc_step_r <= '0;
+      bc_done_r <= 1'b0;
+    end else begin
+      bc_load_r <= sum_valid_r && sat;
+      bc_norm_r <= bc_load_r;
+      if (bc_norm_r) begin
+        bc_run_r  <= 1'b1;
+        bc_step_r <= STEP_W'(1);
+      end else if (bc_run_r) begin
+        bc_run_r  <= (bc_step_r != STEP_W'(DIV_STEPS - 1));
+        bc_step_r <= bc_step_r + 1'b1;
+      end
+      bc_done_r <= bc_run_r && (bc_step_r == STEP_W'(DIV_STEPS - 1));
     end
   end
 
@@ -299,8 +449,8 @@ module tvr_comp
         bank_r <= i_cfg.coef_sel;
       end
       if (issue) begin
-        run_r <= (op_idx != OP_B3);
-        op_r  <= (op_idx == OP_B3) ? OP_A1_LO : op_e'(op_idx + 1'b1);
+        run_r <= (op_idx != OP_B1);
+        op_r  <= (op_idx == OP_B1) ? OP_A1_LO : op_e'(op_idx + 1'b1);
       end
     end
   end
@@ -338,19 +488,19 @@ module tvr_comp
         mul_operand = {1'b0, y3_r[COMP_HIST_W-1:HALF_W]};
         mul_term = TERM_A_HI;
       end
-      OP_B1: begin
-        mul_coef = bank.b1;
-        mul_operand = OPERAND_W'(x1_r);
-        mul_term = TERM_B;
-      end
       OP_B2: begin
         mul_coef = bank.b2;
-        mul_operand = OPERAND_W'(x2_r);
+        mul_operand = x2_r;
+        mul_term = TERM_B;
+      end
+      OP_B3: begin
+        mul_coef = bank.b3;
+        mul_operand = x3_r;
         mul_term = TERM_B;
       end
       default: begin
-        mul_coef = bank.b3;
-        mul_operand = OPERAND_W'(x3_r);
+        mul_coef = bank.b1;
+        mul_operand = x1_r;
         mul_term = TERM_B;
       end
     endcase
@@ -366,7 +516,7 @@ module tvr_comp
       mul_term_r  <= TERM_B;
     end else begin
       mul_valid_r <= issue;
-      mul_last_r  <= issue && (op_idx == OP_B3);
+      mul_last_r  <= issue && (op_idx == OP_B1);
       mul_term_r  <= mul_term;
     end
   end
@@ -383,7 +533,7 @@ module tvr_comp
     unique case (mul_term_r)
       TERM_A_LO: acc_add = ACC_W'(mul_prod_r);
       TERM_A_HI: acc_add = ACC_W'(mul_prod_r) << HALF_W;
-      default:   acc_add = ACC_W'(mul_prod_r) << ROUND_SHIFT;
+      default:   acc_add = ACC_W'(mul_prod_r) << B_SHIFT;
     endcase
     acc_sub = (mul_term_r != TERM_B);
     if (acc_sub) begin
@@ -402,7 +552,7 @@ module tvr_comp
     if (!i_rst_n || i_clear) begin
       resid_r <= RESID_ZERO;
     end else if (hist_shift) begin
-      resid_r <= psum_resid_r;
+      resid_r <= sat ? RESID_ZERO : psum_resid_r;
     end
   end
 
@@ -433,10 +583,23 @@ module tvr_comp
   assign psum_sat = fold_full[PFULL_W-1] ? PSUM_MIN : PSUM_MAX;
   assign psum_nxt = fold_overflow ? psum_sat : fold_full[PSUM_W-1:0];
 
+  // After reset the histories are zero and so is their sum. After a clear the sum of the
+  // start-up history is computed in the first cycles, and a sample waits for it.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n) begin
+      clear_d_r <= 1'b0;
+    end else begin
+      clear_d_r <= i_clear;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       psum_valid_r <= 1'b1;
       psum_r       <= '0;
+      psum_resid_r <= RESID_ZERO;
+    end else if (i_clear) begin
+      psum_valid_r <= 1'b0;
       psum_resid_r <= RESID_ZERO;
     end else if (start || sum_load) begin
       psum_valid_r <= 1'b0;
@@ -514,14 +677,31 @@ module tvr_comp
     psum_valid_r |-> !run_r && !mul_valid_r && !acc_done_r);
 
   a_run_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r |-> op_r <= OP_B3);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r |-> op_r <= OP_B1);
 
 
-  a_hold_keeps_history :
+  a_clamp_to_history :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    sum_valid_r && hist_hold |=> $stable(
-      {y1_r, y2_r, y3_r, x1_r, x2_r, x3_r, resid_r}
-  ));
+    sum_valid_r && sat |=> y1_r == $past(
+      y_nxt
+  ) && resid_r == RESID_ZERO);
+
+  a_backcalc_before_b1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    issue && (op_idx == OP_B1) |-> !bc_load_r && !bc_norm_r && !bc_run_r && !bc_done_r);
+
+  a_backcalc_not_with_shift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    bc_done_r |-> !sum_valid_r && !(bc_load_r || bc_norm_r || bc_run_r));
+
+  a_remainder_below_divisor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (bc_norm_r && !((bc_mag_r >= (DMAG_W'(bc_div_r) << SAT_SHIFT)))) || (bc_run_r && !bc_sat_r)
+      |-> bc_rem_sub < bc_div1);
+
+  a_unclamped_x_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    sum_valid_r && !sat |=> x1_r[X_FRAC-1:0] == '0);
 
   a_clear_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

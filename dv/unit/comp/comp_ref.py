@@ -11,6 +11,9 @@ A_FRAC = 20
 B_FRAC = 8
 COEF_W = 24
 HIST_FRAC = 8
+X_FRAC = 4
+X_SCALE = 2**X_FRAC
+X_Q_MAX = 4095
 DUTY_MAX_RESET = 0xE000
 COEF_NAMES = ("a1", "a2", "a3", "b0", "b1", "b2", "b3")
 
@@ -78,23 +81,36 @@ def real_coefs(coefs):
     return b, a
 
 
+def back_calc(y, partial, b0):
+    """Input history entry of a clamped sample, in 1/X_SCALE mV, truncated toward zero."""
+    d = y - partial
+    q = X_Q_MAX if b0 == 0 else min(abs(d) * X_SCALE // abs(b0), X_Q_MAX)
+    return -q if (d < 0) != (b0 < 0) else q
+
+
 def exact_step(coefs, state, x, lo, hi):
     """One output of the specified arithmetic and the filter state it leaves.
 
-    state is (x history, y history, residue), newest first. A sample that is clamped
-    while b0 * x points further into the limit leaves the state unchanged.
+    state is (x history in 1/X_SCALE mV, y history, residue), newest first. A clamped
+    sample leaves the clamped output in the y history and, in the x history, the input
+    that would have produced it from the same history.
     """
     a1, a2, a3, b0, b1, b2, b3 = coefs
     xh, yh, resid = state
-    acc = (b0 * x + b1 * xh[0] + b2 * xh[1] + b3 * xh[2]) * 2**A_FRAC
+    acc = (b0 * x * X_SCALE + b1 * xh[0] + b2 * xh[1] + b3 * xh[2]) * 2 ** (A_FRAC - X_FRAC)
     acc -= a1 * yh[0] + a2 * yh[1] + a3 * yh[2]
     acc += resid
     r = (acc + 2 ** (A_FRAC - 1)) >> A_FRAC
     y = min(max(r, lo), hi)
-    hold = (r < lo and b0 * x < 0) or (r > hi and b0 * x > 0)
-    if hold:
-        return y, state
-    return y, ([x, xh[0], xh[1]], [y, yh[0], yh[1]], acc - (r << A_FRAC))
+    if y != r:
+        return y, ([back_calc(y, r - b0 * x, b0), xh[0], xh[1]], [y, yh[0], yh[1]], 0)
+    return y, ([x * X_SCALE, xh[0], xh[1]], [y, yh[0], yh[1]], acc - (r << A_FRAC))
+
+
+def start_state(lo, hi, preload=0):
+    """State after a clear: the start-up duty, clamped, in every output tap."""
+    y = min(max(preload << HIST_FRAC, lo), hi)
+    return ([0, 0, 0], [y, y, y], 0)
 
 
 def exact_duty(y, duty_hi):
@@ -124,7 +140,7 @@ def closed_loop(coefs, target, noise, clamp=None):
     y_out = np.zeros(count)
     xh = [0, 0, 0]
     yh = [0, 0, 0]
-    state = ([0, 0, 0], [0, 0, 0], 0)
+    state = start_state(*clamp) if clamp else None
     y_prev = 0.0
     noise = noise.tolist()
     target = target.tolist()
@@ -153,7 +169,7 @@ def windup_stimulus(coefs):
     duty_lo, duty_hi = WINDUP_DUTY
     lo = duty_lo << HIST_FRAC
     hi = (duty_hi << HIST_FRAC) + 2**HIST_FRAC - 1
-    state = ([0, 0, 0], [0, 0, 0], 0)
+    state = start_state(lo, hi)
     x = []
     duty = []
 
@@ -181,13 +197,12 @@ def windup_stimulus(coefs):
 
 
 def windup_faults(x, duty, duty_lo, duty_hi):
-    """Samples where the duty winds up or kicks after a constant error step.
+    """Samples where the duty winds up or kicks after an error step into a limit.
 
-    Checked after the first settled stretch, for excursions at one constant error. Once
-    the duty reaches the limit in the direction of the error it stays there, and after a
-    step that held the duty at the limit throughout, the duty at zero error is back at
-    the level before the step within KICK_TOL. Unclamped samples and ramps are checked
-    only against the model, because there the linear filter, lead included, acts.
+    Checked after the first settled stretch. After a step whose first sample put the
+    duty at the limit, the duty stays on the limit's side of its level before the step,
+    within KICK_TOL, for as long as the error keeps the sign of the step, ramp back
+    included. Unclamped excursions are checked only against the model.
     """
     faults = []
     zeros = 0
@@ -195,7 +210,6 @@ def windup_faults(x, duty, duty_lo, duty_hi):
     level = None
     exc_level = None
     exc_first = 0
-    exc_pure = False
     exc_clamped = False
     for n in range(len(x)):
         xn = int(x[n])
@@ -208,15 +222,14 @@ def windup_faults(x, duty, duty_lo, duty_hi):
         if xn != 0:
             limit = duty_lo if xn < 0 else duty_hi
             if x[n - 1] == 0:
-                exc_level, exc_first, exc_pure, exc_clamped = level, xn, True, True
-            exc_pure = exc_pure and xn == exc_first
-            exc_clamped = exc_clamped and exc_pure and dn == limit
-            if exc_pure and x[n - 1] == xn and duty[n - 1] == limit and dn != limit:
-                faults.append((n, f"duty leaves the limit {limit} to {dn:.0f} at a constant error"))
+                exc_level, exc_first = level, xn
+                exc_clamped = dn == limit
+            same_sign = (xn < 0) == (exc_first < 0)
+            past = dn - exc_level if exc_first < 0 else exc_level - dn
+            if exc_clamped and same_sign and past > KICK_TOL:
+                faults.append((n, f"duty {dn:.0f} past the level {exc_level:.0f} before the step"))
         else:
             level = dn
-            if exc_clamped and abs(dn - exc_level) > KICK_TOL:
-                faults.append((n, f"duty {dn:.0f} not back at the level {exc_level:.0f}"))
     if not armed:
         faults.append((len(x), "never settled"))
     return faults

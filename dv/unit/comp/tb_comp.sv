@@ -11,6 +11,8 @@ module tb_comp;
   // An output follows the previous one by at least this many cycles when a sample waits.
   localparam int unsigned RESTART_CYCLES = 13;
   localparam int unsigned WAIT_AGE_MAX = DUTY_LAT_MAX - LAT_EDGES_EXTRA - RESTART_CYCLES;
+  localparam int unsigned X_FRAC = 4;  // input history in 1/16 mV
+  localparam longint X_Q_MAX = 4095;
 
   // DUT SIGNALS
   logic       clk;
@@ -22,6 +24,7 @@ module tb_comp;
   err_t       err;
   logic       hold;
   logic       clear;
+  duty_t      preload;
   logic       duty_valid;
   duty_t      duty;
   logic       bank_active;
@@ -37,6 +40,7 @@ module tb_comp;
       .i_err        (err),
       .i_hold       (hold),
       .i_clear      (clear),
+      .i_preload    (preload),
       .o_duty_valid (duty_valid),
       .o_duty       (duty),
       .o_bank_active(bank_active),
@@ -98,7 +102,9 @@ module tb_comp;
   int         cov_sat_hi;
   int         cov_wait_promote;
   int         cov_wait_stale;
-  int         cov_hold;
+  int         cov_backcalc;
+  int         cov_backcalc_sat;
+  int         cov_preload;
   int         cov_windup_steps;
 
   // ANTI-WINDUP CHECK
@@ -110,7 +116,6 @@ module tb_comp;
   int   aw_level;
   int   aw_exc_level;
   int   aw_exc_first;
-  logic aw_exc_pure;
   logic aw_exc_clamped;
   int   aw_prev_x;
   int   aw_prev_duty;
@@ -123,16 +128,16 @@ module tb_comp;
   function automatic void windup_reset();
     aw_zeros = 0;
     aw_armed = 1'b0;
-    aw_exc_pure = 1'b0;
     aw_exc_clamped = 1'b0;
     aw_prev_x = 0;
     aw_prev_duty = 0;
   endfunction
 
-  // Once at the limit of a constant error step the duty stays there, and after a step
-  // that kept it at the limit throughout, zero error brings back the level before the step.
+  // After a step whose first sample put the duty at the limit, the duty stays on the
+  // limit's side of its level before the step while the error keeps the step's sign.
   function automatic void windup_check(input int x, input int d, input int lo, input int hi);
     int limit;
+    int past;
     if (!aw_armed) begin
       aw_zeros = (x == 0) ? aw_zeros + 1 : 0;
       aw_armed = (aw_zeros >= WINDUP_SETTLE);
@@ -140,23 +145,34 @@ module tb_comp;
     end else if (x != 0) begin
       limit = (x < 0) ? lo : hi;
       if (aw_prev_x == 0) begin
-        aw_exc_level = aw_level;
-        aw_exc_first = x;
-        aw_exc_pure = 1'b1;
-        aw_exc_clamped = 1'b1;
-        cov_windup_steps++;
+        aw_exc_level   = aw_level;
+        aw_exc_first   = x;
+        aw_exc_clamped = (d == limit);
+        if (aw_exc_clamped) cov_windup_steps++;
       end
-      aw_exc_pure = aw_exc_pure && (x == aw_exc_first);
-      aw_exc_clamped = aw_exc_clamped && aw_exc_pure && (d == limit);
-      if (aw_exc_pure && aw_prev_x == x && aw_prev_duty == limit && d != limit)
-        fail($sformatf("duty leaves the limit %0d to %0d at a constant error %0d", limit, d, x));
+      past = (aw_exc_first < 0) ? d - aw_exc_level : aw_exc_level - d;
+      if (aw_exc_clamped && ((x < 0) == (aw_exc_first < 0)) && past > int'(KICK_TOL))
+        fail($sformatf("duty %0d past the level %0d before a clamped step", d, aw_exc_level));
     end else begin
       aw_level = d;
-      if (aw_exc_clamped && (d > aw_exc_level + int'(KICK_TOL) || d < aw_exc_level - int'(KICK_TOL)))
-        fail($sformatf("duty %0d after a clamped step, level before it %0d", d, aw_exc_level));
     end
     aw_prev_x = x;
     aw_prev_duty = d;
+  endfunction
+
+  // Input history entry of a clamped sample, 1/16 mV, truncated toward zero.
+  function automatic longint back_calc(input longint y, input longint partial, input longint b0);
+    longint d;
+    longint q;
+    d = y - partial;
+    if (b0 == 0) begin
+      q = X_Q_MAX;
+    end else begin
+      q = ((d < 0 ? -d : d) <<< X_FRAC) / (b0 < 0 ? -b0 : b0);
+      if (q > X_Q_MAX) q = X_Q_MAX;
+    end
+    if (q == X_Q_MAX) cov_backcalc_sat++;
+    return ((d < 0) != (b0 < 0)) ? -q : q;
   endfunction
 
   function automatic longint model_step(input coef_bank_t b, input longint x, input longint lo,
@@ -164,9 +180,8 @@ module tb_comp;
     longint acc;
     longint r;
     longint y;
-    longint push;
-    acc = (longint'(b.b0) * x + longint'(b.b1) * m_x1 + longint'(b.b2) * m_x2 +
-           longint'(b.b3) * m_x3) * (64'sd1 <<< COEF_A_FRAC);
+    acc = (longint'(b.b0) * (x <<< X_FRAC) + longint'(b.b1) * m_x1 + longint'(b.b2) * m_x2 +
+           longint'(b.b3) * m_x3) * (64'sd1 <<< (COEF_A_FRAC - X_FRAC));
     acc = acc - (longint'(b.a1) * m_y1 + longint'(b.a2) * m_y2 + longint'(b.a3) * m_y3);
     acc = acc + m_resid;
     r = (acc + (64'sd1 <<< (COEF_A_FRAC - 1))) >>> COEF_A_FRAC;
@@ -174,20 +189,20 @@ module tb_comp;
     if (y < lo) y = lo;
     else if (y > hi) y = hi;
 
-    // a clamped sample pushing further into its limit leaves the state alone
-    push = longint'(b.b0) * x;
-    if ((r < lo && push < 0) || (r > hi && push > 0)) begin
-      cov_hold++;
-      return y;
-    end
-
-    m_resid = acc - (r <<< COEF_A_FRAC);
     m_y3 = m_y2;
     m_y2 = m_y1;
     m_y1 = y;
     m_x3 = m_x2;
     m_x2 = m_x1;
-    m_x1 = x;
+    if (y != r) begin
+      // clamped: the input that gives exactly y from the same history
+      cov_backcalc++;
+      m_x1 = back_calc(y, r - longint'(b.b0) * x, longint'(b.b0));
+      m_resid = 0;
+    end else begin
+      m_x1 = x <<< X_FRAC;
+      m_resid = acc - (r <<< COEF_A_FRAC);
+    end
     return y;
   endfunction
 
@@ -199,10 +214,16 @@ module tb_comp;
     return duty_t'(rounded);
   endfunction
 
+  // Output history at the start-up duty, clamped to the limits of the cycle.
   function automatic void model_reset(input logic bank);
-    m_y1 = 0;
-    m_y2 = 0;
-    m_y3 = 0;
+    longint start;
+    start = longint'(preload) <<< COMP_FRAC;
+    if (start < longint'(cfg.duty_min) <<< COMP_FRAC) start = longint'(cfg.duty_min) <<< COMP_FRAC;
+    if (start > (longint'(cfg.duty_max) <<< COMP_FRAC) + 255)
+      start = (longint'(cfg.duty_max) <<< COMP_FRAC) + 255;
+    m_y1 = start;
+    m_y2 = start;
+    m_y3 = start;
     m_x1 = 0;
     m_x2 = 0;
     m_x3 = 0;
@@ -292,6 +313,8 @@ module tb_comp;
       if (m_proc_vld || m_wait_vld) cov_clear_in_flight++;
       model_reset(cfg.coef_sel);
     end else begin
+      // the partial sum of the start-up history starts in the first cycle after a clear
+      if (m_clear_prev) m_bank = cfg.coef_sel;
       accept = err_valid && !hold;
       if (accept) begin
         if (!m_proc_vld) begin
@@ -534,8 +557,11 @@ module tb_comp;
       idle($urandom_range(1));
       sample (rand_err(50), -1);
       idle($urandom_range(16));
+      preload = duty_t'($urandom_range(32'hFFFF));
+      if (preload != '0) cov_preload++;
       clear_pulse(1 + $urandom_range(4));
     end
+    preload = '0;
     idle(DRAIN_CYCLES);
   endtask
 
@@ -573,6 +599,7 @@ module tb_comp;
     err = '0;
     hold = 1'b0;
     clear = 1'b0;
+    preload = '0;
     cycle = 0;
     errors = 0;
     outputs = 0;
@@ -586,7 +613,9 @@ module tb_comp;
     cov_sat_hi = 0;
     cov_wait_promote = 0;
     cov_wait_stale = 0;
-    cov_hold = 0;
+    cov_backcalc = 0;
+    cov_backcalc_sat = 0;
+    cov_preload = 0;
     cov_windup_steps = 0;
     outputs_expected_idx = -1;
     m_clear_prev = 1'b0;
@@ -620,8 +649,13 @@ module tb_comp;
     $display("latency, capture to duty latch: min %0d, max %0d edges", lat_min_all, lat_max_all);
     $display("coverage: switch %0d, switch at hold %0d, clear in flight %0d, limits %0d %0d",
              cov_same_cycle_switch, cov_hold_switch, cov_clear_in_flight, cov_sat_lo, cov_sat_hi);
-    $display("anti-windup: %0d held samples, %0d error steps checked", cov_hold, cov_windup_steps);
-    if (cov_hold == 0) fail("no held sample");
+    $display(
+        "anti-windup: %0d clamped samples back-calculated, %0d of them at the limit of the input history, %0d error steps checked",
+        cov_backcalc, cov_backcalc_sat, cov_windup_steps);
+    $display("start-up state: %0d clears with a nonzero start-up duty", cov_preload);
+    if (cov_backcalc == 0) fail("no clamped sample");
+    if (cov_backcalc_sat == 0) fail("no back-calculated input at the limit of the history");
+    if (cov_preload == 0) fail("no clear with a start-up duty");
     if (cov_windup_steps == 0) fail("no windup run");
     if (cov_clear_in_flight == 0) fail("no clear with a sample in flight");
     if (cov_sat_lo == 0 || cov_sat_hi == 0) fail("limits never reached");

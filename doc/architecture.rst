@@ -436,7 +436,7 @@ duty and its input history and residue at zero:
 
 .. code-block:: text
 
-   ff   = min((R * FF_GAIN) >> 12, 0xFFFF)
+   ff   = (R * FF_GAIN) >> 12
    y    = clamp(256 * ff, 256*DUTY_MIN, 256*DUTY_MAX + 255)     all three taps
 
 ``R`` is the ramp code. It is the start level ``L`` from the soft-start entry

@@ -46,6 +46,7 @@ package tvr_reg_pkg;
   localparam addr_t ADDR_BAL_TRIM_MAX = 12'h074;
 
   // COMPENSATOR
+  localparam addr_t ADDR_FF_GAIN = 12'h078;
   localparam addr_t ADDR_COEF_SEL = 12'h07C;
   localparam addr_t ADDR_COEF_BASE = 12'h080;  // bank b, coefficient i: BASE + 0x20*b + 4*i
   localparam addr_t ADDR_COMP_STATUS = 12'h0C0;
@@ -185,6 +186,7 @@ package tvr_reg_pkg;
   localparam logic [31:0] BAL_KP_RESET = 32'd16;
   localparam logic [31:0] BAL_KI_RESET = 32'd4;
   localparam logic [31:0] BAL_TRIM_MAX_RESET = 32'd1024;
+  localparam logic [31:0] FF_GAIN_RESET = 32'd11185;  // 12 V input
   localparam logic [31:0] PH_DWELL_RESET = 32'd4;
   localparam logic [31:0] PH_ADD_THR_RESET = 32'd2560;  // 40 A per phase
   localparam logic [31:0] PH_DROP_THR_RESET = 32'd1920;  // 30 A per phase

@@ -39,6 +39,7 @@ module tvr_regs
     output tel_cfg_t                                 o_tel_cfg,
     output cal_cfg_t                                 o_cal_cfg,
     output duty_t                                    o_duty_ol,
+    output duty_t                                    o_ff_gain,
     output logic                                     o_vid_wr,
     output vid_t                                     o_vid_wdata,
     output logic                                     o_fault_clr_latch,
@@ -128,6 +129,7 @@ module tvr_regs
   pwm_cfg_t                                             active_r;
   logic                                                 table_recalc_r;
   duty_t                                                duty_ol_r;
+  duty_t                                                ff_gain_r;
   comp_cfg_t                                            comp_cfg_r;
   logic      [           1:0][NUM_COEF-1:0][COEF_W-1:0] coef_r;
   auto_cfg_t                                            auto_cfg_r;
@@ -232,6 +234,7 @@ module tvr_regs
       .i_shadow       (shadow_r),
       .i_active_period(active_r.period),
       .i_duty_ol      (duty_ol_r),
+      .i_ff_gain      (ff_gain_r),
       .i_comp_cfg     (comp_cfg_r),
       .i_coef         (coef_r),
       .i_auto_cfg     (auto_cfg_r),
@@ -422,12 +425,14 @@ module tvr_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       duty_ol_r           <= DUTY_OL_RESET[DUTY_W-1:0];
+      ff_gain_r           <= FF_GAIN_RESET[DUTY_W-1:0];
       comp_cfg_r.coef_sel <= 1'b0;
       comp_cfg_r.duty_min <= DUTY_MIN_RESET[DUTY_W-1:0];
       comp_cfg_r.duty_max <= DUTY_MAX_RESET[DUTY_W-1:0];
       coef_r              <= '0;
     end else begin
       if (wr_sel[REG_DUTY_OL]) duty_ol_r <= i_pwdata[DUTY_W-1:0];
+      if (wr_sel[REG_FF_GAIN]) ff_gain_r <= i_pwdata[DUTY_W-1:0];
       if (wr_sel[REG_COEF_SEL]) comp_cfg_r.coef_sel <= i_pwdata[0];
       if (wr_sel[REG_DUTY_MIN]) comp_cfg_r.duty_min <= i_pwdata[DUTY_W-1:0];
       if (wr_sel[REG_DUTY_MAX]) comp_cfg_r.duty_max <= i_pwdata[DUTY_W-1:0];
@@ -442,6 +447,7 @@ module tvr_regs
   end
 
   assign o_duty_ol  = duty_ol_r;
+  assign o_ff_gain  = ff_gain_r;
   assign o_comp_cfg = comp_cfg_r;
 
   function automatic coef_bank_t coef_bank(input logic [NUM_COEF-1:0][COEF_W-1:0] coef);

@@ -15,6 +15,7 @@ module tvr_regs_read
     input pwm_cfg_t                                             i_shadow,
     input period_t                                              i_active_period,
     input duty_t                                                i_duty_ol,
+    input duty_t                                                i_ff_gain,
     input comp_cfg_t                                            i_comp_cfg,
     input logic      [           1:0][NUM_COEF-1:0][COEF_W-1:0] i_coef,
     input auto_cfg_t                                            i_auto_cfg,
@@ -149,6 +150,7 @@ module tvr_regs_read
       REG_BAL_KI: o_value[7:0] = i_shadow.bal_ki;
       REG_BAL_TRIM_MAX: o_value[TRIM_MAX_W-1:0] = i_shadow.bal_trim_max[TRIM_MAX_W-1:0];
 
+      REG_FF_GAIN: o_value[DUTY_W-1:0] = i_ff_gain;
       REG_COEF_SEL: o_value[0] = i_comp_cfg.coef_sel;
       REG_COEF: o_value[COEF_W-1:0] = i_coef[bank][i_index[2:0]];
       REG_COMP_STATUS: begin

@@ -36,6 +36,7 @@ package tvr_regs_sel_pkg;
     REG_BAL_KP,
     REG_BAL_KI,
     REG_BAL_TRIM_MAX,
+    REG_FF_GAIN,
     REG_COEF_SEL,
     REG_COEF,
     REG_COMP_STATUS,
@@ -163,6 +164,7 @@ package tvr_regs_sel_pkg;
       ADDR_BAL_KP: decode = REG_BAL_KP;
       ADDR_BAL_KI: decode = REG_BAL_KI;
       ADDR_BAL_TRIM_MAX: decode = REG_BAL_TRIM_MAX;
+      ADDR_FF_GAIN: decode = REG_FF_GAIN;
       ADDR_COEF_SEL: decode = REG_COEF_SEL;
       ADDR_COMP_STATUS: decode = REG_COMP_STATUS;
       ADDR_SAMPLE_DROP_CNT: decode = REG_SAMPLE_DROP_CNT;

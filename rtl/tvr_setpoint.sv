@@ -17,6 +17,7 @@ module tvr_setpoint
     input  itot_t                  i_itotal,
     input  logic                   i_fault,
     input  logic                   i_cal_ready,
+    input  duty_t                  i_ff_gain,
     output vid_t                   o_ref_code,
     output vid_t                   o_vid_target,
     output vid_t                   o_ramp_code,
@@ -25,6 +26,7 @@ module tvr_setpoint
     output logic                   o_pre_bias,
     output logic                   o_diode_emu,
     output logic                   o_comp_clear,
+    output duty_t                  o_comp_preload,
     output logic                   o_ramping,
     output logic                   o_ramp_done_evt,
     output logic                   o_dvfs_conflict_evt
@@ -42,6 +44,9 @@ module tvr_setpoint
   localparam int unsigned DROOP_PROD_W = LL_PROD_W + LL_MUL_W;
   localparam int unsigned DROOP_W = DROOP_PROD_W - LL_SHIFT;
   localparam int unsigned REF_DIFF_W = DROOP_W + 2;  // signed R - droop
+  localparam int unsigned FF_FRAC = 12;
+  localparam int unsigned FF_PROD_W = VID_W + DUTY_W;
+  localparam int unsigned CLEAR_EXTRA = 2;  // preload multiply and its register
 
   typedef enum logic [1:0] {
     REF_ZERO,
@@ -380,6 +385,25 @@ module tvr_setpoint
     endcase
   end
 
+  // START-UP DUTY
+  // The clear outlasts the soft-start entry by CLEAR_EXTRA cycles, so the compensator's last
+  // start-up duty is the one for the start level.
+  duty_t                   ff_duty;
+  duty_t                   preload_r;
+  logic  [CLEAR_EXTRA-1:0] clear_tail_r;
+
+  assign ff_duty = DUTY_W'((FF_PROD_W'(ramp_r) * FF_PROD_W'(i_ff_gain)) >> FF_FRAC);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      preload_r    <= '0;
+      clear_tail_r <= '1;
+    end else begin
+      preload_r    <= ff_duty;
+      clear_tail_r <= {clear_tail_r[CLEAR_EXTRA-2:0], !ramp_active};
+    end
+  end
+
   // OUTPUTS
   assign o_dvfs_ack = dvfs_ack_r;
   assign o_dvfs_conflict_evt = conflict_r;
@@ -390,7 +414,8 @@ module tvr_setpoint
   assign o_run = ramp_active;
   assign o_pre_bias = pre_bias_r;
   assign o_diode_emu = (state_r == RAIL_SOFT);
-  assign o_comp_clear = !ramp_active;
+  assign o_comp_clear = !ramp_active || (|clear_tail_r);
+  assign o_comp_preload = preload_r;
   assign o_ramping = ramp_active && (ramp_r != target_r);
   assign o_ramp_done_evt = ramp_done_r;
 
@@ -445,6 +470,11 @@ module tvr_setpoint
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {RAIL_OFF, RAIL_WAIT_CAL, RAIL_SEARCH, RAIL_SOFT, RAIL_RUN, RAIL_FAULT});
+
+  a_clear_outlasts_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ramp_active && $past(
+      !ramp_active
+  ) |-> o_comp_clear);
 
   a_loadline_paced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -96,6 +96,8 @@ module tvr_top
   logic                                      pre_bias;
   logic                                      soft_diode_emu;
   logic                                      comp_clear;
+  duty_t                                     comp_preload;
+  duty_t                                     ff_gain;
   logic                                      ramping;
   logic                                      ramp_done_evt;
   logic                                      dvfs_conflict_evt;
@@ -186,6 +188,7 @@ module tvr_top
       .o_tel_cfg          (tel_cfg),
       .o_cal_cfg          (cal_cfg),
       .o_duty_ol          (duty_ol),
+      .o_ff_gain          (ff_gain),
       .o_vid_wr           (vid_wr),
       .o_vid_wdata        (vid_wdata),
       .o_fault_clr_latch  (fault_clr_latch),
@@ -239,6 +242,7 @@ module tvr_top
       .i_itotal           (itotal),
       .i_fault            (fault),
       .i_cal_ready        (cal_ready),
+      .i_ff_gain          (ff_gain),
       .o_ref_code         (ref_code),
       .o_vid_target       (vid_target),
       .o_ramp_code        (ramp_code),
@@ -247,6 +251,7 @@ module tvr_top
       .o_pre_bias         (pre_bias),
       .o_diode_emu        (soft_diode_emu),
       .o_comp_clear       (comp_clear),
+      .o_comp_preload     (comp_preload),
       .o_ramping          (ramping),
       .o_ramp_done_evt    (ramp_done_evt),
       .o_dvfs_conflict_evt(dvfs_conflict_evt)
@@ -291,6 +296,7 @@ module tvr_top
       .i_err        (err_data),
       .i_hold       (comp_hold),
       .i_clear      (comp_clear),
+      .i_preload    (comp_preload),
       .o_duty_valid (duty_valid),
       .o_duty       (duty),
       .o_bank_active(comp_bank),

@@ -42,6 +42,7 @@
 #define TVR_ADDR_BAL_TRIM_MAX          0x074u
 
 /* COMPENSATOR */
+#define TVR_ADDR_FF_GAIN               0x078u
 #define TVR_ADDR_COEF_SEL              0x07Cu
 #define TVR_ADDR_COEF_BASE             0x080u
 #define TVR_ADDR_COEF(bank, coef)      (TVR_ADDR_COEF_BASE + TVR_COEF_BANK_STRIDE * (bank) + 4u * (coef))
@@ -222,6 +223,7 @@
 #define TVR_BAL_KP_RESET               16u
 #define TVR_BAL_KI_RESET               4u
 #define TVR_BAL_TRIM_MAX_RESET         1024u
+#define TVR_FF_GAIN_RESET              11185u
 #define TVR_PH_DWELL_RESET             4u
 #define TVR_PH_ADD_THR_RESET           2560u  /* 40 A per phase */
 #define TVR_PH_DROP_THR_RESET          1920u  /* 30 A per phase */

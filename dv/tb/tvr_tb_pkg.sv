@@ -180,6 +180,7 @@ package tvr_tb_pkg;
       "BAL_KP": base = ADDR_BAL_KP;
       "BAL_KI": base = ADDR_BAL_KI;
       "BAL_TRIM_MAX": base = ADDR_BAL_TRIM_MAX;
+      "FF_GAIN": base = ADDR_FF_GAIN;
       "COEF_SEL": base = ADDR_COEF_SEL;
       "COEF": base = ADDR_COEF_BASE;
       "COMP_STATUS": base = ADDR_COMP_STATUS;

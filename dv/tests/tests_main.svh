@@ -63,6 +63,7 @@ function automatic void reg_table_build();
   reg_add("BAL_KP", BAL_KP_RESET, 32'hFF, ACC_RW);
   reg_add("BAL_KI", BAL_KI_RESET, 32'hFF, ACC_RW);
   reg_add("BAL_TRIM_MAX", BAL_TRIM_MAX_RESET, 32'h1FFF, ACC_RW);
+  reg_add("FF_GAIN", FF_GAIN_RESET, 32'hFFFF, ACC_RW);
   reg_add("COEF_SEL", 0, 32'h1, ACC_RW);
   for (int b = 0; b < 2; b++)
   for (int i = 0; i < 7; i++) reg_add($sformatf("COEF[%0d]", 8 * b + i), 0, 32'hFF_FFFF, ACC_RW);
@@ -124,7 +125,8 @@ function automatic bit addr_mapped(addr_t addr);
   if (addr <= ADDR_ACTIVE_PERIOD) return 1;
   if (addr >= ADDR_VID_TARGET && addr <= ADDR_LOADLINE) return 1;
   if (addr >= ADDR_PERIOD && addr <= ADDR_BAL_TRIM_MAX) return 1;
-  if (addr == ADDR_COEF_SEL || addr == ADDR_COMP_STATUS || addr == ADDR_SAMPLE_DROP_CNT) return 1;
+  if (addr == ADDR_FF_GAIN || addr == ADDR_COEF_SEL || addr == ADDR_COMP_STATUS || addr == ADDR_SAMPLE_DROP_CNT)
+    return 1;
   if (addr >= ADDR_COEF_BASE && addr < ADDR_COEF_BASE + 64) return addr[4:2] != 3'd7;
   if (addr >= ADDR_PH_DWELL && addr <= ADDR_PH_DROP_THR) return 1;
   if (addr >= ADDR_IADC_BLANK && addr <= ADDR_ITOTAL) return 1;

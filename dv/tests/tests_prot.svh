@@ -1467,7 +1467,38 @@ task automatic test_prot_auto_step();
   logic [31:0] data;
   int count;
   int e_overlap;
+  real lag_mv;
+  real lag_max_mv;
+  int lag_cnt;
+  int soft_cnt_min;
+  lag_max_mv   = 0.0;
+  lag_cnt      = 0;
+  soft_cnt_min = NUM_PHASES;
+
+  // lag of the output behind the soft-start ramp and the phase count it ran with
+  fork
+    begin
+      while (dut.rail_state != RAIL_RUN) begin
+        @(posedge clk);
+        if (dut.rail_state == RAIL_SOFT) begin
+          lag_mv = real'(ref_code) * 0.5 - vout * 1000.0;
+          if (lag_mv > lag_max_mv) begin
+            lag_max_mv = lag_mv;
+            lag_cnt = int'(dut.active_cnt);
+          end
+          if (int'(dut.active_cnt) < soft_cnt_min) soft_cnt_min = int'(dut.active_cnt);
+        end
+      end
+    end
+  join_none
   prot_bring_up((1 << CTRL_AUTO_PH) | (1 << CTRL_TR_EN), 100, 0.3, 300_000, ok);
+  tb_info($sformatf(
+          "prot: auto soft start, largest lag behind the ramp %.1f mV with %0d phases, fewest phases %0d",
+          lag_max_mv,
+          lag_cnt,
+          soft_cnt_min
+          ));
+  loop_report("auto mode, after soft start");
   if (!ok) return;
   wr("PH_DWELL", 1);
 

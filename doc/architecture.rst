@@ -371,8 +371,8 @@ clamped sample.
   ``IRQ_STATUS.SAMPLE_DROP`` and counts once in ``SAMPLE_DROP_CNT``. A sample
   ignored during a transient hold or while the compensator is cleared is not
   counted.
-- The compensator starts a partial sum after each output, and again whenever
-  ``COEF_SEL`` differs from the bank of the current partial sum while no sample
+- The compensator starts a partial sum after each output, in the first cycle
+  after a clear, and again whenever ``COEF_SEL`` differs from the bank of the current partial sum while no sample
   is in progress. It samples ``COEF_SEL`` when the partial sum starts, and a
   sample uses that bank for every term, ``b0`` included. So a bank switch never
   lands inside a sample, and a switch during a transient hold is in force for
@@ -381,7 +381,9 @@ clamped sample.
   keeps its histories.
 - While the rail is off, searching, waiting for calibration or in a fault, the
   compensator is cleared and its histories are held at the start-up state
-  described below.
+  described below. A sample that arrives in the first cycles after the clear
+  waits for the partial sum of that state, which still meets
+  ``DUTY_LAT_MAX``.
 
 Anti-windup
 ^^^^^^^^^^^
@@ -416,13 +418,22 @@ output alone, for these reasons:
   term lifts the duty. Shifting in ``y[n]`` with the large ``x[n]`` leaves a
   state that no input could produce and that winds the duty far past the
   limit.
-- While an error holds the duty at a limit, the state settles at that limit
-  with an input history near zero. When the error falls back, the duty leaves
-  the limit as a linear filter would from a settled state, with no stored kick
-  and no integrator to unwind.
+- While an error holds the duty at a limit, the state follows the input that
+  keeps the output exactly at the limit. When the error falls back, the duty
+  leaves the limit as the linear filter would from that state, with no stored
+  step in the error history.
 - A held state keeps the integrator at its level from before the clamp. After
   a load release the duty at zero error is then the full-load duty, and the
   output stays high for as long as the integrator takes to walk it down.
+
+Unlike a held state, a back-calculated one can move the duty off a limit while
+the error stays constant, because the back-calculated input follows the inverse
+of the filter, which rings where the filter has zeros near ``z = 1`` or on the
+negative axis. The Type III bank of ``comp_unit`` shows this at constant errors
+of 60 to 127 mV. ``comp_unit`` checks every clamped run bit-exactly against the
+formula above, and in its windup runs it checks that after an error step whose
+first sample reaches a limit, the duty stays on the limit's side of its level
+before the step, within 1 LSB, for as long as the error keeps its sign.
 
 ``q`` is found by a radix-4 restoring divider of six steps after the sample's
 output, which ends before the ``b1`` product of the next partial sum is issued.

@@ -13,6 +13,7 @@ module tvr_phase_mgr
     input  itot_t                                  i_itotal,
     input  logic                                   i_period_tick,
     input  logic                                   i_step_up,
+    input  logic                                   i_soft_start,
     output logic                                   o_table_busy,
     output ph_cnt_t                                o_active_cnt,
     output logic      [NUM_PHASES-1:0][SPAN_W-1:0] o_offset,
@@ -85,10 +86,12 @@ module tvr_phase_mgr
   assign up_periods_inc = {1'b0, up_periods_r} + 1'b1;
   assign down_periods_inc = {1'b0, down_periods_r} + 1'b1;
   assign auto_exit = auto_q_r && !i_auto;
-  assign step_move = i_auto && i_step_up && (auto_cnt_r != CNT_MAX);
+  // Soft start runs on every built phase, because its charging current says nothing about the
+  // load and the loop is tuned for one error sample per built phase.
+  assign step_move = i_auto && (i_step_up || i_soft_start) && (auto_cnt_r != CNT_MAX);
 
   // A decision is dropped when the count moved after its tick.
-  assign dec_live = dec_valid_r && i_auto && !i_step_up && (dec_cnt_r == auto_cnt_r);
+  assign dec_live = dec_valid_r && i_auto && !i_step_up && !i_soft_start && (dec_cnt_r == auto_cnt_r);
   assign move_up = dec_live && above_r && (up_periods_inc >= {1'b0, dwell}) && (auto_cnt_r < CNT_MAX);
   assign move_down = dec_live && !above_r && below_r &&
       (down_periods_inc >= {1'b0, dwell}) && (auto_cnt_r > CNT_ONE);
@@ -116,7 +119,7 @@ module tvr_phase_mgr
       cmp_valid_r <= i_auto && i_period_tick;
       dec_valid_r <= i_auto && cmp_valid_r;
 
-      if (!i_auto || step_move || i_step_up || move_up || move_down) begin
+      if (!i_auto || step_move || i_step_up || i_soft_start || move_up || move_down) begin
         up_periods_r   <= '0;
         down_periods_r <= '0;
       end else if (dec_valid_r) begin

@@ -972,6 +972,8 @@ task automatic loop_step(input int target, output int clamped, output bit ok);
   int from_mv;
   bit error_negative;
   real v_max;
+  real v_min;
+  int v_min_edge;
 
   // duty before the step
   duty_before = 0;
@@ -988,6 +990,8 @@ task automatic loop_step(input int target, output int clamped, output bit ok);
   step_edge = int'(cycle);
   last_out = step_edge;
   v_max = vout;
+  v_min = vout;
+  v_min_edge = step_edge;
   duty_low = 1 << 30;
   duty_high_neg = 0;
   clamped = 0;
@@ -995,6 +999,10 @@ task automatic loop_step(input int target, output int clamped, output bit ok);
   for (int i = 0; i < LOOP_STEP_WATCH; i++) begin
     @(posedge clk);
     if (vout > v_max) v_max = vout;
+    if (vout < v_min) begin
+      v_min = vout;
+      v_min_edge = int'(cycle);
+    end
     if (vout * 1000.0 < target * 0.5 - LOOP_STEP_BAND_MV ||
         vout * 1000.0 > target * 0.5 + LOOP_STEP_BAND_MV)
       last_out = int'(cycle);
@@ -1017,9 +1025,11 @@ task automatic loop_step(input int target, output int clamped, output bit ok);
           duty_high_neg
           ));
   tb_info($sformatf(
-          "reference step to %0d mV: highest output %.1f mV, last outside %.1f +/- %.0f mV after %.2f us",
+          "reference step to %0d mV: highest output %.1f mV, lowest %.1f mV at %.2f us, last outside %.1f +/- %.0f mV after %.2f us",
           target / 2,
           v_max * 1000.0,
+          v_min * 1000.0,
+          real'(v_min_edge - step_edge) / 425.0,
           target * 0.5,
           LOOP_STEP_BAND_MV,
           real'(last_out - step_edge) / 425.0

@@ -313,7 +313,11 @@ consecutive periods, the count falls by one (down to 1). The periods are
 counted against the count in force, and the run of periods starts again after
 every change of ``N``, so two changes are at least ``PH_DWELL`` periods apart. A
 step-up detected by the transient responder sets the count to ``NUM_PHASES`` at
-once, bypassing the dwell.
+once, bypassing the dwell, and so does soft start, which holds the count at
+``NUM_PHASES`` until run. The soft-start charging current says nothing about
+the load, and the loop is tuned for one error sample per built phase. With one
+phase left from the idle rail, the small build's soft start at ``SS_SLEW`` 100
+lagged its ramp by 189 mV (``prot_auto_step``).
 
 Main control path
 -----------------
@@ -458,6 +462,16 @@ in ``2^-12`` duty LSB, ``65536 / (2000 * Vin)`` for an input of ``Vin`` volts
 including the restart after a hiccup, then starts from about the duty that
 holds the output at ``L``, and the loop corrects only the losses. From 0 V the
 start-up duty is zero. With ``FF_GAIN`` at 0 every start begins from zero.
+
+The compensator is seeded again at run entry, two cycles after the soft start
+ends, with the start-up duty for the target. If the newest output history lies
+below that duty, the seed acts as a clear that keeps the duty register: every
+history takes the start-up state, a sample in progress is dropped without
+being counted, and a partial sum starts in the next cycle. Otherwise the seed
+changes nothing. At light load diode emulation runs in discontinuous
+conduction, where the loop settles below the duty that holds the output in
+synchronous operation, and without the seed the phases would sink current at
+run entry until the integrator caught up.
 
 Setpoint and soft start
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -1500,6 +1500,9 @@ task automatic test_prot_auto_step();
           ));
   loop_report("auto mode, after soft start");
   if (!ok) return;
+  // the error ADC saturates at 127 mV, past which the loop no longer sees the lag
+  if (lag_max_mv >= 127.0)
+    tb_error($sformatf("auto mode: soft start lagged its ramp by %.1f mV", lag_max_mv));
   wr("PH_DWELL", 1);
 
   // shed to one phase

@@ -455,7 +455,7 @@ duty and its input history and residue at zero:
    y    = clamp(256 * ff, 256*DUTY_MIN, 256*DUTY_MAX + 255)     all three taps
 
 ``R`` is the ramp code. It is the start level ``L`` from the soft-start entry
-on, and the clear is held for two cycles after the entry so that the last
+on, and the clear is held for three cycles after the entry so that the last
 start-up duty is the one for ``L``. ``FF_GAIN`` is the duty per reference code
 in ``2^-12`` duty LSB, ``65536 / (2000 * Vin)`` for an input of ``Vin`` volts
 (11185 for 12 V, the reset value). A soft start that begins at a charged output,
@@ -463,7 +463,7 @@ including the restart after a hiccup, then starts from about the duty that
 holds the output at ``L``, and the loop corrects only the losses. From 0 V the
 start-up duty is zero. With ``FF_GAIN`` at 0 every start begins from zero.
 
-The compensator is seeded again at run entry, two cycles after the soft start
+The compensator is seeded again at run entry, three cycles after the soft start
 ends, with the start-up duty for the target. If the newest output history lies
 below that duty, the seed acts as a clear that keeps the duty register: every
 history takes the start-up state, a sample in progress is dropped without

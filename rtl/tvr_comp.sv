@@ -289,19 +289,22 @@ module tvr_comp
   assign hist_shift = sum_valid_r;
 
   // START-UP STATE
-  // A seed raises the output history to the start-up duty only when it lies below it, and then
-  // acts as a clear that keeps the duty.
+  // The clamped start-up duty is registered, so the seed decision is one compare. A seed raises
+  // the output history to it only when the history lies below, and then acts as a clear that
+  // keeps the duty.
   assign preload_raw = {i_preload, {COMP_FRAC{1'b0}}};
   assign reseed = i_seed && !i_clear && (y1_r < preload_hist);
   assign flush = i_clear || reseed;
 
-  always_comb begin
-    if (preload_raw < limit_lo) begin
-      preload_hist = limit_lo;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      preload_hist <= '0;
+    end else if (preload_raw < limit_lo) begin
+      preload_hist <= limit_lo;
     end else if (preload_raw > limit_hi) begin
-      preload_hist = limit_hi;
+      preload_hist <= limit_hi;
     end else begin
-      preload_hist = preload_raw;
+      preload_hist <= preload_raw;
     end
   end
 

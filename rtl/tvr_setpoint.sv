@@ -47,7 +47,7 @@ module tvr_setpoint
   localparam int unsigned REF_DIFF_W = DROOP_W + 2;  // signed R - droop
   localparam int unsigned FF_FRAC = 12;
   localparam int unsigned FF_PROD_W = VID_W + DUTY_W;
-  localparam int unsigned CLEAR_EXTRA = 2;  // preload multiply and its register
+  localparam int unsigned CLEAR_EXTRA = 3;  // preload product and its clamp in the compensator
 
   typedef enum logic [1:0] {
     REF_ZERO,

@@ -86,6 +86,7 @@ module tb_comp;
   logic       m_clear_prev;
   logic       m_flush_prev;
   duty_t      m_lim_lo_prev;
+  duty_t      m_preload_prev;
   duty_t      m_lim_hi_prev;
   int         outputs_expected_idx;
 
@@ -219,13 +220,14 @@ module tb_comp;
     return duty_t'(rounded);
   endfunction
 
-  // Start-up duty in the output history, clamped to the limits of the cycle.
+  // Start-up duty in the output history, clamped to the limits, all of the cycle before.
   function automatic longint model_start();
     longint start;
-    start = longint'(preload) <<< COMP_FRAC;
-    if (start < longint'(cfg.duty_min) <<< COMP_FRAC) start = longint'(cfg.duty_min) <<< COMP_FRAC;
-    if (start > (longint'(cfg.duty_max) <<< COMP_FRAC) + 255)
-      start = (longint'(cfg.duty_max) <<< COMP_FRAC) + 255;
+    start = longint'(m_preload_prev) <<< COMP_FRAC;
+    if (start < longint'(m_lim_lo_prev) <<< COMP_FRAC)
+      start = longint'(m_lim_lo_prev) <<< COMP_FRAC;
+    if (start > (longint'(m_lim_hi_prev) <<< COMP_FRAC) + 255)
+      start = (longint'(m_lim_hi_prev) <<< COMP_FRAC) + 255;
     return start;
   endfunction
 
@@ -358,10 +360,11 @@ module tb_comp;
       end
     end
 
-    m_clear_prev  = clear;
-    m_flush_prev  = flush;
-    m_lim_lo_prev = cfg.duty_min;
-    m_lim_hi_prev = cfg.duty_max;
+    m_clear_prev   = clear;
+    m_flush_prev   = flush;
+    m_lim_lo_prev  = cfg.duty_min;
+    m_preload_prev = preload;
+    m_lim_hi_prev  = cfg.duty_max;
   endfunction
 
   // STIMULUS
@@ -656,6 +659,7 @@ module tb_comp;
     m_clear_prev = 1'b0;
     m_flush_prev = 1'b0;
     m_lim_lo_prev = '0;
+    m_preload_prev = '0;
     m_lim_hi_prev = 16'hE000;
     model_reset(1'b0);
 

@@ -463,16 +463,6 @@ including the restart after a hiccup, then starts from about the duty that
 holds the output at ``L``, and the loop corrects only the losses. From 0 V the
 start-up duty is zero. With ``FF_GAIN`` at 0 every start begins from zero.
 
-The compensator is seeded again at run entry, three cycles after the soft start
-ends, with the start-up duty for the target. If the newest output history lies
-below that duty, the seed acts as a clear that keeps the duty register: every
-history takes the start-up state, a sample in progress is dropped without
-being counted, and a partial sum starts in the next cycle. Otherwise the seed
-changes nothing. At light load diode emulation runs in discontinuous
-conduction, where the loop settles below the duty that holds the output in
-synchronous operation, and without the seed the phases would sink current at
-run entry until the integrator caught up.
-
 Setpoint and soft start
 ~~~~~~~~~~~~~~~~~~~~~~~
 

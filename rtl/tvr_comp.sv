@@ -11,7 +11,6 @@ module tvr_comp
     input  err_t       i_err,
     input  logic       i_hold,
     input  logic       i_clear,
-    input  logic       i_seed,
     input  duty_t      i_preload,
     output logic       o_duty_valid,
     output duty_t      o_duty,
@@ -159,8 +158,6 @@ module tvr_comp
   // PARTIAL SUM CONTROL
   logic                           bank_r;
   logic                           clear_d_r;
-  logic                           reseed;  // seed that lifts the output history
-  logic                           flush;
   logic                           warm_start;  // partial sum of the start-up history
   logic                           start;
   logic                           restart;
@@ -201,10 +198,10 @@ module tvr_comp
   logic                           psum_valid_r;
 
   // ACCEPT AND BANK RULE
-  assign accept = i_err_valid && !i_hold && !flush;
+  assign accept = i_err_valid && !i_hold && !i_clear;
   assign in_progress = wait_valid_r || head_valid_r || sum_valid_r;
   assign restart = !out_valid_r && !in_progress && !accept && (i_cfg.coef_sel != bank_r);
-  assign warm_start = clear_d_r && !flush;
+  assign warm_start = clear_d_r && !i_clear;
   assign start = out_valid_r || restart || warm_start;
   assign bank_sel = start ? i_cfg.coef_sel : bank_r;
   assign bank = bank_sel ? i_bank1 : i_bank0;
@@ -223,7 +220,7 @@ module tvr_comp
   assign sum_load = head_valid_r && psum_valid_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) begin
+    if (!i_rst_n || i_clear) begin
       wait_valid_r <= 1'b0;
       wait_age_r   <= '0;
       head_valid_r <= 1'b0;
@@ -286,15 +283,11 @@ module tvr_comp
     end
   end
 
-  assign hist_shift = sum_valid_r;
+  assign hist_shift  = sum_valid_r;
 
   // START-UP STATE
-  // The clamped start-up duty is registered, so the seed decision is one compare. A seed raises
-  // the output history to it only when the history lies below, and then acts as a clear that
-  // keeps the duty.
+  // The clamped start-up duty is registered, one cycle behind the preload input.
   assign preload_raw = {i_preload, {COMP_FRAC{1'b0}}};
-  assign reseed = i_seed && !i_clear && (y1_r < preload_hist);
-  assign flush = i_clear || reseed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -325,17 +318,15 @@ module tvr_comp
       x1_r        <= '0;
       x2_r        <= '0;
       x3_r        <= '0;
-    end else if (flush) begin
+    end else if (i_clear) begin
       out_valid_r <= 1'b0;
-      if (i_clear) begin
-        duty_r <= '0;
-      end
-      y1_r <= preload_hist;
-      y2_r <= preload_hist;
-      y3_r <= preload_hist;
-      x1_r <= '0;
-      x2_r <= '0;
-      x3_r <= '0;
+      duty_r      <= '0;
+      y1_r        <= preload_hist;
+      y2_r        <= preload_hist;
+      y3_r        <= preload_hist;
+      x1_r        <= '0;
+      x2_r        <= '0;
+      x3_r        <= '0;
     end else begin
       out_valid_r <= sum_valid_r;
       if (sum_valid_r) begin
@@ -418,7 +409,7 @@ module tvr_comp
   assign bc_x = bc_neg_r ? -xhist_t'(bc_q_mag) : xhist_t'(bc_q_mag);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) begin
+    if (!i_rst_n || i_clear) begin
       bc_load_r <= 1'b0;
       bc_norm_r <= 1'b0;
       bc_run_r  <= 1'b0;
@@ -452,7 +443,7 @@ module tvr_comp
       bank_r <= 1'b0;
       run_r  <= 1'b0;
       op_r   <= OP_A1_LO;
-    end else if (flush) begin
+    end else if (i_clear) begin
       bank_r <= i_cfg.coef_sel;
       run_r  <= 1'b0;
       op_r   <= OP_A1_LO;
@@ -522,7 +513,7 @@ module tvr_comp
   assign mul_prod = MUL_W'(mul_coef) * MUL_W'(mul_operand);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) begin
+    if (!i_rst_n || i_clear) begin
       mul_valid_r <= 1'b0;
       mul_last_r  <= 1'b0;
       mul_term_r  <= TERM_B;
@@ -561,7 +552,7 @@ module tvr_comp
   // Each partial sum starts from the residue of the last output rather than from 2^19. An
   // integrator pole then sees no accumulated rounding error.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) begin
+    if (!i_rst_n || i_clear) begin
       resid_r <= RESID_ZERO;
     end else if (hist_shift) begin
       resid_r <= sat ? RESID_ZERO : psum_resid_r;
@@ -579,7 +570,7 @@ module tvr_comp
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) begin
+    if (!i_rst_n || i_clear) begin
       acc_done_r <= 1'b0;
     end else begin
       acc_done_r <= !start && mul_valid_r && mul_last_r;
@@ -601,7 +592,7 @@ module tvr_comp
     if (!i_rst_n) begin
       clear_d_r <= 1'b0;
     end else begin
-      clear_d_r <= flush;
+      clear_d_r <= i_clear;
     end
   end
 
@@ -610,7 +601,7 @@ module tvr_comp
       psum_valid_r <= 1'b1;
       psum_r       <= '0;
       psum_resid_r <= RESID_ZERO;
-    end else if (flush) begin
+    end else if (i_clear) begin
       psum_valid_r <= 1'b0;
       psum_resid_r <= RESID_ZERO;
     end else if (start || sum_load) begin
@@ -637,7 +628,7 @@ module tvr_comp
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) begin
+    if (!i_rst_n || i_clear) begin
       age_wait_r <= '0;
       age_head_r <= '0;
       age_sum_r  <= '0;
@@ -664,7 +655,7 @@ module tvr_comp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_valid_r |-> LATENCY_CNT_W'(wait_age_r) == age_wait_r);
 
   a_drop_unused :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush) o_drop_evt |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_drop_evt |-> $past(
       wait_valid_r && !head_from_wait
   ));
 
@@ -676,10 +667,10 @@ module tvr_comp
     wait_valid_r |-> head_valid_r || sum_valid_r || out_valid_r);
 
   a_sum_to_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush) sum_valid_r |=> o_duty_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) sum_valid_r |=> o_duty_valid);
 
   a_bank_stable_in_sample :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     in_progress && !out_valid_r |=> $stable(
       o_bank_active
   ));
@@ -693,26 +684,26 @@ module tvr_comp
 
 
   a_clamp_to_history :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     sum_valid_r && sat |=> y1_r == $past(
       y_nxt
   ) && resid_r == RESID_ZERO);
 
   a_backcalc_before_b1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     issue && (op_idx == OP_B1) |-> !bc_load_r && !bc_norm_r && !bc_run_r && !bc_done_r);
 
   a_backcalc_not_with_shift :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     bc_done_r |-> !sum_valid_r && !(bc_load_r || bc_norm_r || bc_run_r));
 
   a_remainder_below_divisor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (bc_norm_r && !((bc_mag_r >= (DMAG_W'(bc_div_r) << SAT_SHIFT)))) || (bc_run_r && !bc_sat_r)
       |-> bc_rem_sub < bc_div1);
 
   a_unclamped_x_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     sum_valid_r && !sat |=> x1_r[X_FRAC-1:0] == '0);
 
   a_clear_output :

@@ -27,7 +27,6 @@ module tvr_setpoint
     output logic                   o_diode_emu,
     output logic                   o_comp_clear,
     output duty_t                  o_comp_preload,
-    output logic                   o_comp_seed,
     output logic                   o_ramping,
     output logic                   o_ramp_done_evt,
     output logic                   o_dvfs_conflict_evt
@@ -388,12 +387,10 @@ module tvr_setpoint
 
   // START-UP DUTY
   // The clear outlasts the soft-start entry by CLEAR_EXTRA cycles, so the compensator's last
-  // start-up duty is the one for the start level. The seed at run entry waits as long, so
-  // that it carries the duty for the target.
+  // start-up duty is the one for the start level.
   duty_t                   ff_duty;
   duty_t                   preload_r;
   logic  [CLEAR_EXTRA-1:0] clear_tail_r;
-  logic  [CLEAR_EXTRA-1:0] run_entry_r;
 
   assign ff_duty = DUTY_W'((FF_PROD_W'(ramp_r) * FF_PROD_W'(i_ff_gain)) >> FF_FRAC);
 
@@ -401,13 +398,9 @@ module tvr_setpoint
     if (!i_rst_n) begin
       preload_r    <= '0;
       clear_tail_r <= '1;
-      run_entry_r  <= '0;
     end else begin
       preload_r <= ff_duty;
       clear_tail_r <= {clear_tail_r[CLEAR_EXTRA-2:0], !ramp_active};
-      run_entry_r <= {
-        run_entry_r[CLEAR_EXTRA-2:0], (state_r == RAIL_SOFT) && (state_nxt == RAIL_RUN)
-      };
     end
   end
 
@@ -423,7 +416,6 @@ module tvr_setpoint
   assign o_diode_emu = (state_r == RAIL_SOFT);
   assign o_comp_clear = !ramp_active || (|clear_tail_r);
   assign o_comp_preload = preload_r;
-  assign o_comp_seed = run_entry_r[CLEAR_EXTRA-1];
   assign o_ramping = ramp_active && (ramp_r != target_r);
   assign o_ramp_done_evt = ramp_done_r;
 

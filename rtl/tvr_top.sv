@@ -97,7 +97,6 @@ module tvr_top
   logic                                      soft_diode_emu;
   logic                                      comp_clear;
   duty_t                                     comp_preload;
-  logic                                      comp_seed;
   duty_t                                     ff_gain;
   logic                                      ramping;
   logic                                      ramp_done_evt;
@@ -253,7 +252,6 @@ module tvr_top
       .o_diode_emu        (soft_diode_emu),
       .o_comp_clear       (comp_clear),
       .o_comp_preload     (comp_preload),
-      .o_comp_seed        (comp_seed),
       .o_ramping          (ramping),
       .o_ramp_done_evt    (ramp_done_evt),
       .o_dvfs_conflict_evt(dvfs_conflict_evt)
@@ -298,7 +296,6 @@ module tvr_top
       .i_err        (err_data),
       .i_hold       (comp_hold),
       .i_clear      (comp_clear),
-      .i_seed       (comp_seed),
       .i_preload    (comp_preload),
       .o_duty_valid (duty_valid),
       .o_duty       (duty),

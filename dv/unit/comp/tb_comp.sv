@@ -25,7 +25,6 @@ module tb_comp;
   logic       hold;
   logic       clear;
   duty_t      preload;
-  logic       seed;
   logic       duty_valid;
   duty_t      duty;
   logic       bank_active;
@@ -41,7 +40,6 @@ module tb_comp;
       .i_err        (err),
       .i_hold       (hold),
       .i_clear      (clear),
-      .i_seed       (seed),
       .i_preload    (preload),
       .o_duty_valid (duty_valid),
       .o_duty       (duty),
@@ -84,7 +82,6 @@ module tb_comp;
   int         m_wait_idx;
   logic       m_drop_due;
   logic       m_clear_prev;
-  logic       m_flush_prev;
   duty_t      m_lim_lo_prev;
   duty_t      m_preload_prev;
   duty_t      m_lim_hi_prev;
@@ -109,8 +106,6 @@ module tb_comp;
   int         cov_backcalc;
   int         cov_backcalc_sat;
   int         cov_preload;
-  int         cov_seed_lift;
-  int         cov_seed_kept;
   int         cov_windup_steps;
 
   // ANTI-WINDUP CHECK
@@ -220,20 +215,14 @@ module tb_comp;
     return duty_t'(rounded);
   endfunction
 
-  // Start-up duty in the output history, clamped to the limits, all of the cycle before.
-  function automatic longint model_start();
+  // Output history at the start-up duty, clamped to the limits, all of the cycle before.
+  function automatic void model_reset(input logic bank);
     longint start;
     start = longint'(m_preload_prev) <<< COMP_FRAC;
     if (start < longint'(m_lim_lo_prev) <<< COMP_FRAC)
       start = longint'(m_lim_lo_prev) <<< COMP_FRAC;
     if (start > (longint'(m_lim_hi_prev) <<< COMP_FRAC) + 255)
       start = (longint'(m_lim_hi_prev) <<< COMP_FRAC) + 255;
-    return start;
-  endfunction
-
-  function automatic void model_reset(input logic bank);
-    longint start;
-    start = model_start();
     m_y1 = start;
     m_y2 = start;
     m_y3 = start;
@@ -255,7 +244,6 @@ module tb_comp;
     int lat;
     real diff;
     logic accept;
-    logic flush;
 
     if (bank_active !== m_bank) fail($sformatf("bank %0d, model %0d", bank_active, m_bank));
     if (drop_evt !== m_drop_due) fail($sformatf("drop event %0d, model %0d", drop_evt, m_drop_due));
@@ -322,24 +310,13 @@ module tb_comp;
       m_wait_vld = 1'b0;
     end
 
-    // a seed below the output history is ignored, one above it acts as a clear
-    flush = clear;
-    if (seed && !clear) begin
-      if (m_y1 < model_start()) begin
-        cov_seed_lift++;
-        flush = 1'b1;
-      end else begin
-        cov_seed_kept++;
-      end
-    end
-
     // new sample or bank restart
-    if (flush) begin
+    if (clear) begin
       if (m_proc_vld || m_wait_vld) cov_clear_in_flight++;
       model_reset(cfg.coef_sel);
     end else begin
       // the partial sum of the start-up history starts in the first cycle after a clear
-      if (m_flush_prev) m_bank = cfg.coef_sel;
+      if (m_clear_prev) m_bank = cfg.coef_sel;
       accept = err_valid && !hold;
       if (accept) begin
         if (!m_proc_vld) begin
@@ -361,7 +338,6 @@ module tb_comp;
     end
 
     m_clear_prev   = clear;
-    m_flush_prev   = flush;
     m_lim_lo_prev  = cfg.duty_min;
     m_preload_prev = preload;
     m_lim_hi_prev  = cfg.duty_max;
@@ -587,14 +563,6 @@ module tb_comp;
       preload = duty_t'($urandom_range(32'hFFFF));
       if (preload != '0) cov_preload++;
       clear_pulse(1 + $urandom_range(4));
-      for (int k = 0; k < 4; k++) begin
-        sample (rand_err(50), -1);
-        idle($urandom_range(COMP_INTERVAL));
-        preload = duty_t'($urandom_range(32'h2000));
-        seed = 1'b1;
-        tick(-1);
-        seed = 1'b0;
-      end
     end
     preload = '0;
     idle(DRAIN_CYCLES);
@@ -635,7 +603,6 @@ module tb_comp;
     hold = 1'b0;
     clear = 1'b0;
     preload = '0;
-    seed = 1'b0;
     cycle = 0;
     errors = 0;
     outputs = 0;
@@ -652,12 +619,9 @@ module tb_comp;
     cov_backcalc = 0;
     cov_backcalc_sat = 0;
     cov_preload = 0;
-    cov_seed_lift = 0;
-    cov_seed_kept = 0;
     cov_windup_steps = 0;
     outputs_expected_idx = -1;
     m_clear_prev = 1'b0;
-    m_flush_prev = 1'b0;
     m_lim_lo_prev = '0;
     m_preload_prev = '0;
     m_lim_hi_prev = 16'hE000;
@@ -692,10 +656,7 @@ module tb_comp;
     $display(
         "anti-windup: %0d clamped samples back-calculated, %0d of them at the limit of the input history, %0d error steps checked",
         cov_backcalc, cov_backcalc_sat, cov_windup_steps);
-    $display(
-        "start-up state: %0d clears with a nonzero start-up duty, seeds %0d lifted and %0d kept",
-        cov_preload, cov_seed_lift, cov_seed_kept);
-    if (cov_seed_lift == 0 || cov_seed_kept == 0) fail("seed cases not both seen");
+    $display("start-up state: %0d clears with a nonzero start-up duty", cov_preload);
     if (cov_backcalc == 0) fail("no clamped sample");
     if (cov_backcalc_sat == 0) fail("no back-calculated input at the limit of the history");
     if (cov_preload == 0) fail("no clear with a start-up duty");

@@ -451,7 +451,7 @@ duty and its input history and residue at zero:
 
 .. code-block:: text
 
-   ff   = (R * FF_GAIN) >> 12
+   ff   = (R * FF_GAIN) >> 12     if R < T, else 0
    y    = clamp(256 * ff, 256*DUTY_MIN, 256*DUTY_MAX + 255)     all three taps
 
 ``R`` is the ramp code. It is the start level ``L`` from the soft-start entry
@@ -462,6 +462,13 @@ in ``2^-12`` duty LSB, ``65536 / (2000 * Vin)`` for an input of ``Vin`` volts
 including the restart after a hiccup, then starts from about the duty that
 holds the output at ``L``, and the loop corrects only the losses. From 0 V the
 start-up duty is zero. With ``FF_GAIN`` at 0 every start begins from zero.
+
+A soft start from at or above its target ``T`` also begins from zero, because
+the load has to discharge the output and diode emulation keeps the phases from
+sinking current. The start-up duty is the duty of continuous conduction, far
+above what a lightly loaded phase needs in diode emulation, so it would hold
+the output up instead. On the small build a 0.95 V start at 1 A per phase
+ended 13 mV above the band 20 us into run with it (``main_prebias``).
 
 Setpoint and soft start
 ~~~~~~~~~~~~~~~~~~~~~~~

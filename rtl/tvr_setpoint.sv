@@ -387,7 +387,8 @@ module tvr_setpoint
 
   // START-UP DUTY
   // The clear outlasts the soft-start entry by CLEAR_EXTRA cycles, so the compensator's last
-  // start-up duty is the one for the start level.
+  // start-up duty is the one for the start level. A ramp that starts at or above its target
+  // starts from zero.
   duty_t                   ff_duty;
   duty_t                   preload_r;
   logic  [CLEAR_EXTRA-1:0] clear_tail_r;
@@ -399,7 +400,7 @@ module tvr_setpoint
       preload_r    <= '0;
       clear_tail_r <= '1;
     end else begin
-      preload_r <= ff_duty;
+      preload_r <= (ramp_r < target_r) ? ff_duty : '0;
       clear_tail_r <= {clear_tail_r[CLEAR_EXTRA-2:0], !ramp_active};
     end
   end

@@ -134,6 +134,7 @@ module tvr_comp
   logic                           bc_load_r;  // limit minus history sum selected
   logic signed [         D_W-1:0] bc_d_r;
   logic        [       DIV_W-1:0] bc_div_r;
+  coef_t                          bc_b0;
   logic                           bc_b0_neg_r;
   logic                           bc_norm_r;  // magnitudes ready for the first step
   logic        [      DMAG_W-1:0] bc_mag_r;
@@ -352,11 +353,15 @@ module tvr_comp
     d_hi_r <= D_W'(limit_hi_s) - D_W'(psum_r);
   end
 
+  // The sample's bank is bank_r here, as no partial sum starts in its sum cycle. Reading b0
+  // from bank_r keeps this load off the bank select of the b0*x multiply.
+  assign bc_b0 = bank_r ? i_bank1.b0 : i_bank0.b0;
+
   always_ff @(posedge i_clk) begin
     if (sum_valid_r && sat) begin
       bc_d_r      <= sat_lo ? d_lo_r : d_hi_r;
-      bc_div_r    <= bank.b0[COEF_W-1] ? DIV_W'(-bank.b0) : DIV_W'(bank.b0);
-      bc_b0_neg_r <= bank.b0[COEF_W-1];
+      bc_div_r    <= bc_b0[COEF_W-1] ? DIV_W'(-bc_b0) : DIV_W'(bc_b0);
+      bc_b0_neg_r <= bc_b0[COEF_W-1];
     end
   end
 
@@ -696,6 +701,9 @@ module tvr_comp
   a_backcalc_not_with_shift :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     bc_done_r |-> !sum_valid_r && !(bc_load_r || bc_norm_r || bc_run_r));
+
+  a_backcalc_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) sum_valid_r |-> !start);
 
   a_remainder_below_divisor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -317,7 +317,8 @@ once, bypassing the dwell, and so does soft start, which holds the count at
 ``NUM_PHASES`` until run. The soft-start charging current says nothing about
 the load, and the loop is tuned for one error sample per built phase. With one
 phase left from the idle rail, the small build's soft start at ``SS_SLEW`` 100
-lagged its ramp by 189 mV (``prot_auto_step``).
+lagged its ramp by 189 mV, against 78 mV on all four phases (``make test``,
+``prot_auto_step``).
 
 Main control path
 -----------------
@@ -434,7 +435,7 @@ Unlike a held state, a back-calculated one can move the duty off a limit while
 the error stays constant, because the back-calculated input follows the inverse
 of the filter, which rings where the filter has zeros near ``z = 1`` or on the
 negative axis. The Type III bank of ``comp_unit`` shows this at constant errors
-of 60 to 127 mV. ``comp_unit`` checks every clamped run bit-exactly against the
+of 60 to 127 mV (``make test``). ``comp_unit`` checks every clamped run bit-exactly against the
 formula above, and in its windup runs it checks that after an error step whose
 first sample reaches a limit, the duty stays on the limit's side of its level
 before the step, within 1 LSB, for as long as the error keeps its sign.
@@ -467,8 +468,9 @@ A soft start from at or above its target ``T`` also begins from zero, because
 the load has to discharge the output and diode emulation keeps the phases from
 sinking current. The start-up duty is the duty of continuous conduction, far
 above what a lightly loaded phase needs in diode emulation, so it would hold
-the output up instead. On the small build a 0.95 V start at 1 A per phase
-ended 13 mV above the band 20 us into run with it (``main_prebias``).
+the output up instead. With it, a 0.95 V start at 1 A per phase on the small
+build reached 813 mV 20 us into run, outside the 10 mV band (``make test``,
+``main_prebias``).
 
 Setpoint and soft start
 ~~~~~~~~~~~~~~~~~~~~~~~

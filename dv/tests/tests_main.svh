@@ -63,6 +63,7 @@ function automatic void reg_table_build();
   reg_add("BAL_KP", BAL_KP_RESET, 32'hFF, ACC_RW);
   reg_add("BAL_KI", BAL_KI_RESET, 32'hFF, ACC_RW);
   reg_add("BAL_TRIM_MAX", BAL_TRIM_MAX_RESET, 32'h1FFF, ACC_RW);
+  reg_add("FF_GAIN", FF_GAIN_RESET, 32'hFFFF, ACC_RW);
   reg_add("COEF_SEL", 0, 32'h1, ACC_RW);
   for (int b = 0; b < 2; b++)
   for (int i = 0; i < 7; i++) reg_add($sformatf("COEF[%0d]", 8 * b + i), 0, 32'hFF_FFFF, ACC_RW);
@@ -124,7 +125,8 @@ function automatic bit addr_mapped(addr_t addr);
   if (addr <= ADDR_ACTIVE_PERIOD) return 1;
   if (addr >= ADDR_VID_TARGET && addr <= ADDR_LOADLINE) return 1;
   if (addr >= ADDR_PERIOD && addr <= ADDR_BAL_TRIM_MAX) return 1;
-  if (addr == ADDR_COEF_SEL || addr == ADDR_COMP_STATUS || addr == ADDR_SAMPLE_DROP_CNT) return 1;
+  if (addr == ADDR_FF_GAIN || addr == ADDR_COEF_SEL || addr == ADDR_COMP_STATUS || addr == ADDR_SAMPLE_DROP_CNT)
+    return 1;
   if (addr >= ADDR_COEF_BASE && addr < ADDR_COEF_BASE + 64) return addr[4:2] != 3'd7;
   if (addr >= ADDR_PH_DWELL && addr <= ADDR_PH_DROP_THR) return 1;
   if (addr >= ADDR_IADC_BLANK && addr <= ADDR_ITOTAL) return 1;
@@ -970,6 +972,8 @@ task automatic loop_step(input int target, output int clamped, output bit ok);
   int from_mv;
   bit error_negative;
   real v_max;
+  real v_min;
+  int v_min_edge;
 
   // duty before the step
   duty_before = 0;
@@ -986,6 +990,8 @@ task automatic loop_step(input int target, output int clamped, output bit ok);
   step_edge = int'(cycle);
   last_out = step_edge;
   v_max = vout;
+  v_min = vout;
+  v_min_edge = step_edge;
   duty_low = 1 << 30;
   duty_high_neg = 0;
   clamped = 0;
@@ -993,6 +999,10 @@ task automatic loop_step(input int target, output int clamped, output bit ok);
   for (int i = 0; i < LOOP_STEP_WATCH; i++) begin
     @(posedge clk);
     if (vout > v_max) v_max = vout;
+    if (vout < v_min) begin
+      v_min = vout;
+      v_min_edge = int'(cycle);
+    end
     if (vout * 1000.0 < target * 0.5 - LOOP_STEP_BAND_MV ||
         vout * 1000.0 > target * 0.5 + LOOP_STEP_BAND_MV)
       last_out = int'(cycle);
@@ -1015,9 +1025,11 @@ task automatic loop_step(input int target, output int clamped, output bit ok);
           duty_high_neg
           ));
   tb_info($sformatf(
-          "reference step to %0d mV: highest output %.1f mV, last outside %.1f +/- %.0f mV after %.2f us",
+          "reference step to %0d mV: highest output %.1f mV, lowest %.1f mV at %.2f us, last outside %.1f +/- %.0f mV after %.2f us",
           target / 2,
           v_max * 1000.0,
+          v_min * 1000.0,
+          real'(v_min_edge - step_edge) / 425.0,
           target * 0.5,
           LOOP_STEP_BAND_MV,
           real'(last_out - step_edge) / 425.0

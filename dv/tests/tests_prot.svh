@@ -313,6 +313,22 @@ task automatic prot_check_timing(input int q, input int limit, input string what
     tb_error($sformatf("%s: gates low after %0d edges, at most %0d allowed", what, edges, limit));
 endtask
 
+// In diode emulation a pulse below the minimum on-time is skipped, so every gate can
+// already be off when a fault in soft start qualifies. The fault output then carries the
+// timing, and no gate may switch afterwards.
+task automatic prot_check_timing_skip(input int q, input int limit, input string what);
+  if (prot_any_gate_edge >= q - 1 || (hs_en | ls_en) != '0) begin
+    prot_check_timing(q, limit, what);
+    return;
+  end
+  tb_info($sformatf(
+          "prot: %s, gates off since edge %0d, all pulses skipped", what, prot_any_gate_edge));
+  while (int'(cycle) < q + limit) @(negedge clk);
+  if (fault !== 1'b1) tb_error($sformatf("%s: no fault %0d edges after edge %0d", what, limit, q));
+  wait_cycles(40);
+  if (prot_any_gate_edge >= q) tb_error($sformatf("%s: a gate switched after the fault", what));
+endtask
+
 // Waits for an HS turn-on of phase k and returns its edge.
 task automatic prot_wait_hs_rise(input int k, input int max_wait, output int edge_index);
   int prior;
@@ -944,7 +960,7 @@ task automatic test_prot_fault_softstart();
     return;
   end
   prot_inject(-110, 2, q);
-  prot_check_timing(q, 4, $sformatf("OVP in soft start at ramp code %0d", code));
+  prot_check_timing_skip(q, 4, $sformatf("OVP in soft start at ramp code %0d", code));
   prot_expect_fault(int'(FLT_OVP), -1, "OVP in soft start");
 endtask
 
@@ -1628,7 +1644,7 @@ task automatic test_prot_prebias_high();
     tb_error($sformatf("pre-bias: ramp went from %0d to %0d", level, ref_code));
   wait_cycles(20);
   prot_inject(-110, 2, q);
-  prot_check_timing(q, 4, "OVP after the first ramp step down");
+  prot_check_timing_skip(q, 4, "OVP after the first ramp step down");
   prot_expect_fault(int'(FLT_OVP), -1, "OVP after the first ramp step down");
 endtask
 

@@ -168,8 +168,18 @@ different commits, so no entry can be reused under a pulse in flight and no
 commit ever waits for one. This matters because the number of commits with a
 pulse still in flight is not small. A dropped phase's last pulse at 250 kHz
 ends up to two of its periods after it started, and with 2 MHz periods
-following, up to ten commits can have pulses live at once. The number of
-pulses in flight is bounded by the two engines of each phase instead.
+following, up to ten commits can have pulses live at once. The pulses in
+flight are bounded instead by the engines of each phase, two.
+
+An arming that finds both engines of its phase busy waits for one of them, and
+it must be dispatched before the terms of the next commit arrive
+(``a_arm_in_time`` checks this in every simulation). A dropped phase's last
+pulse keeps its engine until ``S + 16*P`` of its own period. If the phase is
+added back at the next commit and the two periods after the drop are together
+shorter than that pulse's period, the third arming can find both engines busy
+and miss its period. This case has not been simulated, and until the edge unit
+handles it, software should not add a phase back at the commit after its drop
+while it shortens the period.
 
 In diode emulation a pulse that is too short is skipped rather than stretched
 to the minimum on-time. Diode emulation here means ``PWM_MODE.DIODE_EMU`` in

@@ -177,9 +177,9 @@ it must be dispatched before the terms of the next commit arrive
 pulse keeps its engine until ``S + 16*P`` of its own period. If the phase is
 added back at the next commit and the two periods after the drop are together
 shorter than that pulse's period, the third arming can find both engines busy
-and miss its period. This case has not been simulated, and until the edge unit
-handles it, software should not add a phase back at the commit after its drop
-while it shortens the period.
+and miss its period. The add can come from ``PHASE_CNT`` or from a step-up in
+auto mode. This case has not been simulated, and the edge unit does not yet
+handle it.
 
 In diode emulation a pulse that is too short is skipped rather than stretched
 to the minimum on-time. Diode emulation here means ``PWM_MODE.DIODE_EMU`` in

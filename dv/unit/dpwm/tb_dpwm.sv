@@ -167,6 +167,8 @@ module tb_dpwm;
     bit hold_ok;
     bit lson_pend;
     longint lson;
+    bit de;  // diode emulation in the pulse's own settings
+    bit on_decided;  // high-side turn-on decision taken
   } mpulse_t;
 
   typedef struct {
@@ -246,6 +248,7 @@ module tb_dpwm;
         mp.toffmin = act.toff_min;
         mp.trim = act.trim[k];
         mp.dual = act.dual;
+        mp.de = act.diode_emu;
         pulses[k].push_back(mp);
         if (!act.dual) begin
           xq_insert(k, 0, s, 1'b0);
@@ -264,6 +267,7 @@ module tb_dpwm;
     for (int k = 0; k < NP; k++) begin
       for (int i = 0; i < pulses[k].size(); i++) begin
         longint tr, ton, e, l;
+        bit skip;
         if (pulses[k][i].h_done) continue;
         if (pa == pulses[k][i].p) begin
           pulses[k][i].hold = (longint'(d) * pa) >>> 12;
@@ -275,6 +279,8 @@ module tb_dpwm;
         if (ton < 16 * pulses[k][i].tonmin) ton = 16 * pulses[k][i].tonmin;
         if (ton > 16 * (pulses[k][i].p - pulses[k][i].toffmin))
           ton = 16 * (pulses[k][i].p - pulses[k][i].toffmin);
+        // in diode emulation a pulse short of TON_MIN at its turn-on decision is skipped
+        skip = (pulses[k][i].de || pb_at_edge) && (tr + pulses[k][i].trim < 16 * pulses[k][i].tonmin);
         if (pulses[k][i].dual) begin
           // dual edge: centred on S + 8P, low side off DT_RISE ahead of the high side
           longint c = pulses[k][i].s + 8 * pulses[k][i].p;
@@ -286,7 +292,12 @@ module tb_dpwm;
               if (e < (n + 4) * CYC) e = (n + 4) * CYC;
               pulses[k][i].lead_done = 1'b1;
               xq_insert(k, 0, e, 1'b0);
-              xq_insert(k, 1, e + 16 * pulses[k][i].dtr, 1'b1);
+              if (skip) begin
+                pulses[k][i].h_done = 1'b1;
+                skips_seen++;
+              end else begin
+                xq_insert(k, 1, e + 16 * pulses[k][i].dtr, 1'b1);
+              end
             end
             continue;
           end
@@ -296,6 +307,16 @@ module tb_dpwm;
           e   = c + ton - hh;
           if (e > bnd) e = bnd;
         end else begin
+          if (!pulses[k][i].on_decided) begin
+            if (cyc_of(pulses[k][i].s + 16 * pulses[k][i].dtr) > n + 4) continue;
+            pulses[k][i].on_decided = 1'b1;
+            if (skip) begin
+              xq_remove(k, 1, pulses[k][i].s + 16 * pulses[k][i].dtr, 1'b1);
+              pulses[k][i].h_done = 1'b1;
+              skips_seen++;
+              continue;
+            end
+          end
           e = pulses[k][i].s + 16 * pulses[k][i].dtr + ton;
           if (pulses[k][i].succ_known && pulses[k][i].succ_active &&
               e > pulses[k][i].sp + 16 * (pulses[k][i].dtr - pulses[k][i].toffmin))
@@ -595,6 +616,8 @@ module tb_dpwm;
 
   bit lead_next[NP];
   bit de_at_edge[NP];  // a current sample below DE_THR with diode emulation on
+  bit pb_at_edge;  // soft start forcing diode emulation
+  int skips_seen = 0;
   bit tb_de_win[NP];
   bit tb_de_lock[NP];
   set_t next_set[NP];
@@ -623,6 +646,7 @@ module tb_dpwm;
         )) < cur_set[k].de_thr);
       end
       tri_at_edge <= fault || !run;
+      pb_at_edge  <= pre_bias;
       if (open_loop) duty_cur_latched <= int'(duty_ol);
       else if (duty_valid) duty_cur_latched <= int'(duty);
     end
@@ -1005,6 +1029,31 @@ module tb_dpwm;
       periods(2);
     end
 
+    // Duties around TON_MIN with small trims, in diode emulation in both edge modes, then
+    // forced by soft start, then in synchronous switching where the clamp applies.
+    phase_name = "pulse skipping";
+    for (int mode = 0; mode < 4; mode++) begin
+      int skips_before;
+      skips_before = skips_seen;
+      s = defaults();
+      s.dual = (mode == 1);
+      s.diode_emu = (mode < 2);
+      for (int k = 0; k < NP; k++) s.trim[k] = int'($urandom % 1025) - 512;
+      pre_bias = (mode == 2);
+      new_settings(s);
+      periods(1);
+      duty_walk(8 * 425, 0.0, 0.045);
+      if (mode < 3 && skips_seen - skips_before < 2 * NP)
+        fail($sformatf(
+             "only %0d pulses skipped in pulse-skipping mode %0d", skips_seen - skips_before, mode
+             ));
+      if (mode == 3 && skips_seen != skips_before) fail("pulses skipped in synchronous switching");
+    end
+    pre_bias = 1'b0;
+    s = defaults();
+    new_settings(s);
+    periods(2);
+
     phase_name = "diode emulation";
     s = defaults();
     s.diode_emu = 1'b1;
@@ -1066,7 +1115,8 @@ module tb_dpwm;
     $display(
         "override releases inside a pulse %0d, OCP truncations %0d, diode-emulation turn-offs %0d",
         locks_seen, truncs_seen, de_trips);
-    $display("edges checked %0d, worst edge error %f fine steps", checked_edges, worst_err);
+    $display("edges checked %0d, worst edge error %f fine steps, pulses skipped %0d",
+             checked_edges, worst_err, skips_seen);
     if (errors == 0) begin
       $display("TEST PASSED");
       tvr_tb_exit(0);

@@ -1085,6 +1085,185 @@ task automatic run_main_test(input string name, output bit found);
     "main_dvfs_softstart": test_main_dvfs_softstart();
     "main_prebias": test_main_prebias();
     "main_loop_release": test_main_loop_release();
+    "main_prebias_search": test_main_prebias_search();
     default: found = 0;
   endcase
+endtask
+
+// PRE-BIAS SEARCH STEPS
+// Records every change of the reference code and every captured error sample from the enable
+// write on, so the search can be replayed against its rule afterwards.
+bit search_mon_on;
+int search_ref_edges[$];
+int search_ref_values[$];
+int search_capture_edges[$];
+int search_capture_values[$];
+
+always @(posedge clk) begin
+  if (search_mon_on && started) begin
+    if (search_ref_values.size() == 0 || int'(ref_code) != search_ref_values[$]) begin
+      search_ref_edges.push_back(int'(cycle));
+      search_ref_values.push_back(int'(ref_code));
+    end
+    if (eadc_valid === 1'b1) begin
+      search_capture_edges.push_back(int'(cycle));
+      search_capture_values.push_back(int'(eadc_data));
+    end
+  end
+end
+
+// Replays the search from the recorded ports. The reference starts at 0, a judged sample of
+// -128 raises it by 250 codes up to VID_MAX, and any other judged sample, or -128 at VID_MAX,
+// ends the search at the start level. A sample captured less than 17 cycles after a change of
+// the reference is not judged.
+task automatic search_replay(input int vid_max, input int expect_steps, input int expect_level);
+  int ref_now;
+  int changed_at;
+  int index;
+  int steps;
+  int level;
+  bit done;
+  ref_now = 0;
+  changed_at = -1000;
+  index = 0;
+  steps = 0;
+  level = -1;
+  done = 0;
+
+  // the reference leaves 0 only at the search
+  while (index < search_ref_values.size() && search_ref_values[index] == 0) index++;
+  if (index == 0 || index >= search_ref_values.size()) begin
+    tb_error("search: the reference never started from 0");
+    return;
+  end
+  changed_at = search_ref_edges[index-1];
+
+  while (!done && index < search_ref_values.size()) begin
+    int judged;
+    int next_edge;
+    int expected;
+    next_edge = search_ref_edges[index];
+
+    // The monitor sees a new reference one edge after the edge that set it. The search
+    // start is not seen at the ports, so at code 0 the newest sample before the step counts.
+    judged = -1;
+    foreach (search_capture_edges[i]) begin
+      if (search_capture_edges[i] >= next_edge) break;
+      if (steps == 0 && !done) judged = i;
+      else if (judged < 0 && search_capture_edges[i] - (changed_at - 1) >= 17) judged = i;
+    end
+    if (judged < 0) begin
+      tb_error($sformatf(
+               "search: reference moved from %0d to %0d at edge %0d with no sample judged since edge %0d",
+               ref_now,
+               search_ref_values[index],
+               next_edge,
+               changed_at
+               ));
+      return;
+    end
+    if (next_edge - search_capture_edges[judged] > 8)
+      tb_error($sformatf(
+               "search: reference moved %0d cycles after the judged sample at edge %0d",
+               next_edge - search_capture_edges[judged],
+               search_capture_edges[judged]
+               ));
+
+    if (search_capture_values[judged] == -128 && ref_now < vid_max) begin
+      expected = ref_now + 250 > vid_max ? vid_max : ref_now + 250;
+      steps++;
+    end else begin
+      expected = ref_now - 2 * search_capture_values[judged];
+      if (expected < 0) expected = 0;
+      if (expected > vid_max) expected = vid_max;
+      level = expected;
+      done  = 1;
+
+      // a start level equal to the last reference leaves the code where it is
+      if (expected == ref_now) begin
+        tb_info($sformatf("search: start level %0d equals the last reference", level));
+        break;
+      end
+    end
+    if (search_ref_values[index] != expected) begin
+      tb_error($sformatf(
+               "search: sample %0d judged at edge %0d with the reference at %0d, reference went to %0d, expected %0d",
+               search_capture_values[judged],
+               search_capture_edges[judged],
+               ref_now,
+               search_ref_values[index],
+               expected
+               ));
+      return;
+    end
+    ref_now = expected;
+    changed_at = next_edge;
+    index++;
+  end
+
+  // no change after the last step: the judged sample must give the same code as start level
+  if (!done) begin
+    int judged;
+    judged = -1;
+    foreach (search_capture_edges[i])
+    if (judged < 0 && search_capture_edges[i] - (changed_at - 1) >= 17) judged = i;
+    if (judged >= 0 && (search_capture_values[judged] != -128 || ref_now >= vid_max)) begin
+      level = ref_now - 2 * search_capture_values[judged];
+      if (level < 0) level = 0;
+      if (level > vid_max) level = vid_max;
+      done = 1;
+      if (level != ref_now)
+        tb_error($sformatf(
+                 "search: sample %0d judged at edge %0d with the reference at %0d gives start level %0d, code stayed",
+                 search_capture_values[judged],
+                 search_capture_edges[judged],
+                 ref_now,
+                 level
+                 ));
+    end
+  end
+  tb_info($sformatf("search: %0d steps of 250 codes, start level %0d", steps, level));
+  if (!done) tb_error("search: no start level before soft start");
+  else if (steps != expect_steps || level != expect_level)
+    tb_error($sformatf(
+             "search: %0d steps and start level %0d, expected %0d steps and level %0d",
+             steps,
+             level,
+             expect_steps,
+             expect_level
+             ));
+endtask
+
+task automatic search_run(input real volts, input int vid_max, input int expect_steps,
+                          input int expect_level);
+  bit ok;
+  logic [31:0] data;
+  apply_reset(10);
+  u_apb.gap = 1;
+  plant_precharge(volts);
+  load_set(0.0);
+  if (vid_max != int'(VID_MAX_RESET)) wr("VID_MAX", vid_max);
+  search_ref_edges.delete();
+  search_ref_values.delete();
+  search_capture_edges.delete();
+  search_capture_values.delete();
+  search_mon_on = 1;
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN));
+  wait_rail(RAIL_SOFT, 200_000, ok);
+  search_mon_on = 0;
+  if (!ok) begin
+    tb_error($sformatf("search: no soft start from %.2f V", volts));
+    return;
+  end
+  tb_info($sformatf("search from %.2f V, VID_MAX %0d", volts, vid_max));
+  search_replay(vid_max, expect_steps, expect_level);
+endtask
+
+task automatic test_main_prebias_search();
+  // 0.6 V: judged at 0 to 750, then -100 mV at 1000 gives 1200
+  search_run(0.6, int'(VID_MAX_RESET), 4, 1200);
+  // 1.0 V: judged at 0 to 1500, then -125 mV at 1750 gives 2000
+  search_run(1.0, int'(VID_MAX_RESET), 7, 2000);
+  // 1.6 V: the last step is cut to VID_MAX, and -128 there ends the search at VID_MAX
+  search_run(1.6, 2800, 12, 2800);
 endtask

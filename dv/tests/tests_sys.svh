@@ -2022,6 +2022,452 @@ task automatic run_sys_test(input string name, output bit found);
     "sys_add_drop_cl_all": sys_test_add_drop_cl_all();
     "sys_diode_emu": sys_test_diode_emu();
     "sys_auto_ph": sys_test_auto_ph();
+    "sys_otp_restart": sys_test_otp_restart();
+    "sys_step_up_auto": sys_test_step_up_auto();
+    "sys_bal_trim": sys_test_bal_trim();
     default: found = 0;
   endcase
+endtask
+
+// OVER-TEMPERATURE RESTART
+localparam int SYS_HICCUP_UNITS = 4;
+localparam int SYS_TEMP_WARM = 190;  // below OTP_THR 200, not below OTP_THR - OTP_HYST 180
+localparam int SYS_TEMP_COOL = 170;
+localparam int SYS_TEMP_HOT = 205;
+
+function automatic void sys_temp_all(input int code);
+  for (int k = 0; k < NUM_PHASES; k++) tvr_tb_pkg::temp_code[k] = code;
+endfunction
+
+// Waits for the next latch set and returns its edge, or -1.
+task automatic sys_fault_wait(input int max_wait, output int edge_index);
+  int count;
+  count = prot_fault_rise.size();
+  edge_index = -1;
+  for (int i = 0; i < max_wait && prot_fault_rise.size() == count; i++) @(negedge clk);
+  if (prot_fault_rise.size() > count) edge_index = prot_fault_rise[count];
+endtask
+
+// Waits for the next latch clear and returns its edge, or -1.
+task automatic sys_clear_wait(input int max_wait, output int edge_index);
+  int count;
+  count = prot_fault_fall.size();
+  edge_index = -1;
+  for (int i = 0; i < max_wait && prot_fault_fall.size() == count; i++) @(negedge clk);
+  if (prot_fault_fall.size() > count) edge_index = prot_fault_fall[count];
+endtask
+
+// A fault other than OTP clears after the hiccup wait, whatever the sensors read.
+task automatic sys_ovp_hiccup(input string what);
+  int q;
+  int set_edge;
+  int clear_edge;
+  bit ok;
+  prot_inject(-110, 2, q);
+  sys_fault_wait(64, set_edge);
+  if (set_edge < 0) begin
+    tb_error($sformatf("%s: OVP did not latch", what));
+    return;
+  end
+  prot_expect_fault(int'(FLT_OVP), -1, what);
+  sys_clear_wait(SYS_HICCUP_UNITS * 1024 + 4096, clear_edge);
+  if (clear_edge < 0) begin
+    tb_error($sformatf(
+             "%s: OVP latch still set %0d cycles after it set, HICCUP_TIME gives %0d",
+             what,
+             SYS_HICCUP_UNITS * 1024 + 4096,
+             SYS_HICCUP_UNITS * 1024
+             ));
+    return;
+  end
+  tb_info($sformatf(
+          "%s: OVP latch set at edge %0d, cleared after %0d cycles",
+          what,
+          set_edge,
+          clear_edge - set_edge
+          ));
+  if (clear_edge - set_edge < SYS_HICCUP_UNITS * 1024 - 4 || clear_edge - set_edge > SYS_HICCUP_UNITS * 1024 + 16)
+    tb_error($sformatf(
+             "%s: latch held %0d cycles, HICCUP_TIME gives %0d",
+             what,
+             clear_edge - set_edge,
+             SYS_HICCUP_UNITS * 1024
+             ));
+  wait_rail(RAIL_RUN, 200_000, ok);
+  if (!ok) tb_error($sformatf("%s: no restart to run after the hiccup", what));
+endtask
+
+task automatic sys_test_otp_restart();
+  bit ok;
+  int hot;
+  int set_edge;
+  int clear_edge;
+  int cool_edge;
+  int seen;
+  logic [31:0] data;
+  hot = NUM_PHASES - 1;
+  temp_interval = 300;
+  sys_temp_all(SYS_TEMP_WARM);
+  prot_bring_up(1 << CTRL_HICCUP_EN, 100, 0.3, 300_000, ok);
+  if (!ok) return;
+  // UVP is left out because a restart can sag below the window, which is a known issue of its own.
+  wr("PROT_EN", (1 << PROT_OVP) | (1 << PROT_OTP));
+  wr("HICCUP_CFG", (3 << 16) | SYS_HICCUP_UNITS);
+  prot_settle(10.0);
+  prot_mon_clear();
+
+  // first fault since reset, with every sensor warm but none over the threshold
+  sys_ovp_hiccup("first fault after reset, sensors warm");
+  prot_settle(10.0);
+  wr("FAULT_CLR", 1 << FAULT_CLR_LOG);
+
+  // one over-temperature episode on one sensor
+  tvr_tb_pkg::temp_code[hot] = SYS_TEMP_HOT;
+  sys_fault_wait(4 * temp_interval, set_edge);
+  if (set_edge < 0) begin
+    tb_error("OTP did not latch");
+    return;
+  end
+  prot_expect_fault(int'(FLT_OTP), hot, "OTP");
+  tvr_tb_pkg::temp_code[hot] = SYS_TEMP_WARM;
+
+  // the latch stays set while a sensor is inside the hysteresis
+  sys_clear_wait(3 * SYS_HICCUP_UNITS * 1024, clear_edge);
+  if (clear_edge >= 0) begin
+    tb_error($sformatf(
+             "OTP latch cleared %0d cycles after it set with every sensor at %0d",
+             clear_edge - set_edge,
+             SYS_TEMP_WARM
+             ));
+    return;
+  end
+  for (int k = 1; k < NUM_PHASES; k++) tvr_tb_pkg::temp_code[k] = SYS_TEMP_COOL;
+  sys_clear_wait(3 * temp_interval, clear_edge);
+  if (clear_edge >= 0) begin
+    tb_error($sformatf("OTP latch cleared with sensor 0 still at %0d", SYS_TEMP_WARM));
+    return;
+  end
+
+  // the last warm sensor cools: the latch clears at its next sample
+  tvr_tb_pkg::temp_code[0] = SYS_TEMP_COOL;
+  cool_edge = -1;
+  for (int i = 0; i < 2 * temp_interval && cool_edge < 0; i++) begin
+    @(posedge clk);
+    if (temp_valid[0] === 1'b1 && int'(temp_code[0]) == SYS_TEMP_COOL) cool_edge = int'(cycle);
+  end
+  sys_clear_wait(64, clear_edge);
+  if (clear_edge < 0) begin
+    tb_error("OTP latch not cleared after every sensor cooled below the hysteresis");
+    return;
+  end
+  tb_info($sformatf(
+          "OTP latch set at edge %0d, last sensor cool at %0d, cleared at %0d",
+          set_edge,
+          cool_edge,
+          clear_edge
+          ));
+  if (clear_edge < cool_edge)
+    tb_error($sformatf(
+             "OTP latch cleared at edge %0d, before the cool sample at %0d", clear_edge, cool_edge
+             ));
+  wait_rail(RAIL_RUN, 200_000, ok);
+  if (!ok) begin
+    tb_error("no restart to run after the over-temperature episode");
+    return;
+  end
+  expect_reg("PROT_STATUS", 0, 32'h1FF);
+  prot_settle(10.0);
+
+  // the episode is over, so warm sensors no longer hold a later fault
+  sys_temp_all(SYS_TEMP_WARM);
+  wait_cycles(2 * temp_interval);
+  wr("FAULT_CLR", 1 << FAULT_CLR_LOG);
+  sys_ovp_hiccup("fault after the over-temperature episode, sensors warm");
+  seen = prot_fault_rise.size();
+  if (seen != 3) tb_error($sformatf("%0d latch sets, expected 3", seen));
+endtask
+
+// STEP-UP IN AUTO MODE
+// A step-up detected by the transient responder sets the count to NUM_PHASES at the next
+// commit, without the dwell. The duty is held open loop so that forced samples do not move the
+// plant.
+task automatic sys_test_step_up_auto();
+  bit ok;
+  logic [31:0] data;
+  int q;
+  int seen_edge;
+  int periods;
+  prot_bring_up(0, 100, 0.3, 300_000, ok);
+  if (!ok) return;
+  prot_settle(10.0);
+  wr("TR_OVL_WIDTH", 16);
+  wr("PH_DWELL", 1);
+  prot_open_loop((1 << CTRL_AUTO_PH) | (1 << CTRL_TR_EN));
+
+  // shed to one phase at light load
+  for (int waited = 0; waited < 200_000; waited += 2000) begin
+    rd("ACTIVE_PH", data);
+    if (data[3:0] == 1) break;
+    wait_cycles(2000);
+  end
+  rd("ACTIVE_PH", data);
+  if (data[3:0] != 1) begin
+    tb_error($sformatf("step-up: %0d phases at light load in auto mode, expected 1", data[3:0]));
+    return;
+  end
+  wr("PH_DWELL", 200);
+  prot_settle(10.0);
+  rd("ACTIVE_PH", data);
+  if (data[3:0] != 1) tb_error($sformatf("step-up: %0d phases before the step", data[3:0]));
+  wr("IRQ_STATUS", 32'h1FF);
+
+  // one sample at the step-up level
+  prot_inject(prot_tr_up_lvl + 10, 1, q);
+  seen_edge = -1;
+  for (int i = 0; i < 4 * int'(PERIOD_RESET) / 32 && seen_edge < 0; i += 16) begin
+    rd("ACTIVE_PH", data);
+    if (int'(data[3:0]) == NUM_PHASES) seen_edge = int'(cycle);
+    else wait_cycles(12);
+  end
+  if (seen_edge < 0) begin
+    rd("ACTIVE_PH", data);
+    tb_error($sformatf(
+             "step-up: ACTIVE_PH %0d four periods after a step-up sample at edge %0d, dwell 200",
+             data[3:0],
+             q
+             ));
+  end else begin
+    periods = (seen_edge - q) * 32 / int'(PERIOD_RESET);
+    tb_info($sformatf(
+            "step-up: ACTIVE_PH %0d at edge %0d, %0d cycles after the sample",
+            NUM_PHASES,
+            seen_edge,
+            seen_edge - q
+            ));
+    if (periods > 2)
+      tb_error($sformatf("step-up: count changed %0d periods after the sample", periods));
+  end
+  expect_reg("IRQ_STATUS", 32'h1 << IRQ_TRANSIENT, 32'h1 << IRQ_TRANSIENT);
+  if (fault !== 1'b0) tb_error("step-up: fault after the step-up sample");
+endtask
+
+// BALANCER TRIMS AGAINST THE FORMULA
+// The current ADCs are held at fixed codes, so every Ifilt(k) is a constant that IPHASE shows.
+// The trims then follow the balancer formula to a steady state, which the testbench iterates
+// itself. A trim adds to the high-side on-time of its phase, so the mean high-side width of each
+// phase, less the mean over the active phases, is that phase's trim. The period is one fine
+// step over a whole number of clocks, so the edges walk through every fine code and the tap
+// rounding averages out.
+localparam int SYS_BAL_PERIOD = 13601;
+localparam int SYS_BAL_DUTY = 'h4000;
+localparam int SYS_BAL_GAIN = 'hA000;  // 10.0, one ADC code is 10/64 A
+localparam int SYS_BAL_SETTLE = 300;  // periods
+localparam int SYS_BAL_MEASURE = 128;  // periods, four walks through the fine codes
+localparam real SYS_BAL_TOL = 4.0;  // 1/16 fs
+
+logic [NUM_PHASES-1:0][IADC_W-1:0] sys_bal_codes;
+bit sys_bal_on;
+ph_mask_t sys_bal_hs_q;
+logic [NUM_PHASES-1:0][TAP_W-1:0] sys_bal_tap_q;
+real sys_bal_rise[NUM_PHASES];
+real sys_bal_width_sum[NUM_PHASES];
+int sys_bal_widths[NUM_PHASES];
+
+always @(negedge clk) begin
+  if (sys_bal_on && started) begin
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      if (hs_en[k] !== sys_bal_hs_q[k]) begin
+        real pin;
+        pin = real'(cycle) + real'(sys_bal_tap_q[k]) / dl_tpc[k];
+        if (hs_en[k]) begin
+          sys_bal_rise[k] = pin;
+        end else if (sys_bal_rise[k] > 0.0) begin
+          sys_bal_width_sum[k] += pin - sys_bal_rise[k];
+          sys_bal_widths[k]++;
+        end
+      end
+    end
+  end
+  sys_bal_hs_q  = hs_en;
+  sys_bal_tap_q = hs_tap;
+end
+
+function automatic longint sys_recip(input int n);
+  longint recips[12] = '{
+      16777216,
+      8388608,
+      5592405,
+      4194304,
+      3355443,
+      2796203,
+      2396745,
+      2097152,
+      1864135,
+      1677722,
+      1525201,
+      1398101
+  };
+  return recips[n-1];
+endfunction
+
+function automatic longint sys_clamp(input longint value, input longint limit);
+  if (value > limit) return limit;
+  if (value < -limit) return -limit;
+  return value;
+endfunction
+
+// Iterates the balancer from zero integrators and returns the mean trim of each phase over the
+// last SYS_BAL_MEASURE periods.
+function automatic void sys_bal_model(input longint ifilt[NUM_PHASES], input int n,
+                                      input longint kp, input longint ki, input longint limit,
+                                      output real trim_avg[NUM_PHASES]);
+  longint integ[NUM_PHASES];
+  longint raw[NUM_PHASES];
+  longint trim[NUM_PHASES];
+  longint sum;
+  longint mean;
+  longint mt;
+  longint others;
+  int total;
+  total = 2 * SYS_BAL_SETTLE + SYS_BAL_MEASURE;
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    integ[k] = 0;
+    trim_avg[k] = 0.0;
+  end
+  for (int i = 0; i < total; i++) begin
+    sum = 0;
+    for (int k = 0; k < n; k++) sum += ifilt[k];
+    mean = (sum * sys_recip(n)) >>> 24;
+    for (int k = 0; k < n; k++) begin
+      longint e;
+      e = mean - ifilt[k];
+      integ[k] = sys_clamp(integ[k] + ((ki * e) >>> 8), limit);
+      raw[k] = sys_clamp(((kp * e) >>> 4) + integ[k], limit);
+    end
+    sum = 0;
+    for (int k = 0; k < n; k++) sum += raw[k];
+    mt = (sum * sys_recip(n)) >>> 24;
+    others = 0;
+    for (int k = 1; k < n; k++) begin
+      trim[k] = raw[k] - mt;
+      others += trim[k];
+    end
+    trim[0] = -others;
+    for (int k = 0; k < n; k++) integ[k] = sys_clamp(integ[k] - mt, limit);
+    if (i >= total - SYS_BAL_MEASURE)
+      for (int k = 0; k < n; k++) trim_avg[k] += real'(trim[k]) / real'(SYS_BAL_MEASURE);
+  end
+endfunction
+
+task automatic sys_bal_case(input int n, input int kp, input int ki, input int limit,
+                            input longint ifilt[NUM_PHASES]);
+  real model[NUM_PHASES];
+  real width[NUM_PHASES];
+  real model_mean;
+  real width_mean;
+  real worst;
+  logic [31:0] ctrl;
+  ctrl = (1 << CTRL_EN) | (1 << CTRL_OPEN_LOOP) | (1 << CTRL_CAL_EN);
+
+  // trims and integrators start from zero
+  sys_wr(ADDR_CTRL, ctrl);
+  sys_wr(ADDR_PHASE_CNT, n);
+  sys_wr(ADDR_BAL_KP, kp);
+  sys_wr(ADDR_BAL_KI, ki);
+  sys_wr(ADDR_BAL_TRIM_MAX, limit);
+  sys_wait_periods(3);
+  sys_wr(ADDR_CTRL, ctrl | (1 << CTRL_BAL_EN));
+  sys_wait_periods(SYS_BAL_SETTLE);
+
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    sys_bal_width_sum[k] = 0.0;
+    sys_bal_widths[k] = 0;
+    sys_bal_rise[k] = -1.0;
+  end
+  sys_bal_on = 1;
+  sys_wait_periods(SYS_BAL_MEASURE);
+  sys_bal_on = 0;
+
+  sys_bal_model(ifilt, n, kp, ki, limit, model);
+  model_mean = 0.0;
+  width_mean = 0.0;
+  for (int k = 0; k < n; k++) begin
+    if (sys_bal_widths[k] < SYS_BAL_MEASURE - 2) begin
+      tb_error($sformatf(
+               "balancer N %0d: phase %0d gave %0d pulses in %0d periods",
+               n,
+               k,
+               sys_bal_widths[k],
+               SYS_BAL_MEASURE
+               ));
+      return;
+    end
+    width[k] = sys_bal_width_sum[k] / real'(sys_bal_widths[k]) * 512.0;
+    model_mean += model[k] / real'(n);
+    width_mean += width[k] / real'(n);
+  end
+  worst = 0.0;
+  for (int k = 0; k < n; k++) begin
+    real got;
+    real want;
+    got  = width[k] - width_mean;
+    want = model[k] - model_mean;
+    if (got - want > worst) worst = got - want;
+    if (want - got > worst) worst = want - got;
+    if (got - want > SYS_BAL_TOL || want - got > SYS_BAL_TOL)
+      tb_error($sformatf(
+               "balancer N %0d KP %0d KI %0d: phase %0d trim %.1f from its width, formula %.1f (1/16 fs)",
+               n,
+               kp,
+               ki,
+               k,
+               got,
+               want
+               ));
+  end
+  tb_info($sformatf(
+          "balancer N %0d KP %0d KI %0d limit %0d: trims %.1f .. %.1f, worst %.2f from the formula",
+          n,
+          kp,
+          ki,
+          limit,
+          model[0],
+          model[n-1],
+          worst
+          ));
+endtask
+
+task automatic sys_test_bal_trim();
+  longint ifilt[NUM_PHASES];
+  logic [31:0] data;
+  int spread[6] = '{0, 12, -15, 3, -7, 9};
+  sys_open_loop(SYS_BAL_PERIOD, 3, SYS_BAL_DUTY);
+
+  // fixed codes around 1000, about 156 A per phase at a gain of 10
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    sys_bal_codes[k] = IADC_W'(1000 + spread[k%6] + k / 6);
+    sys_wr(ADDR_IOFFSET_BASE + 12'(4 * k), 0);
+    sys_wr(ADDR_IGAIN_BASE + 12'(4 * k), SYS_BAL_GAIN);
+  end
+  force iadc_data = sys_bal_codes;
+  sys_wait_periods(120);
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    sys_rd(ADDR_IPHASE_BASE + 12'(4 * k), data);
+    ifilt[k] = longint'(signed'(data[15:0]));
+  end
+  sys_wait_periods(10);
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    sys_rd(ADDR_IPHASE_BASE + 12'(4 * k), data);
+    if (longint'(signed'(data[15:0])) != ifilt[k])
+      tb_error($sformatf(
+               "balancer: IPHASE[%0d] moved from %0d to %0d", k, ifilt[k], signed'(data[15:0])));
+  end
+  tb_info($sformatf("balancer: Ifilt %0d, %0d, %0d", ifilt[0], ifilt[1], ifilt[2]));
+
+  // proportional path into the clamp, then integrators into the clamp
+  sys_bal_case(3, 255, 0, 1024, ifilt);
+  sys_bal_case(3, 64, 255, 1024, ifilt);
+  sys_bal_case(int'(NUM_PHASES), 255, 0, 1024, ifilt);
+  sys_bal_case(int'(NUM_PHASES), 16, 32, 300, ifilt);
+  release iadc_data;
 endtask

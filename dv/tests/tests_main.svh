@@ -1086,6 +1086,7 @@ task automatic run_main_test(input string name, output bit found);
     "main_prebias": test_main_prebias();
     "main_loop_release": test_main_loop_release();
     "main_prebias_search": test_main_prebias_search();
+    "main_pgood_window": test_main_pgood_window();
     default: found = 0;
   endcase
 endtask
@@ -1266,4 +1267,75 @@ task automatic test_main_prebias_search();
   search_run(1.0, int'(VID_MAX_RESET), 7, 2000);
   // 1.6 V: the last step is cut to VID_MAX, and -128 there ends the search at VID_MAX
   search_run(1.6, 2800, 12, 2800);
+endtask
+
+// POWER-GOOD WINDOW AND UVP ARMING
+// Power good follows the newest error sample against +/-PG_WIN in run, and UVP counts only
+// from the first sample inside the window after the rail enters run. The duty is held open
+// loop at its closed-loop value, so forced samples do not move the output.
+int pgood_window;
+
+task automatic pgood_sample(input int value, input bit expect_good, input string what);
+  int q;
+  prot_inject(value, 1, q);
+  wait_cycles(4);
+  if (pgood !== expect_good)
+    tb_error(
+        $sformatf(
+        "%s: o_pgood %0d after a sample of %0d mV with PG_WIN %0d", what, pgood, value, pgood_window
+        ));
+endtask
+
+task automatic test_main_pgood_window();
+  bit ok;
+  int q;
+  logic [31:0] data;
+  logic [31:0] duty;
+  prot_bring_up(0, 100, 0.3, 300_000, ok);
+  if (!ok) return;
+  prot_settle(20.0);
+  if (pgood !== 1'b1) tb_error("o_pgood low in run with the output regulated");
+  expect_reg("STATUS", 32'h1 << STATUS_PGOOD, 32'h1 << STATUS_PGOOD);
+
+  // restart in open loop with every sample forced outside the window
+  rd("COMP_STATUS", data);
+  duty = data[31:16];
+  wr("CTRL", 1 << CTRL_CAL_EN);
+  wr("DUTY_OL", duty);
+  wr("UVP_CFG", (2 << 8) | 40);
+  pgood_window   = int'(PG_WIN_RESET);
+  prot_err_value = 8'sd60;
+  force eadc_data = prot_err_value;
+  prot_mon_clear();
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_OPEN_LOOP));
+  wait_rail(RAIL_RUN, 300_000, ok);
+  if (!ok) begin
+    release eadc_data;
+    tb_error("pgood: no run in open loop");
+    return;
+  end
+  prot_settle(50.0);
+  if (fault !== 1'b0) tb_error("pgood: UVP tripped before any sample inside PG_WIN");
+  if (pgood !== 1'b0) tb_error("pgood: o_pgood high with every sample at +60 mV");
+  expect_reg("STATUS", RAIL_RUN, 32'h1F);
+  release eadc_data;
+  prot_settle(10.0);
+  if (pgood !== 1'b1)
+    tb_error($sformatf("pgood: o_pgood low with the output at %.1f mV", vout * 1e3));
+
+  // a narrower window, single samples inside and outside it
+  wr("PG_WIN", 20);
+  pgood_window = 20;
+  wait_cycles(300);
+  pgood_sample(25, 0, "pgood");
+  pgood_sample(0, 1, "pgood");
+  pgood_sample(-25, 0, "pgood");
+  pgood_sample(15, 1, "pgood");
+  pgood_sample(-15, 1, "pgood");
+
+  // UVP is armed now
+  prot_inject(60, 2, q);
+  prot_check_timing(q, 4, "UVP after arming");
+  prot_expect_fault(int'(FLT_UVP), -1, "UVP after arming");
+  if (pgood !== 1'b0) tb_error("pgood: o_pgood high in a fault");
 endtask

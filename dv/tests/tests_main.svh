@@ -1272,18 +1272,28 @@ endtask
 // POWER-GOOD WINDOW AND UVP ARMING
 // Power good follows the newest error sample against +/-PG_WIN in run, and UVP counts only
 // from the first sample inside the window after the rail enters run. The duty is held open
-// loop at its closed-loop value, so forced samples do not move the output.
+// loop and every error sample is forced, so the checks do not depend on the output level.
 int pgood_window;
 
-task automatic pgood_sample(input int value, input bit expect_good, input string what);
-  int q;
-  prot_inject(value, 1, q);
+task automatic pgood_force(input int value, input int count);
+  int seen;
+  prot_err_value = 8'(value);
+  seen = 0;
+  while (seen < count) begin
+    @(posedge clk);
+    if (eadc_valid === 1'b1) seen++;
+  end
+  @(negedge clk);
+  prot_err_value = 8'sd0;
+endtask
+
+task automatic pgood_sample(input int value, input bit expect_good);
+  pgood_force(value, 1);
   wait_cycles(4);
   if (pgood !== expect_good)
     tb_error(
         $sformatf(
-        "%s: o_pgood %0d after a sample of %0d mV with PG_WIN %0d", what, pgood, value, pgood_window
-        ));
+        "pgood: o_pgood %0d after a sample of %0d mV with PG_WIN %0d", pgood, value, pgood_window));
 endtask
 
 task automatic test_main_pgood_window();
@@ -1297,7 +1307,7 @@ task automatic test_main_pgood_window();
   if (pgood !== 1'b1) tb_error("o_pgood low in run with the output regulated");
   expect_reg("STATUS", 32'h1 << STATUS_PGOOD, 32'h1 << STATUS_PGOOD);
 
-  // restart in open loop with every sample forced outside the window
+  // restart in open loop with every sample outside the window
   rd("COMP_STATUS", data);
   duty = data[31:16];
   wr("CTRL", 1 << CTRL_CAL_EN);
@@ -1318,20 +1328,20 @@ task automatic test_main_pgood_window();
   if (fault !== 1'b0) tb_error("pgood: UVP tripped before any sample inside PG_WIN");
   if (pgood !== 1'b0) tb_error("pgood: o_pgood high with every sample at +60 mV");
   expect_reg("STATUS", RAIL_RUN, 32'h1F);
-  release eadc_data;
-  prot_settle(10.0);
-  if (pgood !== 1'b1)
-    tb_error($sformatf("pgood: o_pgood low with the output at %.1f mV", vout * 1e3));
+  prot_err_value = 8'sd0;
+  prot_settle(5.0);
+  if (pgood !== 1'b1) tb_error("pgood: o_pgood low with the samples at 0 mV");
 
   // a narrower window, single samples inside and outside it
   wr("PG_WIN", 20);
   pgood_window = 20;
   wait_cycles(300);
-  pgood_sample(25, 0, "pgood");
-  pgood_sample(0, 1, "pgood");
-  pgood_sample(-25, 0, "pgood");
-  pgood_sample(15, 1, "pgood");
-  pgood_sample(-15, 1, "pgood");
+  pgood_sample(25, 0);
+  pgood_sample(0, 1);
+  pgood_sample(-25, 0);
+  pgood_sample(15, 1);
+  pgood_sample(-15, 1);
+  if (fault !== 1'b0) tb_error("pgood: fault from single samples");
 
   // UVP is armed now
   prot_inject(60, 2, q);

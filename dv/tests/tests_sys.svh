@@ -2175,6 +2175,11 @@ task automatic sys_test_otp_restart();
     tb_error("no restart to run after the over-temperature episode");
     return;
   end
+  if (prot_fault_rise.size() != 2)
+    tb_error($sformatf(
+             "latch set again at edge %0d, during the restart after the over-temperature episode",
+             prot_fault_rise[2]
+             ));
   expect_reg("PROT_STATUS", 0, 32'h1FF);
   prot_settle(10.0);
 

@@ -185,3 +185,115 @@ variables then recompiles only the two or three generated files that changed.
 A fault that makes Verilator drop or add a variable changes the model header,
 and every generated file is compiled again, including the large test-process
 functions. Those rows set the run time.
+
+Results
+~~~~~~~
+
+Every row runs on the small build. The table gives the state after two runs of
+``make mutants BUILD=small`` with ``MUTANT_JOBS=1``. Rows M01 to M08, M16, M17
+and M20 to M22 were killed in an earlier run and were not run again. For M10,
+M11, M13, M14, M18 and M23 the run that killed them was stopped before it wrote
+its report, so only the result is known and not which of the named tests
+failed first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Rows
+     - Result
+     - Test that failed, or the reason
+   * - M10, M11
+     - killed
+     - ``main_reg_access`` or ``main_reg_hold``
+   * - M13, M14
+     - killed
+     - ``sys_telem``
+   * - M18
+     - killed
+     - ``sys_share``
+   * - M23
+     - killed
+     - ``sys_auto_ph`` or ``sys_add_drop_low``
+   * - M12, M27
+     - killed
+     - ``main_prebias_search``
+   * - M15
+     - killed
+     - ``sys_step_up_auto``
+   * - M19
+     - killed
+     - ``sys_bal_trim``
+   * - M24
+     - killed
+     - ``main_pgood_window``
+   * - M26
+     - killed
+     - ``main_reg_access`` (``AOCP_THR`` reads 0x3FFFF after reset)
+   * - M28
+     - killed
+     - ``ref_ramp``
+   * - M29, M30
+     - killed
+     - ``sys_telem`` (``ENERGY``)
+   * - M25
+     - waived
+     - equivalent, see below
+   * - M09
+     - survived, now waived
+     - equivalent, see below. The waiver was entered after the run
+
+A row took from 70 to 135 seconds of wall time when ccache held the unchanged
+objects, and from 430 to 830 seconds when the fault or a test change rebuilt
+the large generated files. The unchanged baseline build took 608 seconds and
+the second run of eleven rows 48 minutes, on a machine that other builds were
+sharing.
+
+The new tests check rules that no test checked before:
+
+- ``main_prebias_search`` starts the rail into outputs charged to 0.6, 1.0 and
+  1.6 V, records the reference code and the error samples at the ports, and
+  replays the search rule of :doc:`architecture`. The search must take exactly
+  4, 7 and 12 steps of 250 codes and start the ramp at 1200, 2000 and 2800
+  (``VID_MAX``).
+- ``sys_step_up_auto`` sheds to one phase in auto mode, sets ``PH_DWELL`` to
+  200 and forces one error sample above ``TR_UP_LVL``. ``ACTIVE_PH`` must read
+  ``NUM_PHASES`` within two periods.
+- ``sys_bal_trim`` holds the current ADCs at fixed codes, so that every
+  ``Ifilt(k)`` is constant, and iterates the balancer formula in the testbench.
+  The mean high-side width of each phase over 128 periods, less the mean over
+  the active phases, must match the trim within 4 LSB (1/16 fs) for N = 3 and
+  N = ``NUM_PHASES``, with the proportional and the integral path each driven
+  into the clamp. ``sys_bal_trim`` measured a worst deviation of 0.49 LSB on
+  the small build and 0.54 LSB on the large build.
+- ``main_pgood_window`` restarts in open loop with every error sample forced
+  to +60 mV. UVP must not trip and power good must stay low until a sample
+  falls inside ``PG_WIN``. Single samples at +/-25 and +/-15 mV against a
+  window of 20 mV then drive ``o_pgood``, and two samples at +60 mV trip UVP.
+- ``sys_otp_restart`` checks that a fault other than OTP clears after
+  ``HICCUP_TIME`` with every sensor between ``OTP_THR - OTP_HYST`` and
+  ``OTP_THR``, that an OTP latch holds while any sensor stays at or above
+  ``OTP_THR - OTP_HYST`` and clears at the sample that brings the last one
+  below it, and that the next fault clears on time again.
+
+M25 moves the reset value of ``otp_en`` from bit 3 to bit 2 of
+``PROT_EN_RESET``, which is 0x1F, so both bits are 1 and the register is
+unchanged. Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` prove
+the faulty ``tvr_regs`` equal to the original on the small build, and the same
+script fails on a fault that reads a zero bit.
+
+M09 flips the reset value of the OTP episode flag. The flag is read only while
+the fault latch is set, and the latch can only be set in a cycle that also
+writes the flag, so its reset value never reaches a port. ``sys_otp_restart``
+passes with the fault, as it must. The argument was made by reading
+``tvr_protect``. A SymbiYosys proof of a miter of the two versions (abc pdr)
+was stopped after 30 minutes without a result, so the waiver rests on the
+argument.
+
+``sys_otp_restart`` fails on the large build and is a known issue there. After
+the OTP latch clears, the reference code drops from 1600 to 0 and the search
+ends within about six cycles on a sample of +95 mV, which is the error against
+the old reference. That sample arrived less than 17 cycles after the change of
+``o_ref_code``, so the search must ignore it. The ramp then starts from 0 into
+an output charged to 705 mV, and OVP trips once the first code step ends
+pre-bias. On the small build the same restart judges a fresh sample.

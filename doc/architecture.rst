@@ -561,9 +561,11 @@ and fault (``STATUS.RAIL``). The target register ``T`` takes APB
    loaded with ``BOOT_VID`` when ``EN`` rises. The phases stay tri-stated until
    every built delay line has returned its first in-range measurement.
 #. Search: phases tri-stated. The reference code starts at 0. A sample that
-   arrives less than 17 cycles after a change of ``o_ref_code`` is ignored,
-   because it may have been taken against the old reference. The next sample
-   is judged. A judged sample of -128 raises the reference by 250 codes (125 mV), up to
+   arrives less than 17 cycles after the search starts or after a change of
+   ``o_ref_code`` is ignored, because it may have been taken against the old
+   reference. A restart after a fault leaves the run reference on
+   ``o_ref_code`` for a few cycles into the search, so the count starts at the
+   search entry as well. The next sample is judged. A judged sample of -128 raises the reference by 250 codes (125 mV), up to
    ``VID_MAX``. Any other sample, or -128 with the reference already at
    ``VID_MAX``, ends the search with the start level
    ``L = clamp(ref - 2*e, 0, VID_MAX)``.

@@ -284,9 +284,11 @@ module tvr_setpoint
 
   // SETTLE COUNTER
   // A raise clears the count at once as well, because the new code reaches
-  // the output only after the pipeline.
+  // the output only after the pipeline. The count also starts afresh at the search
+  // entry, because the reference of the state before it leaves the pipeline a few cycles
+  // later, and a sample in between would be judged against it.
   always_comb begin
-    if (search_raise || (ref_nxt != ref_r)) begin
+    if ((state_r != RAIL_SEARCH) || search_raise || (ref_nxt != ref_r)) begin
       settle_nxt = '0;
     end else if (settle_r < SETTLE_CYCLES) begin
       settle_nxt = settle_r + 1'b1;

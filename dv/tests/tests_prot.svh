@@ -932,23 +932,42 @@ task automatic test_prot_fault_phase_change();
   int edges;
   int commit_edge;
   int target;
+  int lead;
   int period_cycles;
+  int fault_edge;
+  ph_mask_t dropped;
+  ph_mask_t gates_before;
+  logic [31:0] data;
   period_cycles = int'(PERIOD_RESET) / 32;
+  dropped = prot_mask(NUM_PHASES) & ~prot_mask(NUM_PHASES / 2);
   prot_bring_up(0, 100, 3.0, 300_000, ok);
   if (!ok) return;
   wr("AOCP_DEB", 1);
   prot_settle(10.0);
   prot_mon_clear();
 
-  // halve the count and trip average OCP in the last pulse of the highest dropped phase,
-  // which starts 425/N cycles before the next period
+  // halve the count, clear of the table time before the next commit point
+  commit_edge = int'(tvr_ref_pkg::model.next_commit());
+  if (commit_edge - int'(cycle) < 40) while (int'(cycle) <= commit_edge) @(posedge clk);
   wr("PHASE_CNT", NUM_PHASES / 2);
   commit_edge = int'(tvr_ref_pkg::model.next_commit());
-  if (commit_edge - int'(cycle) < 120) commit_edge += period_cycles;
-  target = commit_edge + int'(COMMIT_ADVANCE) - period_cycles / NUM_PHASES + 10;
+  if (commit_edge - int'(u_apb.last_end) <= int'(tvr_ref_pkg::TABLE_TIME) + 2)
+    tb_error($sformatf(
+             "fault at a phase-count change: PHASE_CNT write at edge %0d within the table time of the commit at %0d",
+             u_apb.last_end,
+             commit_edge
+             ));
+
+  // Trip average OCP in the last pulse of the highest dropped phase, which starts 425/N
+  // cycles before the next period. On the small build that pulse starts ahead of the
+  // commit, so the fault is aimed just after the commit, into its low-side part.
+  lead = int'(COMMIT_ADVANCE) - period_cycles / NUM_PHASES + 10;
+  if (lead < 10) lead = 10;
+  target = commit_edge + lead;
   while (int'(cycle) < target - 2) @(posedge clk);
   wr("AOCP_THR", 64);
   w = int'(u_apb.last_end);
+
   prot_off_edges(w, 60, edges);
   tb_info($sformatf(
           "prot: average OCP %0d edges after the commit at %0d: gates low %0d edges after the write",
@@ -959,6 +978,31 @@ task automatic test_prot_fault_phase_change();
   if (edges == -1000 || edges - 1 > 1 + 3)
     tb_error($sformatf("fault at a phase-count change: gates low after %0d edges", edges - 1));
   prot_expect_fault(int'(FLT_AOCP), -1, "fault at a phase-count change");
+
+  // The fault must land after the commit and before the dropped phases' last pulses end.
+  // A phase that still switched has its newest turn-off at or after the fault.
+  fault_edge   = (prot_fault_rise.size() > 0) ? prot_fault_rise[0] : -1;
+  gates_before = '0;
+  for (int k = 0; k < NUM_PHASES; k++)
+    if (fault_edge >= 0 && (prot_hs_fall_edge[k] >= fault_edge || prot_ls_fall_edge[k] >= fault_edge))
+      gates_before[k] = 1'b1;
+  tb_info($sformatf(
+          "prot: fault latched at edge %0d, dropped phases switching before it %h",
+          fault_edge,
+          gates_before & dropped
+          ));
+  if (fault_edge < 0) tb_error("fault at a phase-count change: no fault latched");
+  else if (fault_edge <= commit_edge)
+    tb_error($sformatf(
+             "fault at a phase-count change: fault at edge %0d, not after the commit at %0d",
+             fault_edge,
+             commit_edge
+             ));
+  else if ((gates_before & dropped) == '0)
+    tb_error("fault at a phase-count change: every dropped phase had finished before the fault");
+  rd("ACTIVE_PH", data);
+  if (int'(data[3:0]) != NUM_PHASES / 2)
+    tb_error($sformatf("fault at a phase-count change: ACTIVE_PH %0d after the commit", data[3:0]));
   wait_cycles(2 * period_cycles);
   if (prot_any_gate_edge > w + 4)
     tb_error("fault at a phase-count change: a gate switched after the fault");

@@ -792,6 +792,257 @@ task automatic run_ref_test(input string name, output bit found);
     "ref_edge_wrap": ref_test_edge_wrap();
     "ref_first_period": ref_test_first_period();
     "ref_short_low": ref_test_short_low();
+    "ref_sample_replace": ref_test_sample_replace();
     default: found = 0;
   endcase
+endtask
+
+// SAMPLE REPLACEMENT
+// Strobes at least 17 cycles apart and converter latencies of 2 to 12 cycles leave captures
+// at least 7 edges apart, which never queues two samples behind a third. So the ADC model
+// here holds the first strobe of a group until the next ones have converted, and they arrive
+// on consecutive edges. That is outside the converter's latency range and is done only to
+// reach the compensator's rules for waiting samples.
+int ref_replace_strobes;  // strobes to give the pattern
+int ref_replace_index;
+int ref_replace_spacing;  // cycles between strobes
+longint ref_arrivals[$];  // cycles with a sample into the compensator
+longint ref_outputs[$];  // cycles with a compensator output
+
+// Groups of four strobes alternate between queueing the next two and the next one.
+task automatic ref_replace_monitor();
+  while (ref_mon_run) begin
+    @(negedge clk);
+    ref_duty_seen[tvr_ref_pkg::ref_cycle] = int'(dut.u_dpwm.duty_r);
+    ref_eadc_force = 8'(1 + tvr_ref_pkg::ref_cycle % 127);
+    if (dut.err_valid === 1'b1) ref_arrivals.push_back(tvr_ref_pkg::ref_cycle);
+    if (dut.duty_valid === 1'b1) ref_outputs.push_back(tvr_ref_pkg::ref_cycle);
+    if (eadc_strobe === 1'b1) begin
+      int queued;
+      queued = (ref_replace_index % 8 < 4) ? 2 : 1;
+      if (ref_replace_index < ref_replace_strobes && ref_replace_index % 4 == 0)
+        tvr_tb_pkg::eadc_latency = queued * ref_replace_spacing + 8;
+      else tvr_tb_pkg::eadc_latency = 4;
+      if (ref_replace_index < ref_replace_strobes) ref_replace_index++;
+    end
+  end
+endtask
+
+task automatic ref_test_sample_replace();
+  localparam int B0 = 64 * 256;  // 64 duty LSB per mV
+  localparam int SEARCH = 64;
+  localparam int GROUPS = 16;
+  localparam int NEXT_OUTPUT = 13;  // cycles from an output to the next one at the earliest
+  // A used sample latches its duty within 16 edges and the next partial sum takes 13 cycles,
+  // so a capture this long after the previous one finds the compensator idle.
+  localparam int ISOLATED = 32;
+  int period_cycles;
+  int first_capture;
+  int last_capture;
+  int first_in = -1;
+  int landed[$];
+  longint captures[$];
+  longint arrivals[$];
+  int delay;
+  int runs = 0;
+  int replaced = 0;
+  int expired = 0;
+  int waited_used = 0;
+  int unused = 0;
+  int worst = 0;
+  int waited = 0;
+  int next_arrival;
+  int next_output;
+  int progress;  // sample in progress, or -1
+  int waiting;  // waiting sample, or -1
+  longint last_output;
+  bit expect_used[$];
+  longint window_begin;
+  longint window_end;
+  longint record_end;
+  logic [31:0] drops_before;
+  logic [31:0] drops_after;
+  logic [31:0] status;
+  period_cycles = ref_period_cycles(PERIOD_MIN);
+  ref_replace_spacing = (period_cycles + 3) / 4;
+  ref_start_open_loop(PERIOD_MIN, 4, 'h1111);
+  for (int i = 0; i < NUM_COEF; i++) ref_wr(ADDR_COEF_BASE + 12'(COEF_BANK_STRIDE + 4 * i), 0);
+  ref_wr(ADDR_COEF_BASE + 12'(COEF_BANK_STRIDE + 4 * COEF_B0), B0);
+  ref_wr(ADDR_COEF_SEL, 1);
+
+  ref_eadc_force = 8'sd10;
+  force eadc_data = ref_eadc_force;
+  ref_duty_seen.delete();
+  ref_arrivals.delete();
+  ref_outputs.delete();
+  ref_replace_strobes = 0;
+  ref_replace_index = 0;
+  tvr_tb_pkg::eadc_latency = 4;
+  ref_mon_run = 1;
+  fork
+    ref_replace_monitor();
+  join_none
+  ref_wr(ADDR_CTRL, (1 << CTRL_EN) | (1 << CTRL_CAL_EN));
+  ref_cycles(4 * period_cycles);
+  ref_wr(ADDR_IRQ_STATUS, 1 << IRQ_SAMPLE_DROP);
+  ref_rd(ADDR_SAMPLE_DROP_CNT, drops_before);
+  window_begin  = tvr_ref_pkg::ref_cycle;
+  first_capture = tvr_ref_pkg::model.capture_edges.size();
+
+  // the latency pattern, then two periods at a fixed latency
+  ref_cycles(2 * period_cycles);
+  ref_replace_strobes = 4 * GROUPS;
+  while (ref_replace_index < ref_replace_strobes && waited < (GROUPS + 4) * period_cycles) begin
+    ref_cycles(1);
+    waited++;
+  end
+  if (ref_replace_index < ref_replace_strobes)
+    ref_fail($sformatf("only %0d strobes in %0d cycles", ref_replace_index, waited));
+  ref_cycles(2 * period_cycles);
+  window_end = tvr_ref_pkg::ref_cycle;
+  ref_rd(ADDR_SAMPLE_DROP_CNT, drops_after);
+  ref_rd(ADDR_IRQ_STATUS, status);
+  last_capture = tvr_ref_pkg::model.capture_edges.size();
+  ref_cycles(SEARCH + 8);
+  ref_mon_run = 0;
+  @(negedge clk);
+  record_end = tvr_ref_pkg::ref_cycle - 2;
+  release eadc_data;
+  tvr_tb_pkg::eadc_latency = 4;
+
+  // where each capture of the window reached the duty register
+  for (int i = first_capture; i < last_capture; i++) begin
+    longint e0 = tvr_ref_pkg::model.capture_edges[i];
+    int x = tvr_ref_pkg::model.capture_values[i];
+    int expected = 64 * x;
+    int found = -1;
+    if (e0 < window_begin || e0 > window_end) continue;
+    if (!ref_duty_seen.exists(e0 - 1) || !ref_duty_seen.exists(e0 + longint'(SEARCH))) begin
+      ref_fail($sformatf("no duty record around the capture at edge %0d", e0));
+      return;
+    end
+    if (x < 1 || x > 127 || ref_duty_seen[e0-1] == expected) begin
+      ref_fail($sformatf("sample %0d captured at edge %0d cannot be told apart", x, e0));
+      return;
+    end
+    for (int l = 0; l <= SEARCH; l++) begin
+      if (ref_duty_seen[e0+longint'(l)] == expected) begin
+        found = l;
+        break;
+      end
+    end
+    if (first_in < 0) first_in = i;
+    captures.push_back(e0);
+    landed.push_back(found);
+    if (found < 0) unused++;
+    else if (found > worst) worst = found;
+    if (found > int'(DUTY_LAT_MAX))
+      ref_fail($sformatf("sample captured at edge %0d: duty latched after %0d edges", e0, found));
+  end
+  if (first_in <= 0 || captures[0] - tvr_ref_pkg::model.capture_edges[first_in-1] < longint'(ISOLATED)) begin
+    ref_fail("the window does not open with the compensator idle");
+    return;
+  end
+
+  // every capture reaches the compensator after the same number of edges
+  foreach (ref_arrivals[i]) if (ref_arrivals[i] >= captures[0]) arrivals.push_back(ref_arrivals[i]);
+  if (arrivals.size() < captures.size()) begin
+    ref_fail($sformatf(
+             "%0d captures but %0d samples into the compensator", captures.size(), arrivals.size()
+             ));
+    return;
+  end
+  delay = int'(arrivals[0] - captures[0]);
+  foreach (captures[i])
+    if (arrivals[i] - captures[i] != longint'(delay)) begin
+      ref_fail($sformatf(
+               "capture at edge %0d reaches the compensator after %0d edges, not %0d",
+               captures[i],
+               arrivals[i] - captures[i],
+               delay
+               ));
+      return;
+    end
+
+  // The rules of the compensator, run over its inputs and outputs. A sample that arrives
+  // while another is in progress waits, and a newer one replaces it. At an output the waiting
+  // sample is used only if it arrived in the cycle before, and the other one expires.
+  next_arrival = 0;
+  next_output  = 0;
+  while (next_output < ref_outputs.size() && ref_outputs[next_output] < arrivals[0]) next_output++;
+  progress = -1;
+  waiting = -1;
+  last_output = -1000;
+  foreach (arrivals[i]) expect_used.push_back(0);
+  for (longint c = arrivals[0]; c <= record_end; c++) begin
+    bit arrives;
+    bit outputs;
+    arrives = next_arrival < arrivals.size() && arrivals[next_arrival] == c;
+    outputs = next_output < ref_outputs.size() && ref_outputs[next_output] == c;
+    if (arrives && outputs) begin
+      ref_fail($sformatf("sample arrives at the output in cycle %0d", c));
+      return;
+    end
+    if (outputs) begin
+      if (progress < 0) begin
+        ref_fail($sformatf("compensator output in cycle %0d with no sample in progress", c));
+        return;
+      end
+      progress = -1;
+      if (waiting >= 0 && arrivals[waiting] == c - 1) begin
+        progress = waiting;
+        expect_used[waiting] = 1;
+        waited_used++;
+      end else if (waiting >= 0 && waiting < captures.size()) begin
+        expired++;
+      end
+      waiting = -1;
+      if (c - last_output < longint'(NEXT_OUTPUT))
+        ref_fail($sformatf("outputs in cycles %0d and %0d", last_output, c));
+      last_output = c;
+      next_output++;
+    end
+    if (arrives) begin
+      if (progress < 0) begin
+        progress = next_arrival;
+        expect_used[next_arrival] = 1;
+        runs++;
+      end else begin
+        if (waiting >= 0 && waiting < captures.size()) replaced++;
+        waiting = next_arrival;
+      end
+      next_arrival++;
+    end
+  end
+  foreach (captures[i])
+    if (expect_used[i] != (landed[i] >= 0))
+      ref_fail($sformatf(
+               "sample captured at edge %0d: %s, but the duty %s",
+               captures[i],
+               expect_used[i] ? "used" : "dropped",
+               (landed[i] >= 0) ? $sformatf(
+                   "took it after %0d edges", landed[i]
+               ) : "never took it"
+               ));
+
+  $display(
+      "ref: %0d captures, %0d edges to the compensator, %0d replaced, %0d expired, %0d waiting samples used",
+      captures.size(), delay, replaced, expired, waited_used);
+  $display("ref: SAMPLE_DROP_CNT %0d to %0d, maximum latency %0d edges", drops_before, drops_after,
+           worst);
+  if (drops_before != 0) ref_fail($sformatf("SAMPLE_DROP_CNT %0d after its clear", drops_before));
+  if (replaced < GROUPS / 2)
+    ref_fail($sformatf("%0d waiting samples replaced, expected at least %0d", replaced, GROUPS / 2
+             ));
+  if (unused != replaced + expired)
+    ref_fail($sformatf(
+             "%0d samples unused, %0d replaced and %0d expired expected", unused, replaced, expired
+             ));
+  if (int'(drops_after - drops_before) != replaced + expired)
+    ref_fail($sformatf(
+             "SAMPLE_DROP_CNT counted %0d drops, expected %0d",
+             drops_after - drops_before,
+             replaced + expired
+             ));
+  if (!status[IRQ_SAMPLE_DROP]) ref_fail("IRQ_STATUS.SAMPLE_DROP clear after the drops");
 endtask

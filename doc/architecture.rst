@@ -330,8 +330,13 @@ the captured sample.
 
 A period start less than ``COMP_INTERVAL`` (17) cycles after the previous strobe
 gets no strobe, so with a fixed ADC latency every sample finds the compensator
-free. In steady state the starts are at least 17 cycles apart (12 phases at
-2 MHz), and we skip a strobe only where starts bunch at a phase-count change.
+free. The rule is a guard, and it never triggers at the specified periods.
+Within a period the starts are ``P/N`` apart, and the last start of a period
+lies ``P/N`` of that period before the next ``T0``, where phase 0 starts. A
+commit that changes the count or the period therefore never brings two starts
+closer than that. With ``P`` at least 6,800 and ``N`` at most 12 the starts are
+at least 17.7 cycles apart, so their strobe edges are at least 17 cycles apart
+(53 on the small build).
 
 Compensator
 ~~~~~~~~~~~
@@ -785,9 +790,8 @@ The exclusions and their reasons are listed in ``dv/coverage/exclusions.txt``:
   other value.
 - The constant function that builds the reset offset table of the phase
   manager, which is evaluated during elaboration only.
-- The cover point ``c_strobe_skip`` on the small build, where period starts
-  are at least 53 cycles apart and none comes within ``COMP_INTERVAL`` of the
-  previous strobe.
+- The cover point ``c_strobe_skip`` on both builds, because no period start
+  comes within ``COMP_INTERVAL`` of the previous strobe (see Error sampling).
 
 A cover point is excluded only where the specification makes it unreachable in
 that build. A point that no passing test reaches needs a test, and the target

@@ -122,7 +122,7 @@ lists them all). "All" means every test that brings the rail up.
      - ``prot_hiccup_lock``, ``prot_prebias_high``
    * - ``c_fault_phase_change``
      - a fault is latched during a phase change
-     - none
+     - ``prot_fault_phase_change``
    * - ``c_fault_overlap``
      - a fault is latched during a transient overlap
      - ``prot_fault_overlap``
@@ -157,13 +157,13 @@ lists them all). "All" means every test that brings the rail up.
      - ``main_bringup``, ``sys_drop_loadline``
    * - ``c_strobe_skip``
      - a period start gets no error strobe
-     - excluded on the small build
+     - excluded on both builds
    * - ``c_sample_drop``
      - the compensator drops a sample (``SAMPLE_DROP``)
      - ``ref_latency``
    * - ``c_sample_replaced``
      - a newer sample replaces a waiting one
-     - none
+     - ``ref_sample_replace``
    * - ``c_apb_error``
      - an APB transfer ends with ``PSLVERR``
      - ``main_reg_access``, ``main_reg_pslverr``
@@ -177,23 +177,27 @@ lists them all). "All" means every test that brings the rail up.
      - a calibrated line's scale changes
      - all
 
-Three points are not hit by a passing test on the small build, so ``make
-coverage BUILD=small`` fails until each has one:
+One point is not hit by a passing test on the small build, so ``make coverage
+BUILD=small`` fails until it has one:
 
 - ``c_dual_dither``. Only ``ref_dither_dual`` runs dual-edge mode with dither,
   and it is a known issue.
-- ``c_fault_phase_change``. ``prot_fault_phase_change`` aims its fault at the
-  last pulse of a dropped phase, but on the small build the fault is latched
-  after the drop has landed and both dropped phases have parked. The test
-  takes its write to have missed the commit point less than 120 cycles ahead,
-  while the offset table needs only ``NUM_PHASES + 6`` cycles, so it aims one
-  period late. The large build hits the point.
-- ``c_sample_replaced``. ``ref_latency`` varies the ADC latency for 16 periods.
-  On the small build that drops 11 samples, each by expiry. On the large build
-  one of its 35 drops is a replacement.
 
-``c_strobe_skip`` is excluded on the small build, because period starts there
-are at least 53 cycles apart.
+``prot_fault_phase_change`` writes ``PHASE_CNT`` clear of the table time before
+a commit point and aims its fault just after that commit, while the dropped
+phases still finish their last pulses. It checks that the fault lands there.
+
+A replacement needs three samples queued at the compensator. Strobes are at
+least 17 cycles apart and the converter answers within 2 to 12 cycles, so
+captures are at least 7 edges apart and a third sample never arrives while a
+second one waits. ``ref_sample_replace`` therefore holds the first strobe of
+each group in the ADC model until the next one or two have converted, which is
+outside the converter's latency range. It runs the replacement and expiry rules over the
+compensator's inputs and outputs and checks which samples reach the duty, the
+latency bound and ``SAMPLE_DROP_CNT``.
+
+``c_strobe_skip`` is excluded on both builds. The skip rule is a guard that no
+specified period and count reaches (see Error sampling in :doc:`architecture`).
 
 Mutation testing
 ----------------

@@ -160,7 +160,7 @@ lists them all). "All" means every test that brings the rail up.
      - excluded on both builds
    * - ``c_sample_drop``
      - the compensator drops a sample (``SAMPLE_DROP``)
-     - ``ref_latency``
+     - ``ref_latency``, ``ref_sample_replace``
    * - ``c_sample_replaced``
      - a newer sample replaces a waiting one
      - ``ref_sample_replace``

@@ -124,3 +124,20 @@ synth:
 	$(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		REPO=$(CURDIR) BUILD=$(BUILD) WORK_HOME=$(SYN_DIR) synth
 	cd $(SYN_DIR) && BUILD=$(BUILD) sta -no_splash -exit $(CURDIR)/syn/sta.tcl
+
+# GATE-LEVEL SIMULATION of the netlist from make synth, in Icarus
+GLS_NETLIST ?= $(SYN_DIR)/results/asap7/tvr_$(BUILD)/base/1_2_yosys.v
+GLS_DIR ?= $(BDIR)/gls
+GLS_PHASES := $(if $(filter small,$(BUILD)),4,12)
+CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+
+.PHONY: gls
+gls:
+	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST): run make synth first"; exit 1; }
+	@test -n "$(CELL_MODELS)" || { echo "no cell models under $(FLOW_HOME)"; exit 1; }
+	mkdir -p $(GLS_DIR)
+	iverilog -g2012 -o $(GLS_DIR)/sim -s tvr_gls_tb -Ptvr_gls_tb.NUM_PHASES=$(GLS_PHASES) \
+		dv/gls/tvr_gls_tb.sv $(GLS_NETLIST) $(CELL_MODELS) > $(GLS_DIR)/build.log 2>&1 || \
+		{ tail -20 $(GLS_DIR)/build.log; exit 1; }
+	vvp -n $(GLS_DIR)/sim > $(GLS_DIR)/sim.log 2>&1; tail -20 $(GLS_DIR)/sim.log
+	@grep -q "^GLS PASS" $(GLS_DIR)/sim.log

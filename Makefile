@@ -125,6 +125,35 @@ synth:
 		REPO=$(CURDIR) BUILD=$(BUILD) WORK_HOME=$(SYN_DIR) synth
 	cd $(SYN_DIR) && BUILD=$(BUILD) sta -no_splash -exit $(CURDIR)/syn/sta.tcl
 
+# PLACE AND ROUTE, unit by unit, outside the repository
+# The controller is past what the flow routes in one piece, so every unit is taken as its
+# own top, and the DPWM as its time base and one of each per-phase module. ONLY=tvr_dpwm
+# routes the DPWM whole. Every unit starts from a clean folder, because the flow does not
+# rebuild when the configuration changes.
+PNR_DIR ?= /tmp/tvr-pnr-$(BUILD)
+PNR_UNITS := tvr_sync tvr_dl_cal tvr_transient tvr_balance tvr_phase_mgr tvr_setpoint \
+	tvr_protect tvr_telemetry tvr_adc_fe tvr_comp tvr_regs tvr_dpwm_timebase tvr_dpwm_phase \
+	tvr_dpwm_edge
+comma := ,
+PNR_RUN := $(if $(ONLY),$(subst $(comma), ,$(ONLY)),$(PNR_UNITS))
+
+.PHONY: pnr
+pnr:
+	@for unit in $(PNR_RUN); do \
+	  work=$(PNR_DIR)/$$unit; start=$$(date +%s); \
+	  echo "pnr $$unit"; \
+	  rm -rf $$work; mkdir -p $$work; \
+	  $(MAKE) -C $$work -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    REPO=$(CURDIR) BUILD=$(BUILD) UNIT=$$unit WORK_HOME=$$work \
+	    $$work/logs/asap7/tvr_$(BUILD)/base/6_report.log \
+	    $$work/results/asap7/tvr_$(BUILD)/base/6_final.sdc > $$work/flow.log 2>&1 && \
+	  (cd $$work && RESULTS_DIR=$$work/results/asap7/tvr_$(BUILD)/base FIGURES=$$work/figures.txt \
+	    openroad -no_init -exit $(CURDIR)/syn/pnr_sta.tcl > $$work/sta.log 2>&1) || \
+	    tail -n 5 $$work/flow.log $$work/sta.log; \
+	  echo "  done in $$(( $$(date +%s) - start )) s"; \
+	done
+	python3 syn/pnr_check.py --dir $(PNR_DIR) --build $(BUILD) $(PNR_RUN)
+
 # GATE-LEVEL SIMULATION of the netlist from make synth, in Icarus
 GLS_NETLIST ?= $(SYN_DIR)/results/asap7/tvr_$(BUILD)/base/1_2_yosys.v
 GLS_DIR ?= $(BDIR)/gls

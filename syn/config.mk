@@ -1,4 +1,8 @@
-export DESIGN_NAME = tvr_top
+# UNIT names the module taken as the top. The whole controller is the default, and make pnr
+# sets one unit at a time.
+UNIT ?= tvr_top
+
+export DESIGN_NAME = $(UNIT)
 export PLATFORM = asap7
 export DESIGN_NICKNAME = tvr_$(BUILD)
 
@@ -9,6 +13,9 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 ifeq ($(BUILD),small)
 export VERILOG_DEFINES = -DTVR_BUILD_SMALL
+NUM_PHASES := 4
+else
+NUM_PHASES := 12
 endif
 
 export CORNER = WC
@@ -16,5 +23,20 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
+
+# Timing is repaired on estimated parasitics, before the detailed router and extraction
+# move the figures by a few picoseconds. Repairs aim this far past zero to absorb that.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 20
+
+# UNIT OVERRIDES
+# The comparator synchronizer is built as wide as the top builds it. Its few flops would
+# give a core narrower than one pitch of the M5 and M6 power straps, so its core is fixed.
+ifeq ($(UNIT),tvr_sync)
+export VERILOG_TOP_PARAMS = WIDTH $(NUM_PHASES)
+export DIE_AREA = 0 0 16.2 16.2
+export CORE_AREA = 1.08 1.08 15.12 15.12
+else
+export CORE_UTILIZATION = 45
+endif

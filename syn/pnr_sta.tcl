@@ -1,0 +1,76 @@
+# Routing, area and two-corner timing figures of one placed and routed unit.
+set results_dir $::env(RESULTS_DIR)
+set figures $::env(FIGURES)
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# CORNER LIBRARIES
+define_corners WC BC
+foreach {corner process} {WC SS BC FF} {
+  foreach lib [list \
+                 asap7sc7p5t_AO_RVT_${process}_nldm_211120.lib.gz \
+                 asap7sc7p5t_INVBUF_RVT_${process}_nldm_220122.lib.gz \
+                 asap7sc7p5t_OA_RVT_${process}_nldm_211120.lib.gz \
+                 asap7sc7p5t_SEQ_RVT_${process}_nldm_220123.lib \
+                 asap7sc7p5t_SIMPLE_RVT_${process}_nldm_211120.lib.gz] {
+    read_liberty -corner $corner $lib_dir/$lib
+  }
+}
+
+# ROUTED DESIGN
+read_db $results_dir/6_final.odb
+read_sdc $results_dir/6_final.sdc
+set_propagated_clock [all_clocks]
+
+# One extraction of the routed wires is used at both corners, because the platform gives
+# a single set of extraction rules.
+foreach corner {WC BC} {
+  read_spef -corner $corner $results_dir/6_final.spef
+}
+
+# CELLS AND AREA
+set block [ord::get_db_block]
+set cells 0
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[regexp {^(TAPCELL|FILLER|DECAP)} [$master getName]]} {
+    continue
+  }
+  incr cells
+  set cell_area [expr {$cell_area + [$master getWidth] * [$master getHeight]}]
+}
+set dbu [$block getDefUnits]
+set cell_area [expr {$cell_area / double($dbu * $dbu)}]
+set die [$block getDieArea]
+set die_area [expr {double([$die dx]) * [$die dy] / ($dbu * $dbu)}]
+
+# ROUTING
+# A signal net with two or more pins and no wire is unrouted.
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
+# REPORT
+set out [open $figures w]
+puts $out "cells $cells"
+puts $out [format "cell_area %.1f" $cell_area]
+puts $out [format "die_area %.1f" $die_area]
+puts $out "unrouted $unrouted"
+foreach corner {WC BC} {
+  puts $out [format "setup_%s %.1f" $corner [worst_slack -corner $corner -max]]
+  puts $out [format "hold_%s %.1f" $corner [worst_slack -corner $corner -min]]
+}
+close $out
+
+set paths [file rootname $figures]_paths.rpt
+foreach corner {WC BC} {
+  report_checks -corner $corner -path_delay max -group_path_count 3 -digits 1 >> $paths
+  report_checks -corner $corner -path_delay min -group_path_count 3 -digits 1 >> $paths
+}

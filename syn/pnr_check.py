@@ -7,8 +7,9 @@ import re
 import sys
 from pathlib import Path
 
-FIGURES = ("cells", "cell_area", "die_area", "unrouted", "setup_WC", "hold_WC", "setup_BC",
-           "hold_BC")
+SLACKS = ("setup_WC", "hold_WC", "setup_BC", "hold_BC")
+INTERNAL = tuple("internal_" + name for name in SLACKS)
+FIGURES = ("cells", "cell_area", "die_area", "unrouted") + SLACKS + INTERNAL
 
 
 def read_figures(path):
@@ -46,7 +47,7 @@ def check_unit(unit_dir, build):
         failures.append(f"{int(figures['unrouted'])} unrouted nets")
     if figures["drc"] != 0:
         failures.append(f"{figures['drc']} route violations")
-    for name in ("setup_WC", "hold_WC", "setup_BC", "hold_BC"):
+    for name in SLACKS:
         if math.isnan(figures[name]) or figures[name] < 0:
             failures.append(f"{name} slack {figures[name]:.1f} ps")
     return figures, failures
@@ -63,20 +64,22 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    print(f"{'unit':<20} {'cells':>7} {'area um2':>9} {'WC setup':>9} {'WC hold':>8} "
-          f"{'BC setup':>9} {'BC hold':>8} {'DRC':>4} {'unrouted':>8}  result")
+    # Slacks in ps: all paths, then register to register in parentheses
+    print(f"{'unit':<18} {'cells':>6} {'area um2':>8} {'WC setup':>16} {'WC hold':>14} "
+          f"{'BC setup':>16} {'BC hold':>14} {'DRC':>4} {'unrouted':>8}  result")
     failed = 0
     for unit in args.units:
         try:
             figures, failures = check_unit(args.dir / unit, args.build)
         except (OSError, ValueError) as error:
-            print(f"{unit:<20} FAIL: {error}")
+            print(f"{unit:<18} FAIL: {error}")
             failed += 1
             continue
         result = "pass" if not failures else "FAIL: " + ", ".join(failures)
-        print(f"{unit:<20} {int(figures['cells']):>7} {figures['cell_area']:>9.1f} "
-              f"{slack(figures['setup_WC']):>9} {slack(figures['hold_WC']):>8} "
-              f"{slack(figures['setup_BC']):>9} {slack(figures['hold_BC']):>8} "
+        slacks = [f"{slack(figures[name])} ({slack(figures['internal_' + name])})"
+                  for name in SLACKS]
+        print(f"{unit:<18} {int(figures['cells']):>6} {figures['cell_area']:>8.1f} "
+              f"{slacks[0]:>16} {slacks[1]:>14} {slacks[2]:>16} {slacks[3]:>14} "
               f"{figures['drc']:>4} {int(figures['unrouted']):>8}  {result}")
         failed += bool(failures)
     print(f"{len(args.units) - failed} of {len(args.units)} units pass")

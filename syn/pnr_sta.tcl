@@ -57,6 +57,16 @@ foreach net [$block getNets] {
   }
 }
 
+# Register-to-register paths do not depend on the port budgets, so they are reported apart
+proc worst_internal {corner min_max} {
+  set paths [find_timing_paths -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+               -path_delay $min_max -corner $corner -group_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return 1e30
+  }
+  return [get_property [lindex $paths 0] slack]
+}
+
 # REPORT
 set out [open $figures w]
 puts $out "cells $cells"
@@ -66,10 +76,13 @@ puts $out "unrouted $unrouted"
 foreach corner {WC BC} {
   puts $out [format "setup_%s %.1f" $corner [worst_slack -corner $corner -max]]
   puts $out [format "hold_%s %.1f" $corner [worst_slack -corner $corner -min]]
+  puts $out [format "internal_setup_%s %.1f" $corner [worst_internal $corner max]]
+  puts $out [format "internal_hold_%s %.1f" $corner [worst_internal $corner min]]
 }
 close $out
 
 set paths [file rootname $figures]_paths.rpt
+close [open $paths w]
 foreach corner {WC BC} {
   report_checks -corner $corner -path_delay max -group_path_count 3 -digits 1 >> $paths
   report_checks -corner $corner -path_delay min -group_path_count 3 -digits 1 >> $paths

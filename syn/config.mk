@@ -26,9 +26,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export PLACE_DENSITY = 0.60
 
 # Timing is repaired on estimated parasitics, before the detailed router and extraction
-# move the figures by a few picoseconds. Repairs aim this far past zero to absorb that.
+# move the figures by a few picoseconds, so repairs aim a little past zero. A larger hold
+# margin runs small units into the repair's cap of hold buffers per cell.
 export SETUP_SLACK_MARGIN = 20
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 5
 
 # UNIT OVERRIDES
 # The comparator synchronizer is built as wide as the top builds it. Its few flops would

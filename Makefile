@@ -124,3 +124,49 @@ synth:
 	$(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		REPO=$(CURDIR) BUILD=$(BUILD) WORK_HOME=$(SYN_DIR) synth
 	cd $(SYN_DIR) && BUILD=$(BUILD) sta -no_splash -exit $(CURDIR)/syn/sta.tcl
+
+# PLACE AND ROUTE, unit by unit, outside the repository
+# The controller is past what the flow routes in one piece, so every unit is taken as its
+# own top, and the DPWM as its time base and one of each per-phase module. ONLY=tvr_dpwm
+# routes the DPWM whole. Every unit starts from a clean folder, because the flow does not
+# rebuild when the configuration changes.
+PNR_DIR ?= /tmp/tvr-pnr-$(BUILD)
+PNR_UNITS := tvr_sync tvr_dl_cal tvr_transient tvr_balance tvr_phase_mgr tvr_setpoint \
+	tvr_protect tvr_telemetry tvr_adc_fe tvr_comp tvr_regs tvr_dpwm_timebase tvr_dpwm_phase \
+	tvr_dpwm_edge
+comma := ,
+PNR_RUN := $(if $(ONLY),$(subst $(comma), ,$(ONLY)),$(PNR_UNITS))
+
+.PHONY: pnr
+pnr:
+	@for unit in $(PNR_RUN); do \
+	  work=$(PNR_DIR)/$$unit; start=$$(date +%s); \
+	  echo "pnr $$unit"; \
+	  rm -rf $$work; mkdir -p $$work; \
+	  $(MAKE) -C $$work -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    REPO=$(CURDIR) BUILD=$(BUILD) UNIT=$$unit WORK_HOME=$$work \
+	    $$work/logs/asap7/tvr_$(BUILD)/base/6_report.log \
+	    $$work/results/asap7/tvr_$(BUILD)/base/6_final.sdc > $$work/flow.log 2>&1 && \
+	  (cd $$work && RESULTS_DIR=$$work/results/asap7/tvr_$(BUILD)/base FIGURES=$$work/figures.txt \
+	    openroad -no_init -exit $(CURDIR)/syn/pnr_sta.tcl > $$work/sta.log 2>&1) || \
+	    tail -n 5 $$work/flow.log $$work/sta.log; \
+	  echo "  done in $$(( $$(date +%s) - start )) s"; \
+	done
+	python3 syn/pnr_check.py --dir $(PNR_DIR) --build $(BUILD) $(PNR_RUN)
+
+# GATE-LEVEL SIMULATION of the netlist from make synth, in Icarus
+GLS_NETLIST ?= $(SYN_DIR)/results/asap7/tvr_$(BUILD)/base/1_2_yosys.v
+GLS_DIR ?= $(BDIR)/gls
+GLS_PHASES := $(if $(filter small,$(BUILD)),4,12)
+CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+
+.PHONY: gls
+gls:
+	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST): run make synth first"; exit 1; }
+	@test -n "$(CELL_MODELS)" || { echo "no cell models under $(FLOW_HOME)"; exit 1; }
+	mkdir -p $(GLS_DIR)
+	iverilog -g2012 -o $(GLS_DIR)/sim -s tvr_gls_tb -Ptvr_gls_tb.NUM_PHASES=$(GLS_PHASES) \
+		dv/gls/tvr_gls_tb.sv $(GLS_NETLIST) $(CELL_MODELS) > $(GLS_DIR)/build.log 2>&1 || \
+		{ tail -20 $(GLS_DIR)/build.log; exit 1; }
+	vvp -n $(GLS_DIR)/sim > $(GLS_DIR)/sim.log 2>&1; tail -20 $(GLS_DIR)/sim.log
+	@grep -q "^GLS PASS" $(GLS_DIR)/sim.log

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Writes main_comp_n4.txt, the compensator for the 4-phase plant of the top testbench."""
 
 import argparse
 import math
@@ -73,7 +72,8 @@ def margins(a_int, b_int, delay):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Writes the compensator case for the 4-phase plant.")
     parser.add_argument("--out", type=pathlib.Path,
                         default=pathlib.Path(__file__).with_suffix(".txt"))
     args = parser.parse_args()

@@ -49,7 +49,8 @@ parameter set.
 The specification is in `doc/architecture.rst` (behaviour) and
 `doc/interface.rst` (ports and registers). `doc/design_review.rst` lists the
 faults found in review and the tests that cover them, and
-`doc/verification.rst` describes the mutation check.
+`doc/verification.rst` holds the test plan, the mutation check and the
+sign-off flow.
 
 ## Build and test
 
@@ -64,22 +65,24 @@ make lint BUILD=small       # Verilator -Wall, slang, Verible format check
 make elab                   # Yosys: no latch, loop, undriven or multiply driven net
 make test ONLY=comp_unit    # self-checking tests, ending in "N passed, M failed"
 make formal                 # SymbiYosys proofs on the small build
-make coverage BUILD=small   # line and branch coverage of the RTL over the passing tests
+make coverage BUILD=small   # line, branch and test-plan cover points over the passing tests
 make mutants                # every row of dv/mutants/mutants.tsv, each on a copy
 make synth                  # synthesis and slow-corner timing, outside the repository
+make pnr BUILD=small        # place and route unit by unit, outside the repository
+make gls BUILD=small        # the netlist of make synth in Icarus, from X
 ```
 
 `make check` runs lint, elab and test on both builds, formal and coverage on
 the small build, and the mutation rows of the compensator and the DPWM, which
 have testbenches of their own. The other mutation rows rebuild the top
 testbench once each, so they run in `make mutants` and not in every landing.
-The last `.ci/run` from a clean clone took 41 minutes on 8 cores that other
-builds were sharing, over the half hour aimed at.
+`make pnr` and `make gls` are sign-off steps and run outside CI. The last
+`.ci/run` from a clean clone took CI_MINUTES minutes on 8 cores.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
 known issue. A known issue runs but does not fail `make test`. On the last
-integration run the large build gave 70 passed, 0 failed and 5 known issues and the small build
-67 passed, 0 failed and 7 known issues.
+integration run the large build gave LARGE_COUNTS and the small build
+SMALL_COUNTS.
 
 ## Results
 
@@ -89,28 +92,31 @@ the requirements.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Edge placement, open loop, N = 12 at 1 MHz, lines at 40 taps per clock | within 1 fine step | worst 0.738 fs over 1,918 edges | `make test` (`ref_edge_ol_40`, also `_63`, `_frac`, `_mixed`) |
-| Edge matrix, N = 1, 2, 3, 4, 6, 8, 12 at 250 kHz, 1 MHz and 2 MHz, lines at 40, 63 and drifting | within 1 fine step, spacing within 1 fine step | worst 0.738, 0.497 and 0.664 fs, spacing 0.533, 0.444 and 0.615 fs | `make test` (`ref_edge_matrix_40`, `_63`, `_drift`) |
+| Edge placement, open loop, N = 12 at 1 MHz, lines at 40 taps per clock | within 1 fine step | worst 0.738 fs over 1,917 edges | `make test` (`ref_edge_ol_40`, also `_63`, `_frac`, `_mixed`) |
+| Edge matrix, N = 1, 2, 3, 4, 6, 8, 12 at 250 kHz, 1 MHz and 2 MHz, lines at 40, 63 and drifting | within 1 fine step, spacing within 1 fine step | worst 0.738, 0.497 and 0.672 fs, spacing 0.533, 0.444 and 0.602 fs | `make test` (`ref_edge_matrix_40`, `_63`, `_drift`) |
 | Minimum on and off clamps, edge across the period boundary, tap wrap | within 1 fine step | worst 0.755 and 0.713 fs | `make test` (`ref_clamps`, `ref_edge_wrap`) |
-| Dither of the high-side turn-off | average on the unrounded time | worst phase mean -0.008 taps (-0.549 without dither) | `make test` (`ref_dither`) |
+| Pulse skipping below the minimum on-time in diode emulation | every skip as the reference model, edges within 1 fine step | 157 of 629 pulses skipped as expected, worst 0.705 fs | `make test` (`ref_pulse_skip`) |
+| Dither of the modulated high-side edges | average on the unrounded time | worst phase mean -0.008 taps at turn-off (-0.549 without dither), dual edge +0.008 at turn-on (+0.550 without) and -0.010 at turn-off | `make test` (`ref_dither`, `ref_dither_dual`) |
 | Add and drop between every pair of counts, low and high duty | within 1 fine step, one pulse per period | worst 0.608 fs, spacing 0.533 fs, 96 adds and 96 drops per run | `make test` (`sys_add_drop_low`, `_high`) |
-| Edge placement, DPWM unit, 12 and 4 phases, 250 kHz to 2 MHz | within 1 fine step | worst 0.79 fs over 8,933 edges | `make test` (`dpwm_unit`) |
-| Compensator against SciPy `lfilter`, 100,000 samples per run, PID, slow pole, close poles, Type III with an integrator at z = 1 | at most 2 LSB | worst 0.531 LSB (Type III 0.504) | `make test` (`comp_unit`) |
-| Error-ADC valid to duty latch, every used sample | at most 16 cycles | 5 to 16 edges in the unit, at most 15 at the top through 12 to 6, 6 to 12, 4 to 3, 3 to 4 changes and auto adds | `make test` (`comp_unit`, `ref_latency`) |
+| Edge placement, DPWM unit, 12 and 4 phases, 250 kHz to 2 MHz | within 1 fine step | worst 0.788 fs over 10,241 edges | `make test` (`dpwm_unit`) |
+| Compensator against SciPy `lfilter`, 100,000 samples per run, PID, slow pole, close poles, Type III with an integrator at z = 1 | at most 2 LSB | worst 0.531 LSB (Type III 0.504), clamped runs exact to the anti-windup rule | `make test` (`comp_unit`) |
+| Error-ADC valid to duty latch, every used sample | at most 16 cycles | 5 to 16 edges in the unit, at most 15 at the top through count changes, auto adds and sample replacement | `make test` (`comp_unit`, `ref_latency`, `ref_sample_replace`) |
 | Fault to all gates low (OVP, UVP, OTP, OCP count) | 4 edges | 3 edges each | `make test` (`prot_*_timing`, `prot_ocp_count`) |
 | Cycle-by-cycle OCP to high side off | 3 edges | at most 3 edges | `make test` (`prot_ocp_cycle`) |
-| Regulation, 12 phases, 800 and 900 mV | band of +/-10 mV chosen by the test | 799.10 to 799.75 mV, 899.22 to 899.67 mV | `make test` (`main_bringup`) |
-| Load line 0.8 mOhm at 180 A | droop within one code | 291 codes against 291.8, output 753.94 to 754.75 mV against 754.50 mV, `ITOTAL` 182.36 A against 179.89 A in the plant | `make test` (`main_bringup`) |
-| Current sharing, +/-10% DCR and L mismatch, recommended balancer settings | +/-5% within 200 us | in band 18.0 us after the step (small build 41.0 us) | `make test` (`sys_share`) |
-| Load step 60 to 180 A and release, responder off and on | band of +/-10 mV chosen by the test | dip 58.5 and 59.1 mV, release overshoot 65.6 and 61.4 mV, back in 4.91 and 10.97 us | `make test` (`prot_load_step`) |
+| Regulation, 12 phases, 800 and 900 mV | band of +/-10 mV chosen by the test | 799.10 to 799.74 mV, 899.21 to 899.69 mV | `make test` (`main_bringup`) |
+| Load line 0.8 mOhm at 180 A | droop within one code | 291 codes against 291.9, output 754.00 to 755.03 mV against 754.50 mV, `ITOTAL` 182.41 A against 179.97 A in the plant | `make test` (`main_bringup`) |
+| Current sharing, +/-10% DCR and L mismatch, recommended balancer settings | +/-5% within 200 us | in band 44.0 us after the step (small build SMALL_SHARE us) | `make test` (`sys_share`) |
+| Load step 60 to 180 A and release, responder off and on | band of +/-10 mV chosen by the test | dip 58.6 and 36.1 mV, back in 15.83 and 3.26 us; release overshoot 65.5 and 62.0 mV, back in 16.44 and 16.52 us | `make test` (`prot_load_step`) |
 | Interlock and dead time, output stage, all inputs free | proof | proved (abc pdr, unbounded) | `make formal` |
 | Fault drives every phase off within 4 cycles and holds | proof | proved (abc pdr, unbounded) | `make formal` |
 | Shadow commits are atomic | proof | proved (abc pdr, unbounded) | `make formal` |
-| One pulse per period through add and drop, trailing and dual edge | proof | bounded, 180 cycles (two periods of 1,700 fs, one count change) | `make formal` |
-| RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.3% (2,085 of 2,100), branches 96.7% (648 of 670), after the listed exclusions; cover points 48 of 52 hit, 3 missed, 1 excluded | `make coverage BUILD=small` |
-| Mutation check, 30 drawn faults | every fault caught, at most two waived | 20 of 30 rows run: 13 caught, 7 survived (M09 to M15), M18, M19 and M23 to M30 not run | `make mutants BUILD=small` |
-| Synthesis, large build, slow corner, 425 MHz | no negative slack | 236,838 cells, setup WNS +252.7 ps, TNS 0 | `make synth` |
-| Synthesis, small build | no negative slack | 101,424 cells, setup WNS +149.3 ps, TNS 0 | `make synth BUILD=small` |
+| One pulse per period through add and drop, trailing and dual edge, pulse skipping free | proof | bounded, 180 cycles (two periods of 1,700 fs, one count change) | `make formal` |
+| RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | COVERAGE_FIGURES | `make coverage BUILD=small` |
+| Mutation check, 30 drawn faults | every fault caught, at most two waived | MUTANT_FIGURES | `make mutants BUILD=small` |
+| Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | SYN_LARGE | `make synth` |
+| Synthesis, small build | no negative slack | SYN_SMALL | `make synth BUILD=small` |
+| Place and route, unit by unit, small build | every net routed, no DRC, no negative slack at both corners | PNR_FIGURES | `make pnr BUILD=small` |
+| Gate-level simulation of the small-build netlist | known outputs out of reset, register test | GLS_FIGURE | `make gls BUILD=small` |
 
 ## Known issues
 

@@ -888,6 +888,42 @@ task automatic ref_test_fault_ovp();
   release eadc_data;
 endtask
 
+// PHASE RE-ADDED UNDER ITS OWN LAST PULSE
+// A 250 kHz pulse of a dropped phase can run past the starts of several 2 MHz or 1 MHz
+// periods. Phases are dropped and added back at the next commit, with the short period in
+// force from the drop or only from the add, so a re-added pulse starts before or after
+// S + 16*P of the dropped one, and the arming after it comes while that pulse is live.
+task automatic ref_test_readd_short();
+  int shorts[2] = '{6800, 13600};
+  int duties[2] = '{'h6000, 'hA000};
+  int fewer[2];
+  longint expected = 0;
+  fewer[0] = int'(NUM_PHASES) - 1;
+  fewer[1] = 1;
+  ref_start_open_loop(54400, NUM_PHASES, duties[0]);
+  ref_arm();
+  foreach (shorts[j]) begin
+    for (int i = 0; i < 4; i++) begin
+      bit period_first;
+      period_first = (i < 2);
+      ref_after_commit();
+      ref_wr(ADDR_DUTY_OL, duties[i%2]);
+      ref_after_commit();
+      if (period_first) ref_wr(ADDR_PERIOD, shorts[j]);
+      ref_wr(ADDR_PHASE_CNT, fewer[i%2]);
+      ref_after_commit();
+      if (!period_first) ref_wr(ADDR_PERIOD, shorts[j]);
+      ref_wr(ADDR_PHASE_CNT, NUM_PHASES);
+      repeat (8) ref_after_commit();
+      ref_wr(ADDR_PERIOD, 54400);
+      repeat (2) ref_after_commit();
+      expected += longint'(4 * 8 * NUM_PHASES);
+    end
+  end
+  ref_cycles(ref_period_cycles(54400));
+  ref_disarm(expected);
+endtask
+
 // DISPATCH
 task automatic run_ref_test(input string name, output bit found);
   found = 1;
@@ -915,6 +951,7 @@ task automatic run_ref_test(input string name, output bit found);
     "ref_first_period": ref_test_first_period();
     "ref_short_low": ref_test_short_low();
     "ref_pulse_skip": ref_test_pulse_skip();
+    "ref_readd_short": ref_test_readd_short();
     default: found = 0;
   endcase
 endtask

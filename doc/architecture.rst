@@ -171,15 +171,32 @@ ends up to two of its periods after it started, and with 2 MHz periods
 following, up to ten commits can have pulses live at once. The pulses in
 flight are bounded instead by the engines of each phase, two.
 
-An arming that finds both engines of its phase busy waits for one of them, and
-it must be dispatched before the terms of the next commit arrive
-(``a_arm_in_time`` checks this in every simulation). A dropped phase's last
-pulse keeps its engine until ``S + 16*P`` of its own period. If the phase is
-added back at the next commit and the two periods after the drop are together
-shorter than that pulse's period, the third arming can find both engines busy
-and miss its period. The add can come from ``PHASE_CNT`` or from a step-up in
-auto mode. This case has not been simulated, and the edge unit does not yet
-handle it.
+An engine is released at the edge after its pulse's last edge is committed. A
+pulse whose phase has a next pulse ends no later than that pulse's start plus
+the two dead times. An arming for period ``m+1`` therefore waits at most for
+the pulse of its phase before period ``m``, which is released by the start of
+the pulse of period ``m`` plus the two dead times, and it is dispatched long
+before the terms of the next commit arrive.
+``a_arm_in_time`` checks the dispatch and ``a_release_by_successor`` checks
+the release in every simulation.
+
+A dropped phase's last pulse has no next pulse and keeps its engine until its
+low-side turn-off at ``S + 16*P``. With short periods following, the phase can
+be added back at a commit whose pulse starts before that turn-off, by
+``PHASE_CNT`` or by a step-up in auto mode (a drop at 250 kHz together with a
+change to 2 MHz is an example). When ``coarse(S') <= coarse(S + 16*P)``, with
+``S'`` the start of the re-added pulse, the dropped pulse takes that pulse as
+its next one, as though the phase had never been dropped:
+
+- the low-side turn-off at ``S + 16*P`` is left out, and the leading edge at
+  ``S'`` turns the low side off,
+- the high-side turn-off bound of the edge schedule uses ``S'``,
+- the engine is released after the dropped pulse's own last edge.
+
+A phase added back later is parked by then, and its first pulse starts from
+tri-state. In both cases the dropped pulse ends by the start of the re-added
+one plus the two dead times, so the rule above holds and no arming waits into
+the next commit.
 
 In diode emulation a pulse that is too short is skipped rather than stretched
 to the minimum on-time. Diode emulation here means ``PWM_MODE.DIODE_EMU`` in
@@ -203,8 +220,9 @@ Edge schedule, trailing-edge mode
 ---------------------------------
 
 For the pulse of phase ``k`` starting at ``S``, with ``S'`` the next pulse's
-start on that phase (``S + 16*P`` if the phase is dropped or the next start is
-not yet known), and this pulse's own configuration:
+start on that phase (``S + 16*P`` if the next start is not yet known, or if the
+phase is dropped and not added back before ``S + 16*P`` as given in On-time), and
+this pulse's own configuration:
 
 .. list-table::
    :header-rows: 1

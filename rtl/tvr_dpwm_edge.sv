@@ -53,6 +53,7 @@ module tvr_dpwm_edge
   rel_t                          latest_margin_r;
   logic                          latest_r;  // engine armed last
   logic                          told_r;  // engine armed last knows its successor
+  logic                          dropped_r;  // engine armed last was told its phase dropped
 
   logic                          capture;
   logic                          use_other;
@@ -60,6 +61,7 @@ module tvr_dpwm_edge
   logic                          dispatch;
   logic                          target;
   logic                          notify;
+  logic                          readd;
   logic        [NUM_ENGINES-1:0] arm;
   logic        [NUM_ENGINES-1:0] succ_set;
   dist_t                         arm_dist;
@@ -108,6 +110,8 @@ module tvr_dpwm_edge
   assign dispatch = arm_valid_r && arm_ready_r && (!arm_active_r || use_other || use_latest);
   assign target = use_other ? !latest_r : latest_r;
   assign notify = dispatch && busy[latest_r] && !told_r;
+  // A dropped pulse still in flight hears of the phase's return as well.
+  assign readd = dispatch && arm_active_r && dropped_r && busy[latest_r];
 
   always_comb begin
     arm      = '0;
@@ -115,7 +119,7 @@ module tvr_dpwm_edge
     if (dispatch && arm_active_r) begin
       arm[target] = 1'b1;
     end
-    if (notify) begin
+    if (notify || readd) begin
       succ_set[latest_r] = 1'b1;
     end
   end
@@ -153,6 +157,7 @@ module tvr_dpwm_edge
       arm_ready_r  <= 1'b0;
       latest_r     <= 1'b0;
       told_r       <= 1'b1;
+      dropped_r    <= 1'b0;
     end else begin
       arm_new_r <= capture;
       if (capture) begin
@@ -164,8 +169,11 @@ module tvr_dpwm_edge
         arm_ready_r <= 1'b0;
         told_r      <= 1'b1;
         if (arm_active_r) begin
-          latest_r <= target;
-          told_r   <= 1'b0;
+          latest_r  <= target;
+          told_r    <= 1'b0;
+          dropped_r <= 1'b0;
+        end else if (notify) begin
+          dropped_r <= 1'b1;
         end
       end
       if (arm_new_r) begin

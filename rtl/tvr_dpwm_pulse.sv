@@ -30,6 +30,8 @@ module tvr_dpwm_pulse
   localparam int unsigned WAIT_W = DT_W - FINE_W + 1;
   localparam int unsigned SUM_W = POS_W + 1;
   localparam dist_t DIST_MAX = {1'b0, {(CNT_W - 1) {1'b1}}};
+  // dead times and a blocked edge, in cycles, from the successor's start to the release
+  localparam int RELEASE_SLACK = 2 * (1 << (DT_W - FINE_W)) + 4;
 
   // ARMED PULSE
   logic                    busy_r;
@@ -119,6 +121,8 @@ module tvr_dpwm_pulse
   pos_t                    ls_on_pos;
   logic                    tail_due;
   logic                    tail_fire;
+  logic                    succ_readd;
+  logic                    succ_take;
   logic                    done;
 
   assign dual = cfg_r.dual_edge;
@@ -219,6 +223,13 @@ module tvr_dpwm_pulse
       (tail_dist <= dist_r);
   assign tail_fire = tail_due && !i_ls_block;
 
+  // A phase added back no later than the cycle of this dropped pulse's S + 16*P takes the new
+  // pulse as its successor. The new leading edge then turns the low side off, and the engine
+  // is free after this pulse's last edge instead of at S + 16*P.
+  assign succ_readd = i_succ_set && succ_known_r && !succ_active_r && i_succ_active &&
+      !tail_done_r && (i_succ_dist <= tail_dist);
+  assign succ_take = (i_succ_set && !succ_known_r) || succ_readd;
+
   assign done = ready && start_done_r && hs_off_done_r && ls_on_done_r && succ_known_r &&
       (succ_active_r || tail_done_r);
 
@@ -254,7 +265,7 @@ module tvr_dpwm_pulse
         dist_r <= dist_r + dist_t'(1);
       end
       // next pulse of this phase: its start bounds this trailing edge
-      if (i_succ_set) begin
+      if (succ_take) begin
         succ_dist_r <= i_succ_dist;
         if (i_succ_active && (i_succ_bound < hi_r)) begin
           hi_r <= i_succ_bound;
@@ -308,7 +319,7 @@ module tvr_dpwm_pulse
         hs_on_pend_r  <= 1'b0;
         ls_on_pend_r  <= 1'b0;
       end else begin
-        if (i_succ_set) begin
+        if (succ_take) begin
           succ_known_r  <= 1'b1;
           succ_active_r <= i_succ_active;
           succ_dual_r   <= i_succ_dual;
@@ -423,8 +434,18 @@ module tvr_dpwm_pulse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arm |-> (i_ton_period == i_arm_cfg.period));
   a_arm_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arm |-> !busy_r);
+  // a second successor comes only to a dropped pulse, when its phase is added back
   a_succ_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_succ_set |-> !succ_known_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_succ_set |-> !succ_known_r || (!succ_active_r && i_succ_active));
+  // a re-added phase is told before the low-side turn-off at S + 16*P is due
+  a_readd_before_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) succ_readd |-> !tail_due);
+  // an engine with an active successor is free soon after that successor's start
+  a_release_by_successor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r && succ_known_r && succ_active_r |->
+      (CNT_W + 2)'(signed'(dist_r)) <= (CNT_W + 2)'(signed'(succ_dist_r)) + (CNT_W + 2)'(RELEASE_SLACK));
   a_succ_armed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_succ_set |-> busy_r && !i_arm);
   // edges of one pulse come in order

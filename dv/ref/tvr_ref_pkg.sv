@@ -301,6 +301,21 @@ package tvr_ref_pkg;
         p.stage = 0;
         p.ls_off = 0;
         p.from_tri = k >= prev_cnt;
+        // added back no later than the cycle of its dropped pulse's S + 16P: that pulse takes
+        // this one as its next, and this leading edge turns the low side off instead
+        foreach (tails[i]) begin
+          if (tails[i].phase == k &&
+              (p.start >>> 9) <= ((tails[i].start + 16 * tails[i].cfg.period) >>> 9)) begin
+            foreach (pending[j]) begin
+              if (pending[j].phase == k && pending[j].index == tails[i].index &&
+                  p.start < pending[j].next_start)
+                pending[j].next_start = p.start;
+            end
+            tails.delete(i);
+            p.from_tri = 0;
+            break;
+          end
+        end
         foreach (pending[i]) begin
           if (pending[i].phase == k && pending[i].index + 1 == m) begin
             pending[i].next_known = 1;

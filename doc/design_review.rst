@@ -105,9 +105,10 @@ specification.
      - The compensator integrates while the rail is off, so a restart begins at
        full duty.
      - high
-     - Histories are held at zero while the rail is off, searching, waiting for
-       calibration or in a fault.
-     - ``comp_unit`` clear case, ``prot_windup``
+     - The compensator is cleared while the rail is off, searching, waiting for
+       calibration or in a fault. Its input history is then zero and its output
+       history holds the start-up duty from ``FF_GAIN`` and the start level.
+     - ``comp_unit`` clear case, ``prot_windup``, ``prot_hiccup_restart``
    * - 12
      - Before its first calibration a line runs at scale 32, so real dead time
        is up to half the programmed value.

@@ -177,11 +177,9 @@ lists them all). "All" means every test that brings the rail up.
      - a calibrated line's scale changes
      - all
 
-One point is not hit by a passing test on the small build, so ``make coverage
-BUILD=small`` fails until it has one:
-
-- ``c_dual_dither``. Only ``ref_dither_dual`` runs dual-edge mode with dither,
-  and it is a known issue.
+On the small build ``make coverage BUILD=small`` hits all 51 points that are
+not excluded, with lines at 99.3% (2,213 of 2,229) and branches at 97.1% (728
+of 750).
 
 ``prot_fault_phase_change`` writes ``PHASE_CNT`` clear of the table time before
 a commit point and aims its fault just after that commit, while the dropped
@@ -497,4 +495,211 @@ the compensator) and M05 (the valid bit of a pulse engine event, now on two
 lines) are ``gone`` and have left the table. A second draw (seed
 ``tuvalu-vrc-mutants-2``, two control lines) added M31 in the DPWM output stage
 and M32 in the phase manager. ``make mutants BUILD=small ONLY=M31`` killed M31
-through the cycle watchdog of ``dpwm_unit``, and M32 RESULT32.
+through the cycle watchdog of ``dpwm_unit``, and M32 survived. M32 sets the phase manager's table load flag
+after reset, so the offset table that reset already holds is computed again
+for the reset count and period and committed unchanged. We see no port that
+can differ, but this is an argument and not a proof, and the two waivers are
+used by M09 and M25, so ``make mutants BUILD=small`` fails on M32.
+
+Sign-off flow
+-------------
+
+A release also passes ``make pnr`` and ``make gls``. Neither runs in ``make
+check``. On a shared machine at two threads a unit took from 4 minutes
+(``tvr_sync``) to 36 minutes (``tvr_comp``), so ``make pnr`` takes hours.
+
+Place and route
+~~~~~~~~~~~~~~~
+
+``make pnr`` takes the stock OpenROAD flow scripts of the ASAP7 platform through
+floorplan, placement, clock-tree synthesis, global and detailed routing and the
+final report. Both builds are past 40,000 cells, so we build the controller unit
+by unit, each unit synthesized, placed and routed as its own top from one
+configuration (``syn/config.mk``, with the unit in ``UNIT``) and one constraint
+file (``syn/tvr.sdc``). The units are:
+
+- ``tvr_regs``, ``tvr_setpoint``, ``tvr_adc_fe``, ``tvr_comp``,
+  ``tvr_transient``, ``tvr_protect``, ``tvr_balance``, ``tvr_phase_mgr``,
+  ``tvr_telemetry``, ``tvr_dl_cal`` and ``tvr_sync`` (built ``N_PH`` wide);
+- the DPWM as its time base ``tvr_dpwm_timebase`` and one of each per-phase
+  module, ``tvr_dpwm_edge`` (with its two pulse engines) and
+  ``tvr_dpwm_phase``. ``make pnr ONLY=tvr_dpwm`` routes the DPWM whole.
+
+The constraints are those of the whole block. The clock is 425 MHz on ``i_clk``
+with 50 ps of uncertainty. Every other input has a maximum input delay of 40% of
+the period and a minimum of 50 ps, and every output a maximum output delay of
+40% and a minimum of -50 ps, with a ``BUFx2`` driver and a 2 fF load. The
+comparator flags (``i_ocp_flag`` at the top, ``i_d`` of ``tvr_sync``) have
+zero delays and a false path, because they are asynchronous and only the
+two-flop synchronizer samples them. There is no other exception. The flow
+repairs setup and hold with 20 ps of margin, because it repairs on estimated
+wires and the extracted ones differ by a few picoseconds.
+
+After each unit, ``syn/pnr_sta.tcl`` reads the final database with the
+extracted parasitics and the slow (SS, 0.63 V, 100 C) and fast (FF, 0.77 V,
+25 C) libraries, and ``syn/pnr_check.py`` prints one line per unit. A unit
+passes when:
+
+- every signal net with two or more pins has routing;
+- the detailed router's last iteration reports no violation, and its report
+  lists the same number;
+- setup and hold slack are not negative at either corner.
+
+A missing report, an unparsed line or a unit whose flow stopped counts as a
+failure, and the target fails if any unit fails. Each line also gives the
+register-to-register slack in parentheses, which does not depend on the port
+budgets.
+
+The port budgets are those of the board, and they do not fit every unit
+boundary:
+
+- A path from a flop in one unit to a flop in another is given 60% of the
+  period on each side, so the two halves can add up to more than one period.
+  Paths between units are timed whole only by ``make synth``, before placement
+  and at the slow corner.
+- A path that starts at a unit input and needs more than 60% of the period
+  fails, although at the top it starts at a flop early in the cycle. The worst
+  path of the block is of this kind. It runs from the error register of
+  ``tvr_adc_fe`` into the product register ``mul_prod_r`` of ``tvr_comp`` and
+  has 149.3 ps of slack in ``make synth BUILD=small``.
+- A unit output that is logic of a unit input keeps only a fifth of the
+  period. ``o_comp_hold`` of ``tvr_transient`` is such an output.
+
+Budgets taken from the timing of the whole block at each unit port would fix
+this, and are not built. The duty register and the on-time product in
+``tvr_dpwm`` itself are in none of the DPWM sub-units.
+
+The last run of ``make pnr BUILD=small`` reached the units below. Slacks are in
+ps, with the register-to-register slack in parentheses, and cells include the
+buffers the flow adds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 9 15 12 15 12 7
+
+   * - Unit
+     - Cells
+     - Area um2
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Result
+   * - ``tvr_sync``
+     - 51
+     - 6.3
+     - 1087.1 (2105.3)
+     - 65.1 (100.0)
+     - 1229.0 (2210.9)
+     - 22.6 (22.6)
+     - pass
+   * - ``tvr_dl_cal``
+     - 638
+     - 82.3
+     - 1009.1 (1742.6)
+     - 15.0 (62.7)
+     - 1184.9 (2019.8)
+     - 5.4 (5.4)
+     - pass
+   * - ``tvr_dpwm_timebase``
+     - 946
+     - 141.8
+     - 914.4 (1613.3)
+     - 15.4 (57.4)
+     - 1151.9 (1970.2)
+     - 5.3 (5.3)
+     - pass
+   * - ``tvr_dpwm_phase``
+     - 3,011
+     - 380.9
+     - 448.8 (1115.7)
+     - 21.9 (59.9)
+     - 931.3 (1729.3)
+     - 3.7 (3.7)
+     - pass
+   * - ``tvr_transient``
+     - 814
+     - 87.3
+     - -165.0 (1424.5)
+     - 14.4 (61.9)
+     - 140.9 (1873.9)
+     - 5.0 (5.0)
+     - fail
+   * - ``tvr_comp``
+     - 7,769
+     - 903.0
+     - -141.8 (434.7)
+     - 34.2 (59.5)
+     - 637.4 (1399.8)
+     - 4.8 (4.8)
+     - fail
+   * - ``tvr_regs``
+     - 10,046
+     - 1226.9
+     - 56.8 (1444.5)
+     - 71.8 (76.2)
+     - 245.7 (1902.1)
+     - 10.3 (10.3)
+     - pass
+   * - ``tvr_setpoint``
+     - 5,288
+     - 631.2
+     - 134.1 (844.7)
+     - 43.6 (56.3)
+     - 780.7 (1610.8)
+     - 4.3 (4.3)
+     - pass
+
+Every unit that ran has every net routed and no router violation. Both
+failures are port paths of the kind described above, with the
+register-to-register paths well inside the period:
+
+- ``tvr_transient``: ``i_err`` to ``o_comp_hold``, about a dozen gates
+  between the 40% input and output budgets;
+- ``tvr_comp``: ``i_err_valid`` to the product register ``mul_prod_r``. At
+  the top this input comes from a flop of ``tvr_adc_fe``.
+
+The rows come from two states of the RTL. ``tvr_regs`` and ``tvr_setpoint``
+ran on the present RTL. The other six ran before the present compensator
+anti-windup, the responder's re-arm rule and the dual-edge turn-on dither, so
+their figures are not those of the present ``tvr_comp``, ``tvr_transient`` and
+``tvr_dpwm_phase``. ``tvr_balance``, ``tvr_phase_mgr``, ``tvr_protect``,
+``tvr_telemetry``, ``tvr_adc_fe`` and ``tvr_dpwm_edge`` have not run to the end
+of the flow, and the DPWM has not been routed whole. ``tvr_sync`` ran with a
+hold repair margin of 20 ps, and the others with the present 5 ps.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gls BUILD=small`` simulates the netlist of ``make synth BUILD=small``
+(``1_2_yosys.v``) in Icarus with the ASAP7 cell models of the flow and the
+testbench ``dv/gls/tvr_gls_tb.sv``. The models need no change. Icarus ignores
+their timing checks and connects the delayed clock and data of each flop to the
+pins, and the three paths it cannot read belong to a flop with asynchronous set
+and reset that the netlist does not use.
+
+Every flop and every input starts at X. Reset is held for 8 cycles with every
+other input still X, and every output must then be low. From the first cycle
+after reset every output port must be known at every falling edge to the end of
+the test, while address, write data and every converter and measurement input
+stay X whenever they are not valid. The test then:
+
+- reads 96 register slots on the small build, every per-phase slot of
+  ``IOFFSET`` and ``IGAIN`` among them, and checks their reset values against
+  :doc:`interface`;
+- writes and reads back registers, with bits outside the fields, a shadowed
+  register, a coefficient of the idle bank and a per-phase register;
+- checks ``o_pslverr`` and an unchanged value for a read-only register, an out
+  of range value, the bank in use, a misaligned address, a partial strobe, an
+  unmapped address, an index past 11 and a phase the build lacks;
+- enables the rail in open loop at a quarter duty with lines that answer 40
+  taps per clock and an error ADC that returns zero, and counts the turn-ons of
+  every phase over four periods of soft start, with both enables of a phase
+  never high together.
+
+On the netlist of the present RTL (85,972 cells) ``make gls BUILD=small``
+passes in about 3 minutes. Every output is low in reset and known from the
+first cycle after it, the register checks pass, the rail reaches soft start 320
+cycles after the enable, and every phase turns its high side on 4 times in 4
+periods. A copy of the testbench with the reset left out reports every output
+unknown, which shows that the flops do start at X.

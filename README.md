@@ -81,8 +81,8 @@ testbench once each, so they run in `make mutants` and not in every landing.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
 known issue. A known issue runs but does not fail `make test`. On the last
-integration run the large build gave LARGE_COUNTS and the small build
-SMALL_COUNTS.
+integration run the large build gave 84 passed, 0 failed and no known issue and the small build
+82 passed, 0 failed and 1 known issue (`prot_tr_chatter`).
 
 ## Results
 
@@ -98,6 +98,7 @@ the requirements.
 | Pulse skipping below the minimum on-time in diode emulation | every skip as the reference model, edges within 1 fine step | 157 of 629 pulses skipped as expected, worst 0.705 fs | `make test` (`ref_pulse_skip`) |
 | Dither of the modulated high-side edges | average on the unrounded time | worst phase mean -0.008 taps at turn-off (-0.549 without dither), dual edge +0.008 at turn-on (+0.550 without) and -0.010 at turn-off | `make test` (`ref_dither`, `ref_dither_dual`) |
 | Add and drop between every pair of counts, low and high duty | within 1 fine step, one pulse per period | worst 0.608 fs, spacing 0.533 fs, 96 adds and 96 drops per run | `make test` (`sys_add_drop_low`, `_high`) |
+| Phase added back at the next commit under its own dropped 250 kHz pulse, periods shortened to 1 and 2 MHz | within 1 fine step, one pulse per period | worst 0.635 fs over 4,825 edges, 15 dropped pulses ended by the new start | `make test` (`ref_readd_short`) |
 | Edge placement, DPWM unit, 12 and 4 phases, 250 kHz to 2 MHz | within 1 fine step | worst 0.788 fs over 10,241 edges | `make test` (`dpwm_unit`) |
 | Compensator against SciPy `lfilter`, 100,000 samples per run, PID, slow pole, close poles, Type III with an integrator at z = 1 | at most 2 LSB | worst 0.531 LSB (Type III 0.504), clamped runs exact to the anti-windup rule | `make test` (`comp_unit`) |
 | Error-ADC valid to duty latch, every used sample | at most 16 cycles | 5 to 16 edges in the unit, at most 15 at the top through count changes, auto adds and sample replacement | `make test` (`comp_unit`, `ref_latency`, `ref_sample_replace`) |
@@ -105,84 +106,71 @@ the requirements.
 | Cycle-by-cycle OCP to high side off | 3 edges | at most 3 edges | `make test` (`prot_ocp_cycle`) |
 | Regulation, 12 phases, 800 and 900 mV | band of +/-10 mV chosen by the test | 799.10 to 799.74 mV, 899.21 to 899.69 mV | `make test` (`main_bringup`) |
 | Load line 0.8 mOhm at 180 A | droop within one code | 291 codes against 291.9, output 754.00 to 755.03 mV against 754.50 mV, `ITOTAL` 182.41 A against 179.97 A in the plant | `make test` (`main_bringup`) |
-| Current sharing, +/-10% DCR and L mismatch, recommended balancer settings | +/-5% within 200 us | in band 44.0 us after the step (small build SMALL_SHARE us) | `make test` (`sys_share`) |
+| Current sharing, +/-10% DCR and L mismatch, recommended balancer settings | +/-5% within 200 us | in band 44.0 us after the step (small build 41.0 us) | `make test` (`sys_share`) |
 | Load step 60 to 180 A and release, responder off and on | band of +/-10 mV chosen by the test | dip 58.6 and 36.1 mV, back in 15.83 and 3.26 us; release overshoot 65.5 and 62.0 mV, back in 16.44 and 16.52 us | `make test` (`prot_load_step`) |
 | Interlock and dead time, output stage, all inputs free | proof | proved (abc pdr, unbounded) | `make formal` |
 | Fault drives every phase off within 4 cycles and holds | proof | proved (abc pdr, unbounded) | `make formal` |
 | Shadow commits are atomic | proof | proved (abc pdr, unbounded) | `make formal` |
 | One pulse per period through add and drop, trailing and dual edge, pulse skipping free | proof | bounded, 180 cycles (two periods of 1,700 fs, one count change) | `make formal` |
-| RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | COVERAGE_FIGURES | `make coverage BUILD=small` |
-| Mutation check, 30 drawn faults | every fault caught, at most two waived | MUTANT_FIGURES | `make mutants BUILD=small` |
+| RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.3% (2,213 of 2,229), branches 97.1% (728 of 750), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable | `make coverage BUILD=small` |
+| Mutation check, 30 drawn faults | every fault caught, at most two waived | 27 killed, M09 and M25 waived, M32 survived. The compensator and DPWM rows ran on the present RTL (`make mutants BUILD=small UNITS=comp,dpwm`), the others on the RTL of their last run; M02 and M05 left the table when their lines went, and M31 and M32 were drawn in their place | `make mutants BUILD=small` |
 | Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | SYN_LARGE | `make synth` |
-| Synthesis, small build | no negative slack | SYN_SMALL | `make synth BUILD=small` |
+| Synthesis, small build | no negative slack | 85,972 cells, setup WNS +242.2 ps, TNS 0 (worst path APB address to read data) | `make synth BUILD=small` |
 | Place and route, unit by unit, small build | every net routed, no DRC, no negative slack at both corners | PNR_FIGURES | `make pnr BUILD=small` |
-| Gate-level simulation of the small-build netlist | known outputs out of reset, register test | GLS_FIGURE | `make gls BUILD=small` |
+| Gate-level simulation of the small-build netlist | known outputs out of reset, register test | passes on the 85,972-cell netlist: every output low in reset and known from the first cycle after it, 96 reset values, read-back and error responses, 4 high-side turn-ons per phase in 4 periods of soft start | `make gls BUILD=small` |
 
 ## Known issues
 
 Each known-issue test in `dv/tests.list` runs in `make test` without failing
 it. Where a line names a test, that test shows the issue.
 
-- `main_loop_release`: after a reference step of 50 or 100 mV clamps the duty
-  at its lower limit, the first unclamped samples meet the error history from
-  before the clamp, so the derivative term lifts the duty above its level
-  before the step (4,622 against 4,609) while the error is still negative. OVP
-  does not trip. Writing a back-calculated error into the history would remove
-  it and is not built.
-- `prot_load_step`: on the small build the release with the responder off is
-  not back within 10 mV after 60 us, because the anti-windup holds the
-  full-load history while the duty is clamped. On the large build the test
-  sees no overlap pulse with the responder on. Not yet traced.
-- `prot_hiccup_restart`, `main_prebias` (small): when the ramp reaches its
-  start level the compensator begins from a cleared history, so the duty is
-  short of what the load needs. A hiccup restart sinks 3.7 A in its first
-  20 us of run (limit 3 A), and on the small build it sags into UVP. A 0.6 V
-  start on the small build peaks at 810.4 mV. Preloading the history is not
-  built.
-- `prot_fault_softstart`: at `SS_SLEW` 10 from 0 V the minimum on-time drives
-  the output above the ramp (145 mV against 36 mV), and the rail faults. The
-  specification does not yet say whether pulses are skipped below the minimum
-  on-time.
-- `prot_auto_step` (small): in auto mode with few phases, soft start ends more
-  than 127 mV low and the recovery overshoots into OVP.
-- `ref_dither_dual`: in dual-edge mode the turn-on is not dithered and
-  averages 0.55 taps from the unrounded time.
+- `prot_tr_chatter` (small): a full-load step in 2 us with the reset responder
+  settings gives a second overlap 1.0 us after the first, because the error
+  rises 42 to 44 mV over two samples against `TR_UP_SLOPE` 40. The two
+  overlaps put about 90 A into the four phases, the output overshoots by about
+  135 mV and OVP latches. With four phases the two samples of the slope rule
+  span 0.5 us against 0.17 us on twelve, so the same threshold reacts to a
+  slope three times slower. The slope rule does not yet scale with the sample
+  rate.
+- The reset levels of the transient responder (`TR_UP_LVL` 60 mV,
+  `TR_UP_SLOPE` 40 mV) never detect the 60 to 180 A step of `prot_load_step` on
+  twelve phases (dip 58.6 mV, slope about 20 mV), so that test programs 30 mV.
+  A full-load release in 2 us reaches OVP whatever the responder does, because
+  with every high side off the inductor currents fall at about 40% of the
+  load's rate. `prot_tr_chatter` leaves that release out.
+- Thin margins on the small build: `main_loop_release` passes its no-kick check
+  by 3 LSB on the 50 mV step, and `prot_hiccup_restart` reaches -2.92 A
+  against its 3 A limit with seed 2 (seed 1 is the one in the suite).
+- On the small build, a duty copied from `COMP_STATUS` into `DUTY_OL` lets the
+  output drift about 25 mV within 1 us of entering open loop. Not yet traced.
 - UVP arms in run only once an error sample lies within `PG_WIN`. An output
   that never reaches the window never arms UVP, and only OCP, average OCP and
   OVP protect it.
-- At the reset widths of 128 cycles the transient responder fires hundreds of
-  times after a full-load step on 12 phases. The interface specification gives
-  recommended settings (widths of 48 cycles), which `sys_share` programs.
 - The compensator's history product (24 by 13 bits) and `b0*x` (24 by 8 bits)
-  each take one stage, wider than the 16 by 16 budget. They are the worst
-  paths of the design and meet timing with 149 ps (small build) and 253 ps
-  (large build) of slack at the slow corner.
+  each take one stage, wider than the 16 by 16 budget. They meet timing with
+  333.2 ps of slack at the slow corner on the small build (`make synth
+  BUILD=small`).
 - The one-pulse-per-period proof is bounded at two periods of a quarter-size
-  period. No unbounded proof finished (abc pdr ran 14 minutes).
-- Cell counts are far above the planned 40,000 to 70,000 (large) and 25,000
-  (small). A restructure of the DPWM with shared edge terms reached 174,745
-  cells (large) but was backed out before landing, because its four-entry bank
-  of per-generation settings is reused under a pulse still in flight when the
-  period shortens more than fourfold (`a_bank_free` in `ref_edge_matrix_*`).
-- Mutation check: of the 20 rows run by `make mutants BUILD=small`, M09 to M15
-  survived their mapped tests. They flip the reset value of the OTP episode
-  flag, of the current offsets and of two telemetry registers, invert the
-  `DUTY_OL` write enable and the pre-bias search step, and tie off the step-up
-  event. Since then the APB model drives noise on address and write data
-  between transfers, `main_reg_access` checks reset values, and `sys_telem`
-  checks that nothing is published before the first window, which aim at M10,
-  M11, M13 and M14. Those rows have not been run again, M09, M12 and M15 have no
-  test yet, and rows M18, M19 and M23 to M30 were not run. Only the compensator and DPWM
-  rows run in `make check`, because every other row rebuilds the top
-  testbench.
-- `make coverage BUILD=small` fails on three test-plan cover points that no
-  passing test hits: `c_dual_dither` (only the known issue `ref_dither_dual`
-  runs it), `c_fault_phase_change` (`prot_fault_phase_change` latches its
-  fault one period after the drop on the small build) and `c_sample_replaced`
-  (hit by `ref_latency` on the large build only). `doc/verification.rst` lists
-  the points and the tests that hit them.
-- `make pnr` and the gate-level simulation are not built, and Icarus cannot
-  read the RTL's concurrent assertions.
+  period and one count change. No unbounded proof finished (abc pdr ran 14
+  minutes), and a phase added back under its own dropped pulse needs a third
+  period, so that case and its engine release are checked in simulation only
+  (`ref_readd_short`). The dead time at tap level with dual-edge dither is
+  also checked in simulation only, since abc pdr had no result after 25
+  minutes.
+- The structural period check of the `sys_` tests assumes that a dropped
+  phase's low side turns off at `S + 16*P`. After an early add-back the low
+  side belongs to the new pulse, so a `sys_` test of that case would fail
+  wrongly. No `sys_` test reaches it, and `ref_readd_short` checks it against
+  the reference model.
+- Size, after two attempts at the DPWM: SIZE_TEXT
+- Mutation check: M32 (reset value of the phase manager's table load flag)
+  survives. After reset the flag recomputes the table that reset already
+  holds, so no port differs as far as we can see, but this is an argument
+  and not a proof, and two waivers (M09, M25) are already used, so `make
+  mutants BUILD=small` fails on M32. M09 is waived on a written argument
+  (SymbiYosys had no result after 30 minutes) and M25 is proved equivalent
+  with the Yosys equivalence passes.
+- Place and route: PNR_TEXT
 - The top-level testbench is compiled without C++ optimization, because
   Verilator inlines every test task into one process and an optimized build
   takes over 20 minutes.

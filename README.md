@@ -77,7 +77,8 @@ the small build, and the mutation rows of the compensator and the DPWM, which
 have testbenches of their own. The other mutation rows rebuild the top
 testbench once each, so they run in `make mutants` and not in every landing.
 `make pnr` and `make gls` are sign-off steps and run outside CI. The last
-`.ci/run` from a clean clone took CI_MINUTES minutes on 8 cores.
+`.ci/run` from a clean clone took about 30 minutes on 8 cores when last timed,
+before the test-plan cover points and this set of tests were added.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
 known issue. A known issue runs but does not fail `make test`. On the last
@@ -114,9 +115,9 @@ the requirements.
 | One pulse per period through add and drop, trailing and dual edge, pulse skipping free | proof | bounded, 180 cycles (two periods of 1,700 fs, one count change) | `make formal` |
 | RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.3% (2,213 of 2,229), branches 97.1% (728 of 750), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable | `make coverage BUILD=small` |
 | Mutation check, 30 drawn faults | every fault caught, at most two waived | 27 killed, M09 and M25 waived, M32 survived. The compensator and DPWM rows ran on the present RTL (`make mutants BUILD=small UNITS=comp,dpwm`), the others on the RTL of their last run; M02 and M05 left the table when their lines went, and M31 and M32 were drawn in their place | `make mutants BUILD=small` |
-| Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | SYN_LARGE | `make synth` |
+| Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | 180,133 cells, setup WNS +250.9 ps, TNS 0 (worst path APB address to read data); cell target missed, see known issues | `make synth` |
 | Synthesis, small build | no negative slack | 85,972 cells, setup WNS +242.2 ps, TNS 0 (worst path APB address to read data) | `make synth BUILD=small` |
-| Place and route, unit by unit, small build | every net routed, no DRC, no negative slack at both corners | PNR_FIGURES | `make pnr BUILD=small` |
+| Place and route, unit by unit, small build | every net routed, no DRC, no negative slack at both corners | 8 of 14 units routed, each with every net routed and no router violation: 6 pass, `tvr_transient` (-165.0 ps) and `tvr_comp` (-141.8 ps) fail setup at the slow corner on port paths, 6 not finished (see known issues) | `make pnr BUILD=small` |
 | Gate-level simulation of the small-build netlist | known outputs out of reset, register test | passes on the 85,972-cell netlist: every output low in reset and known from the first cycle after it, 96 reset values, read-back and error responses, 4 high-side turn-ons per phase in 4 periods of soft start | `make gls BUILD=small` |
 
 ## Known issues
@@ -162,7 +163,17 @@ it. Where a line names a test, that test shows the issue.
   side belongs to the new pulse, so a `sys_` test of that case would fail
   wrongly. No `sys_` test reaches it, and `ref_readd_short` checks it against
   the reference model.
-- Size, after two attempts at the DPWM: SIZE_TEXT
+- Size, after two attempts at the DPWM: `make synth` gives 180,133 cells for
+  the large build against at most 130,000, and 85,972 for the small build.
+  Every phase adds about 11,800 cells, the difference of the two builds over
+  eight phases, which holds all per-phase logic and not the DPWM alone,
+  against 6,000 for a DPWM phase. The first attempt shared the edge terms and
+  a four-entry settings bank (174,745 cells) and was backed out, because a
+  bank entry was reused under a long pulse. The second keeps the shared terms
+  and gives each pulse engine its own copy of the settings (167,290 cells
+  before pulse skipping and the add-back fix). The two pulse engines are about
+  half of a phase, so the next cut would be one trailing-edge engine per
+  phase with a small leading-edge unit, which is not built.
 - Mutation check: M32 (reset value of the phase manager's table load flag)
   survives. After reset the flag recomputes the table that reset already
   holds, so no port differs as far as we can see, but this is an argument
@@ -170,7 +181,17 @@ it. Where a line names a test, that test shows the issue.
   mutants BUILD=small` fails on M32. M09 is waived on a written argument
   (SymbiYosys had no result after 30 minutes) and M25 is proved equivalent
   with the Yosys equivalence passes.
-- Place and route: PNR_TEXT
+- Place and route: the sign-off is not met. `make pnr BUILD=small` takes the
+  block unit by unit. `tvr_sync`, `tvr_dl_cal`, `tvr_dpwm_timebase`,
+  `tvr_dpwm_phase`, `tvr_regs` and `tvr_setpoint` pass at both corners.
+  `tvr_transient` and `tvr_comp` fail setup at the slow corner on paths from a
+  unit port, because one budget of 40% of the period on every port does not fit
+  the unit boundaries (their register-to-register slack is 1,424.5 and
+  434.7 ps). Port budgets taken from the whole block are not built. `tvr_comp`,
+  `tvr_transient` and `tvr_dpwm_phase` were routed before the present
+  anti-windup, responder re-arm rule and dual-edge dither. `tvr_balance`, `tvr_phase_mgr`,
+  `tvr_protect`, `tvr_telemetry`, `tvr_adc_fe` and `tvr_dpwm_edge` have not
+  finished the flow, and the DPWM has not been routed whole.
 - The top-level testbench is compiled without C++ optimization, because
   Verilator inlines every test task into one process and an optimized build
   takes over 20 minutes.

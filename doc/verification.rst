@@ -649,6 +649,14 @@ buffers the flow adds.
      - 780.7 (1610.8)
      - 4.3 (4.3)
      - pass
+   * - ``tvr_protect``
+     - 2,839
+     - 336.9
+     - 457.7 (1238.7)
+     - 26.3 (60.9)
+     - 931.0 (1793.7)
+     - 4.7 (4.7)
+     - pass
 
 Every unit that ran has every net routed and no router violation. Both
 failures are port paths of the kind described above, with the
@@ -659,12 +667,12 @@ register-to-register paths well inside the period:
 - ``tvr_comp``: ``i_err_valid`` to the product register ``mul_prod_r``. At
   the top this input comes from a flop of ``tvr_adc_fe``.
 
-The rows come from two states of the RTL. ``tvr_regs`` and ``tvr_setpoint``
-ran on the present RTL. The other six ran before the present compensator
+The rows come from two states of the RTL. ``tvr_regs``, ``tvr_setpoint`` and
+``tvr_protect`` ran on the present RTL. The other six ran before the present compensator
 anti-windup, the responder's re-arm rule and the dual-edge turn-on dither, so
 their figures are not those of the present ``tvr_comp``, ``tvr_transient`` and
-``tvr_dpwm_phase``. ``tvr_balance``, ``tvr_phase_mgr``, ``tvr_protect``,
-``tvr_telemetry``, ``tvr_adc_fe`` and ``tvr_dpwm_edge`` have not run to the end
+``tvr_dpwm_phase``. ``tvr_balance``, ``tvr_phase_mgr``, ``tvr_telemetry``,
+``tvr_adc_fe`` and ``tvr_dpwm_edge`` have not run to the end
 of the flow, and the DPWM has not been routed whole. ``tvr_sync`` ran with a
 hold repair margin of 20 ps, and the others with the present 5 ps.
 

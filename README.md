@@ -76,9 +76,8 @@ make gls BUILD=small        # the netlist of make synth in Icarus, from X
 the small build, and the mutation rows of the compensator and the DPWM, which
 have testbenches of their own. The other mutation rows rebuild the top
 testbench once each, so they run in `make mutants` and not in every landing.
-`make pnr` and `make gls` are sign-off steps and run outside CI. A `.ci/run`
-from a clean clone took about 30 minutes on 8 cores when last timed, before the
-test-plan cover points and the newest tests were added.
+`make pnr` and `make gls` are sign-off steps and run outside CI. The last
+`.ci/run` from a clean clone with an empty HOME took 31 minutes on 8 cores.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
 known issue. A known issue runs but does not fail `make test`. On the last

@@ -1081,6 +1081,70 @@ task automatic test_main_loop_release();
   if (clamped_50 + clamped_100 == 0) tb_error("no reference step reached DUTY_MIN");
 endtask
 
+// OPEN-LOOP HANDOVER
+// Firmware copies the newest duty from COMP_STATUS into DUTY_OL and then sets OPEN_LOOP, and
+// the output must stay where the loop left it. With 150 nH per phase against 250 uF and 6 mOhm
+// of ESR per phase, the plant of either build moves by 0.053 mV in 1 us per mV of switch-node
+// error, so the limit is met unless the copied duty is about 500 LSB off.
+localparam real OL_STEP_MV = 5.0;
+localparam int OL_PERIOD = 425;  // one switching period at the reset PERIOD
+
+// Mean output over whole ripple periods, which are a quarter period or shorter.
+task automatic ol_mean(input int cycles, output real mean_mv);
+  real sum;
+  sum = 0.0;
+  for (int i = 0; i < cycles; i++) begin
+    @(posedge clk);
+    sum += vout;
+  end
+  mean_mv = sum / cycles * 1000.0;
+endtask
+
+task automatic ol_handover(input string what);
+  logic [31:0] data;
+  real before_mv;
+  real after_mv;
+  ol_mean(OL_PERIOD, before_mv);
+  rd("COMP_STATUS", data);
+  wr("DUTY_OL", data[31:16]);
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (1 << CTRL_OPEN_LOOP));
+  wait_cycles(OL_PERIOD - OL_PERIOD / 4);
+  ol_mean(OL_PERIOD / 4, after_mv);
+  tb_info($sformatf(
+          "%s: duty %0d copied, output %.2f mV over the period before, %.2f mV at 1 us, step %.2f mV",
+          what,
+          data[31:16],
+          before_mv,
+          after_mv,
+          after_mv - before_mv
+          ));
+  if (after_mv - before_mv > OL_STEP_MV || before_mv - after_mv > OL_STEP_MV)
+    tb_error($sformatf(
+             "%s: output moved %.2f mV within 1 us of the handover, limit %.1f mV",
+             what,
+             after_mv - before_mv,
+             OL_STEP_MV
+             ));
+endtask
+
+task automatic test_main_ol_handover();
+  bit ok;
+  load_set(3.0 * NUM_PHASES);
+  bring_up(100, 400_000, ok);
+  if (!ok) return;
+
+  // while the loop still recovers from the soft start
+  wait_us(10.0);
+  ol_handover("handover 10 us into run");
+
+  // from a regulated output
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN));
+  wait_us(30.0);
+  regulation_check(800.0, 10.0, 10 * OL_PERIOD, "regulation before the handover");
+  ol_handover("handover from regulation");
+  regulation_check(800.0, 10.0, 5 * OL_PERIOD, "open loop after the handover");
+endtask
+
 // DISPATCH
 task automatic run_main_test(input string name, output bit found);
   found = 1;
@@ -1099,6 +1163,7 @@ task automatic run_main_test(input string name, output bit found);
     "main_loop_release": test_main_loop_release();
     "main_prebias_search": test_main_prebias_search();
     "main_pgood_window": test_main_pgood_window();
+    "main_ol_handover": test_main_ol_handover();
     default: found = 0;
   endcase
 endtask

@@ -147,6 +147,17 @@ write (edge ``w+1`` for a write ending at edge ``w``). A duty latched at edge
 ``d`` is used by every commit decision at edge ``d + ONTIME_LAT`` or later
 (``ONTIME_LAT = 4``) and by none before.
 
+The duty register feeds the on-time, trims, clamps and dither in both modes,
+and ``COMP_STATUS`` shows the compensator output that it holds in closed loop.
+To hand over from closed loop, software copies that duty into ``DUTY_OL`` and
+then sets ``OPEN_LOOP``. The output then moves only by the plant's response to
+the difference between that one sample's duty and the duty that holds it. A
+copy taken while the loop is still recovering from a transient, such as the end
+of soft start, carries that transient into the open loop, so the handover is
+made from a settled loop. ``main_ol_handover`` bounds the step within 1 us in
+both cases. Note that setting ``OPEN_LOOP`` first lets the old ``DUTY_OL`` (0
+after reset) drive the DPWM for the length of one APB write.
+
 In 1/16 fs, with ``P`` the active period,
 
 .. code-block:: text

@@ -64,6 +64,9 @@ gold-nomatch u_unit.latch_free
 gold-nomatch u_unit.fault_set
 gold-nomatch u_unit.fault_nxt
 
+[collect *]
+join *
+
 [partition *]
 sticky u_unit.fault_r
 sticky u_unit.o_fault
@@ -71,14 +74,11 @@ sticky o_fault
 name episode u_unit.fault_r
 
 # STRATEGIES
-# Induction settles the matched partitions, which hold the same logic on both
-# sides. The episode partition needs an invariant, so it goes to PDR.
-[strategy induction]
-use sat
-depth 5
-
+# Only the sby strategy is used. With the installed Yosys, the sat strategy
+# constrains the start state of every gate register to be both undefined and
+# defined, so any partition holding a register passes without a check. PDR
+# finds the invariant of the episode partition by itself.
 [strategy pdr]
-pin tvr_protect_equiv.episode
 use sby
 engine abc pdr
 timeout 1200

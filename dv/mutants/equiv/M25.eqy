@@ -16,10 +16,13 @@ prep -top tvr_regs
 memory_map
 flatten
 
-[strategy induction]
-use sat
-depth 5
+# Bits of one wire are proved together, to keep the number of solver runs low.
+[collect *]
+join *
 
+# Only the sby strategy is used. With the installed Yosys, the sat strategy
+# constrains the start state of every gate register to be both undefined and
+# defined, so any partition holding a register passes without a check.
 [strategy pdr]
 use sby
 engine abc pdr

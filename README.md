@@ -138,41 +138,17 @@ it. Where a line names a test, that test shows the issue.
   A full-load release in 2 us reaches OVP whatever the responder does, because
   with every high side off the inductor currents fall at about 40% of the
   load's rate. `prot_tr_chatter` leaves that release out.
-- Thin margins on the small build, set by the plant and the programmed
-  compensator. The RTL follows the specification in both cases. The figures
-  come from traced runs of the two tests on the small build.
-  - `main_loop_release` passes its no-kick check by 3 LSB on the 50 mV step:
-    4499 at the sample of -1 mV against 4502 before the step (4476 at zero
-    error). At that sample the derivative term of `main_comp_n4.txt` adds
-    449 LSB for an output still recovering by about 2 mV per sample, with the
-    integral term at 4100 and the proportional term at -30. SciPy `lfilter`
-    without the lower limit gives 4518 there, so the anti-windup lowers the
-    kick rather than causing it.
-  - `prot_hiccup_restart` reaches -2.92 A against its 3 A limit with seed 2
-    (-2.79 A with seed 1, the one in the suite). At 0.5 A per phase the ripple
-    of 5.0 A already takes the valley to -2.0 A. The start-up duty for the
-    742 mV start level is 4052, the ideal duty without dead time. In
-    synchronous switching at this load the current reverses in every period,
-    so the high side's body diode conducts through `DT_RISE`, and the duty
-    that holds 800 mV is 3733, about 640 LSB below the ideal. With the
-    soft-start lag of 24 to 29 mV on top, the error samples reach -15 mV
-    (816 mV) after run entry and stay negative for about 12 us while the loop
-    pulls the output back with the currents below the load.
-- A duty copied from `COMP_STATUS` into `DUTY_OL` takes the same path to the
-  DPWM as the compensator output. From a regulated output the output moved -0.05
-  mV within 1 us on the small build and -0.17 mV on the large build, and stayed
-  within 797.1 to 805.8 mV over the next 5 us (`make test`, `main_ol_handover`).
-  The 25 mV seen on the small build in `prot_tr_detect` builds up in closed loop
-  before the copy, because that test enters open loop 10 us into run while the
-  loop still recovers from the end of soft start. In a traced run the duty fell
-  from 4316 at run entry to 1823 as the 54 A charging current ran down, the
-  output sagged to 775 mV, and the copied 4265 was 240 LSB below the 4503 the
-  loop reached three samples later. The output then moved 2.3 mV in the first
-  microsecond of open loop. `main_ol_handover` makes the same early copy at 3 A
-  per phase, with the output 23.4 mV low on the small build and 32.2 mV low on
-  the large, and the output moved -1.34 and -1.60 mV within 1 us.
-  `prot_open_loop` also sets `OPEN_LOOP` before it writes `DUTY_OL`, so the old
-  `DUTY_OL` drives the DPWM for one APB write.
+- Thin margins on the small build, traced to the plant and the programmed
+  compensator with the RTL as specified. `main_loop_release` passes its
+  no-kick check by 3 LSB, because the derivative term of `main_comp_n4.txt`
+  adds 449 LSB while the output still recovers. `prot_hiccup_restart` reaches
+  -2.92 A against its 3 A limit with seed 2, because the start-up duty of the
+  `FF_GAIN` rule leaves out the dead-time volt-seconds, which at light load
+  put the holding duty about 640 LSB lower.
+- Right after soft start the output sags 23 mV (small build) and 32 mV (large
+  build) below the reference in closed loop at 3 A per phase while the output
+  capacitor's charging current runs down (`main_ol_handover`, early copy). The
+  loop's recovery from this was not traced further.
 - UVP arms in run only once an error sample lies within `PG_WIN`. An output
   that never reaches the window never arms UVP, and only OCP, average OCP and
   OVP protect it.

@@ -692,10 +692,37 @@ integrator is zero.
 Transient responder
 -------------------
 
-On every captured sample ``e[n]`` while enabled and not masked:
+The responder judges every captured sample ``e[n]`` by its level and by its
+rise over the last two sample spacings. The rise limits are rates, so a step is
+judged by how fast the output moves and not by how many samples the DPWM gives
+at the present phase count and period. With ``t[n]`` the number of cycles from
+the capture edge of ``e[n-2]`` to that of ``e[n]`` and a rate ``R`` in mV/us,
+the limit over the window is
 
-- step-up if ``e[n] >= TR_UP_LVL`` or ``e[n] - e[n-2] >= TR_UP_SLOPE``;
-- release if ``e[n] <= -TR_DN_LVL`` or ``e[n] - e[n-2] <= -TR_DN_SLOPE``.
+.. code-block:: text
+
+   limit(R, t) = ceil(min(R * 154 * t, 2^24) / 2^16)      mV, 154 / 2^16 = 1 / 425.6
+
+   rise[n] = e[n] - max(e[n-2], 0)
+   fall[n] = min(e[n-2], 0) - e[n]
+
+- step-up if ``e[n] >= TR_UP_LVL`` or ``rise[n] >= limit(TR_UP_SLOPE, t[n])``;
+- release if ``e[n] <= -TR_DN_LVL`` or ``fall[n] >= limit(TR_DN_SLOPE, t[n])``,
+  and the sample does not meet the step-up rule.
+
+A rise counts from the reference at the lowest, so an overshoot on its way
+back to the reference is never taken for a load step, and a fall likewise.
+Without that, the full-load step of ``prot_tr_chatter`` on the small build
+put a second overlap on an error of -11 mV on its way back from -51 mV, and
+the output reached OVP.
+
+Each limit is an accumulator that adds ``R * 154`` per cycle from the capture
+two samples back and saturates at 256 mV, so the decision needs no multiplier
+or divider after the sample and follows every spacing, including a count or
+period change and a skipped strobe. A rate register write takes effect in the
+next cycle and counts for the cycles after it. At 1 MHz the window is about 71
+cycles on twelve phases and 213 on four, so the reset rate of 96 mV/us asks
+for a rise of 16 mV and 49 mV.
 
 A step-up asserts the overlap on every active phase (every built phase in auto
 mode) for ``TR_OVL_WIDTH`` cycles. A release blanks every high side for
@@ -703,26 +730,71 @@ mode) for ``TR_OVL_WIDTH`` cycles. A release blanks every high side for
 detecting sample. The compensator is held from the detecting sample, which it
 never takes, until the action ends, and on exit the loop resumes from the held
 state. Taking the detecting sample would leave the step in the history and kick
-the duty at the first sample after the hold. The responder is masked outside run
-and during a fault. In run it arms at the first sample that meets neither rule,
-because the soft-start ramp leaves a tracking error (about 60 mV at ``SS_SLEW``
-100 with the reference compensators) that would pass for a load step.
+the duty at the first sample after the hold.
 
-Every action disarms the responder in the same way, and it re-arms at the
-first sample after the action ends that meets neither rule. That sample goes to
-the compensator as usual, and so does every sample captured while the
-responder is disarmed, which is never acted on. Without the rule the samples
-that follow a hold still meet the rule that started it, because the
-compensator has not yet responded to the step. Each of them would start the
-same action again and extend the hold, so the compensator would take no sample
-until the step was over.
+Arming
+~~~~~~
 
-A second load step is detected at its first sample that meets a rule if the
-error has come back inside both rules since the last action. A step that comes
-while the error still meets a rule is left to the compensator. With the reset
-settings a load step must give at most 2 actions (an overlap that overshoots is
-followed by a blank, and the reverse), the first one on the first sample that
-meets a rule. ``prot_tr_chatter`` checks this on steps of full and half load.
+The step-up and release rules are armed separately, and only an armed rule
+starts an action. A rule arms once every sample for 1 us (425 cycles) has lain
+inside half of its own level without meeting the rule:
+
+- the step-up rule counts a sample with ``2 * e[n] < TR_UP_LVL`` that does not
+  meet it;
+- the release rule counts a sample with ``2 * e[n] > -TR_DN_LVL`` that does
+  not meet it.
+
+Both rules are disarmed and their counts restart outside run, during a fault
+and for the whole of every action. So the first arming in run waits for the
+soft-start tracking error (about 60 mV at ``SS_SLEW`` 100 with the reference
+compensators) to settle. After an action the samples that follow still meet
+the rule that started it, because the compensator has not yet responded to
+the step. Acting on each of them would keep the compensator held until the
+step was over, and a second overlap while the output recovers from the first
+adds charge that the output no longer needs. The band and the time are in
+error and in time, not in samples, so the hold-off is the same on both
+builds. After an overlap the samples of the step still under way lie inside
+the release band, so an overlap that overshoots can be followed by a blank
+from 1 us after it ends, and the reverse. Every sample captured while a rule is
+disarmed goes to the compensator as usual.
+
+With the reset settings a load step must give at most 2 actions, the first one
+on the first sample that meets a rule. ``prot_tr_chatter`` checks this on both
+builds on a full-load step in 2 us and on two half-load steps 10 us apart.
+
+Reset settings
+~~~~~~~~~~~~~~
+
+The reset levels and rates come from the plant of the testbench (per phase
+150 nH, 0.5 mOhm, 250 uF and 6 mOhm of output ESR, 12 V in), whose output ESR
+scales as ``1/N`` and capacitance as ``N``, so a per-phase load step gives the
+same error waveform on both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Register
+     - Reset
+     - Reason
+   * - ``TR_UP_SLOPE``, ``TR_DN_SLOPE``
+     - 96 mV/us
+     - The 10 A per phase step of ``prot_load_step`` in 0.47 us drives the
+       error at 6 mOhm x 21 A/us = 128 mV/us through the ESR alone, a third
+       above the limit before the capacitor adds its share. A soft start at
+       ``SS_SLEW`` 100 moves the output at 50 mV/us, half the limit, so its
+       overshoot after the ramp does not pass for a release. The error ADC
+       rounds to 1 mV, so a steady output moves a two-sample difference by
+       about 1 mV against the 16 mV the limit asks for on twelve phases
+   * - ``TR_UP_LVL``, ``TR_DN_LVL``
+     - 60 mV
+     - The level backs the rate up for a step too slow for it. At 60 mV it
+       equals the ESR step of ``prot_load_step``, 7.5% of a 0.8 V rail and
+       below the 100 mV of OVP. The arming band of 30 mV lies well outside
+       the steady-state error of a few mV
+   * - ``TR_OVL_WIDTH``, ``TR_BLANK_WIDTH``
+     - 128 cycles
+     - a safe start, see the recommended values in :doc:`interface`
 
 Protection
 ----------

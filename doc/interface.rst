@@ -813,8 +813,8 @@ Transient responder
      - ``TR_UP_SLOPE``
      - 7:0
      - RW
-     - 40
-     - step-up rise over two samples, mV
+     - 96
+     - step-up rate of rise over two samples, mV/us
    * - 0x248
      - ``TR_DN_LVL``
      - 6:0
@@ -825,8 +825,8 @@ Transient responder
      - ``TR_DN_SLOPE``
      - 7:0
      - RW
-     - 40
-     - release fall over two samples, mV
+     - 96
+     - release rate of fall over two samples, mV/us
    * - 0x250
      - ``TR_OVL_WIDTH``
      - 11:0

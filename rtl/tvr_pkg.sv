@@ -240,9 +240,9 @@ package tvr_pkg;
 
   typedef struct packed {
     logic [6:0] up_lvl;  // mV
-    logic [7:0] up_slope;  // mV over two samples
+    logic [7:0] up_slope;  // mV/us
     logic [6:0] dn_lvl;
-    logic [7:0] dn_slope;
+    logic [7:0] dn_slope;  // mV/us
     logic [11:0] ovl_width;  // cycles
     logic [11:0] blank_width;  // cycles
   } tr_cfg_t;

@@ -203,9 +203,9 @@ package tvr_reg_pkg;
   localparam logic [31:0] HICCUP_CFG_RESET = 32'h0003_019F;  // 415 x 1024 cycles, 3 retries
   localparam logic [31:0] PG_WIN_RESET = 32'd50;
   localparam logic [31:0] TR_UP_LVL_RESET = 32'd60;
-  localparam logic [31:0] TR_UP_SLOPE_RESET = 32'd40;
+  localparam logic [31:0] TR_UP_SLOPE_RESET = 32'd96;  // mV/us
   localparam logic [31:0] TR_DN_LVL_RESET = 32'd60;
-  localparam logic [31:0] TR_DN_SLOPE_RESET = 32'd40;
+  localparam logic [31:0] TR_DN_SLOPE_RESET = 32'd96;  // mV/us
   localparam logic [31:0] TR_OVL_WIDTH_RESET = 32'd128;
   localparam logic [31:0] TR_BLANK_WIDTH_RESET = 32'd128;
   localparam logic [31:0] TELEM_CFG_RESET = 32'd4;

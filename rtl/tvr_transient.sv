@@ -20,25 +20,51 @@ module tvr_transient
     output logic        o_event_evt
 );
 
-  localparam int unsigned COMPARE_W = ERR_W + 2;  // error, its two-sample slope and the limits
+  localparam int unsigned COMPARE_W = ERR_W + 3;  // error, slope and limits up to 256 mV
   localparam int unsigned WIDTH_W = $bits(i_cfg.ovl_width);
+  localparam int unsigned RATE_FRAC = 16;  // fraction bits of a slope limit, mV
+  localparam int unsigned RATE_SCALE = 154;  // 2^16 / 425 cycles per microsecond
+  localparam int unsigned RATE_W = $bits(i_cfg.up_slope) + 8;
+  localparam int unsigned LIMIT_W = ERR_W + 1 + RATE_FRAC;
+  localparam logic [LIMIT_W-1:0] LIMIT_MAX = LIMIT_W'(1) << (LIMIT_W - 1);  // 256 mV
+  localparam int unsigned SETTLE_CYCLES = 425;  // 1 us inside the band before a rule arms
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
   typedef logic signed [COMPARE_W-1:0] compare_t;
   typedef logic [WIDTH_W-1:0] width_t;
+  typedef logic [RATE_W-1:0] rate_t;
+  typedef logic [LIMIT_W-1:0] limit_t;
+  typedef logic [SETTLE_W-1:0] settle_t;
 
   // ERROR HISTORY
   err_t     err1_r;
   err_t     err2_r;
 
+  // SLOPE LIMITS
+  rate_t    up_rate_r;
+  rate_t    dn_rate_r;
+  limit_t   up_since_r;
+  limit_t   up_window_r;
+  limit_t   dn_since_r;
+  limit_t   dn_window_r;
+
   // DETECTION
-  logic     masked;
-  logic     armed_r;
-  logic     armed_nxt;
-  logic     quiet;
+  logic     live;
+  logic     up_armed_r;
+  logic     up_armed_nxt;
+  logic     dn_armed_r;
+  logic     dn_armed_nxt;
+  logic     up_inside;
+  logic     dn_inside;
+  settle_t  up_settle_r;
+  settle_t  dn_settle_r;
+  logic     up_settled;
+  logic     dn_settled;
   logic     acting;
   logic     detect;
   compare_t err_wide;
-  compare_t slope;
+  compare_t rise;
+  compare_t fall;
   compare_t up_level;
   compare_t up_slope;
   compare_t down_level;
@@ -70,37 +96,102 @@ module tvr_transient
     end
   end
 
-  // THRESHOLDS
-  // The soft-start ramp leaves a tracking error that would pass for a load step, so the
-  // responder waits in run for the first sample that meets neither rule. Every action disarms
-  // it the same way, because the error that follows a hold still meets the rule that started
-  // it, and acting on it again would keep the compensator held through the whole step.
-  assign masked = (i_rail_state != RAIL_RUN) || i_fault || !armed_r;
-  assign acting = overlap_r || blank_r;
-  assign detect = i_err_valid && i_en && !masked && !acting;
-  assign quiet = i_err_valid && !acting && !up_hit && !down_hit;
-  assign armed_nxt = (i_rail_state == RAIL_RUN) && !i_fault
-      && ((armed_r && !step_up && !release_hit) || quiet);
+  // SLOPE LIMITS
+  // Each limit grows by the programmed rate in every cycle since the sample two back, so it
+  // holds the rise that rate gives over the real spacing of the two samples.
+  function automatic limit_t limit_add(input limit_t base, input rate_t rate);
+    limit_t sum;
+    sum = base + LIMIT_W'(rate);
+    return (sum > LIMIT_MAX) ? LIMIT_MAX : sum;
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      armed_r <= 1'b0;
+      up_rate_r <= '0;
+      dn_rate_r <= '0;
     end else begin
-      armed_r <= armed_nxt;
+      up_rate_r <= RATE_W'(i_cfg.up_slope * RATE_SCALE);
+      dn_rate_r <= RATE_W'(i_cfg.dn_slope * RATE_SCALE);
     end
   end
 
-  assign err_wide = COMPARE_W'(i_err);
-  assign slope = COMPARE_W'(i_err) - COMPARE_W'(err2_r);
-  assign up_level = $signed(COMPARE_W'(i_cfg.up_lvl));
-  assign up_slope = $signed(COMPARE_W'(i_cfg.up_slope));
-  assign down_level = $signed(COMPARE_W'(i_cfg.dn_lvl));
-  assign down_slope = $signed(COMPARE_W'(i_cfg.dn_slope));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_since_r  <= '0;
+      up_window_r <= '0;
+      dn_since_r  <= '0;
+      dn_window_r <= '0;
+    end else if (i_err_valid) begin
+      up_since_r  <= LIMIT_W'(up_rate_r);
+      up_window_r <= limit_add(up_since_r, up_rate_r);
+      dn_since_r  <= LIMIT_W'(dn_rate_r);
+      dn_window_r <= limit_add(dn_since_r, dn_rate_r);
+    end else begin
+      up_since_r  <= limit_add(up_since_r, up_rate_r);
+      up_window_r <= limit_add(up_window_r, up_rate_r);
+      dn_since_r  <= limit_add(dn_since_r, dn_rate_r);
+      dn_window_r <= limit_add(dn_window_r, dn_rate_r);
+    end
+  end
 
-  assign up_hit = (err_wide >= up_level) || (slope >= up_slope);
-  assign down_hit = (err_wide <= -down_level) || (slope <= -down_slope);
-  assign step_up = detect && up_hit;
-  assign release_hit = detect && down_hit && !up_hit;
+  // whole mV, rounded up
+  assign up_slope = compare_t'(up_window_r[LIMIT_W-1:RATE_FRAC])
+      + compare_t'(|up_window_r[RATE_FRAC-1:0]);
+  assign down_slope = compare_t'(dn_window_r[LIMIT_W-1:RATE_FRAC])
+      + compare_t'(|dn_window_r[RATE_FRAC-1:0]);
+
+  // THRESHOLDS
+  // A rise counts from the reference at the lowest, and a fall from it at the highest, so an
+  // overshoot on its way back to the reference is never taken for a new step.
+  assign err_wide = COMPARE_W'(i_err);
+  assign rise = err_wide - ((err2_r < 0) ? '0 : COMPARE_W'(err2_r));
+  assign fall = ((err2_r > 0) ? '0 : COMPARE_W'(err2_r)) - err_wide;
+  assign up_level = $signed(COMPARE_W'(i_cfg.up_lvl));
+  assign down_level = $signed(COMPARE_W'(i_cfg.dn_lvl));
+
+  assign up_hit = (err_wide >= up_level) || (rise >= up_slope);
+  assign down_hit = (err_wide <= -down_level) || (fall >= down_slope);
+
+  // ARMING
+  // The soft-start ramp leaves a tracking error that would pass for a load step, and the error
+  // after an action still meets the rule that started it. So each rule arms only after its own
+  // samples have stayed inside half its level, without meeting it, for SETTLE_CYCLES. Every
+  // action disarms both rules and restarts both counts.
+  assign live = (i_rail_state == RAIL_RUN) && !i_fault;
+  assign acting = overlap_r || blank_r;
+  assign detect = i_err_valid && i_en && live && !acting;
+  assign up_inside = !up_hit && ((err_wide <<< 1) < up_level);
+  assign dn_inside = !down_hit && ((err_wide <<< 1) > -down_level);
+  assign up_settled = (up_settle_r == settle_t'(SETTLE_CYCLES));
+  assign dn_settled = (dn_settle_r == settle_t'(SETTLE_CYCLES));
+  assign step_up = detect && up_armed_r && up_hit;
+  assign release_hit = detect && dn_armed_r && down_hit && !up_hit;
+  assign up_armed_nxt = live && !acting && !step_up && !release_hit
+      && (up_armed_r || (up_settled && !(i_err_valid && !up_inside)));
+  assign dn_armed_nxt = live && !acting && !step_up && !release_hit
+      && (dn_armed_r || (dn_settled && !(i_err_valid && !dn_inside)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_settle_r <= '0;
+      dn_settle_r <= '0;
+    end else begin
+      if (!live || acting || (i_err_valid && !up_inside)) up_settle_r <= '0;
+      else if (!up_settled) up_settle_r <= up_settle_r + 1'b1;
+      if (!live || acting || (i_err_valid && !dn_inside)) dn_settle_r <= '0;
+      else if (!dn_settled) dn_settle_r <= dn_settle_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_armed_r <= 1'b0;
+      dn_armed_r <= 1'b0;
+    end else begin
+      up_armed_r <= up_armed_nxt;
+      dn_armed_r <= dn_armed_nxt;
+    end
+  end
 
   // OVERLAP MASK
   always_comb begin
@@ -174,7 +265,7 @@ module tvr_transient
   end
 
   a_masked_in_pre_bias :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pre_bias |-> masked);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pre_bias |-> !live);
 
   a_not_both :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(overlap_r && blank_r));
@@ -191,7 +282,7 @@ module tvr_transient
 
   a_action_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    detect && (up_hit || down_hit) |=> o_event_evt && o_comp_hold);
+    step_up || release_hit |=> o_event_evt && o_comp_hold);
 
   a_event_starts_action :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_event_evt |-> acting && !$past(
@@ -199,13 +290,24 @@ module tvr_transient
   ));
 
   a_detecting_sample_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) detect && (up_hit || down_hit) |-> o_comp_hold);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_up || release_hit |-> o_comp_hold);
 
   a_action_disarms :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_up || release_hit |=> !armed_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_up || release_hit |=> !up_armed_r && !dn_armed_r);
 
-  a_rearm_on_quiet_sample :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !armed_r && armed_nxt |-> quiet);
+  a_up_arm_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !up_armed_r && up_armed_nxt |-> up_settled);
+
+  a_dn_arm_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !dn_armed_r && dn_armed_nxt |-> dn_settled);
+
+  a_no_arm_while_acting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |=> !up_armed_r && !dn_armed_r);
+
+  a_limit_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      up_window_r <= LIMIT_MAX && dn_window_r <= LIMIT_MAX);
 
   a_step_up_is_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_up_evt |-> overlap_r);

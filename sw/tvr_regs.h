@@ -240,9 +240,9 @@
 #define TVR_HICCUP_CFG_RESET           0x3019Fu  /* 415 x 1024 cycles, 3 retries */
 #define TVR_PG_WIN_RESET               50u
 #define TVR_TR_UP_LVL_RESET            60u
-#define TVR_TR_UP_SLOPE_RESET          40u
+#define TVR_TR_UP_SLOPE_RESET          96u  /* mV/us */
 #define TVR_TR_DN_LVL_RESET            60u
-#define TVR_TR_DN_SLOPE_RESET          40u
+#define TVR_TR_DN_SLOPE_RESET          96u  /* mV/us */
 #define TVR_TR_OVL_WIDTH_RESET         128u
 #define TVR_TR_BLANK_WIDTH_RESET       128u
 #define TVR_TELEM_CFG_RESET            4u

@@ -2,10 +2,10 @@
 logic signed [7:0] prot_err_value;  // forced error sample
 ph_mask_t prot_flag;  // forced comparator flags
 bit prot_flag_forced;
-int prot_tr_dn_lvl = 60;
-int prot_tr_dn_slope = 40;
-int prot_tr_up_lvl = 60;
-int prot_tr_up_slope = 40;
+int prot_tr_dn_lvl = int'(TR_DN_LVL_RESET);
+int prot_tr_dn_slope = int'(TR_DN_SLOPE_RESET);  // mV/us
+int prot_tr_up_lvl = int'(TR_UP_LVL_RESET);
+int prot_tr_up_slope = int'(TR_UP_SLOPE_RESET);  // mV/us
 
 // PULSE MONITOR
 typedef struct {
@@ -48,19 +48,43 @@ int prot_capture_edge[$];
 int prot_release_edge[$];  // captures that meet the release rule
 int prot_stepup_edge[$];  // captures that meet the step-up rule
 
+// Slope limit in whole mV for a rate in mV/us over a window of cycles, rounded up. The
+// responder adds rate * 154 / 2^16 mV per cycle and stops at 256 mV.
+function automatic int prot_slope_limit(input int rate, input int window);
+  longint scaled;
+  scaled = longint'(rate) * 154 * longint'(window);
+  if (scaled > (64'sd1 <<< 24)) scaled = 64'sd1 <<< 24;
+  return int'((scaled + 65535) >>> 16);
+endfunction
+
+// Rules met by capture i of the history: bit 0 step-up, bit 1 release.
+function automatic bit [1:0] prot_tr_rules(input int i);
+  int e;
+  int base;
+  int window;
+  bit up;
+  bit down;
+  e = prot_err_hist[i];
+  up = e >= prot_tr_up_lvl;
+  down = e <= -prot_tr_dn_lvl;
+  if (i >= 2) begin
+    window = prot_capture_edge[i] - prot_capture_edge[i-2];
+    base = prot_err_hist[i-2];
+    up = up || e - ((base < 0) ? 0 : base) >= prot_slope_limit(prot_tr_up_slope, window);
+    down = down || ((base > 0) ? 0 : base) - e >= prot_slope_limit(prot_tr_dn_slope, window);
+  end
+  return {down, up};
+endfunction
+
 always @(posedge clk) begin
   if (started && eadc_valid === 1'b1) begin
-    int e;
-    int n;
-    e = int'(eadc_data);
-    prot_err_hist.push_back(e);
+    bit [1:0] rules;
+    prot_err_hist.push_back(int'(eadc_data));
     prot_capture_edge.push_back(int'(cycle));
-    n = prot_err_hist.size();
-    if (e <= -prot_tr_dn_lvl || (n >= 3 && e - prot_err_hist[n-3] <= -prot_tr_dn_slope))
-      prot_release_edge.push_back(int'(cycle));
-    if (e >= prot_tr_up_lvl || (n >= 3 && e - prot_err_hist[n-3] >= prot_tr_up_slope))
-      prot_stepup_edge.push_back(int'(cycle));
-    if (n > 4096) begin
+    rules = prot_tr_rules(prot_err_hist.size() - 1);
+    if (rules[1]) prot_release_edge.push_back(int'(cycle));
+    if (rules[0]) prot_stepup_edge.push_back(int'(cycle));
+    if (prot_err_hist.size() > 4096) begin
       void'(prot_err_hist.pop_front());
       void'(prot_capture_edge.pop_front());
     end
@@ -1231,14 +1255,7 @@ task automatic test_prot_load_step();
     prot_settle(20.0);
   end
 
-  // responder on
-  // The ESR step of this load step is 60 mV and the output never dips as far as the reset
-  // level, so the levels are set to half of it. The widths are the ones recommended for the
-  // plant, and prot_tr_chatter covers the reset settings.
-  prot_tr_up_lvl = 30;
-  prot_tr_dn_lvl = 30;
-  wr("TR_UP_LVL", prot_tr_up_lvl);
-  wr("TR_DN_LVL", prot_tr_dn_lvl);
+  // responder on, at the reset levels and rates with the widths recommended for the plant
   wr("TR_OVL_WIDTH", ovl_width);
   wr("TR_BLANK_WIDTH", blank_width);
   wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (1 << CTRL_TR_EN));
@@ -1356,8 +1373,7 @@ task automatic prot_tr_case(input int values[$], input bit up, input int width, 
         $sformatf(
         "prot: %s, newest real samples %0d %0d %0d", what, prot_err_hist[n-3], prot_err_hist[n-2], e
         ));
-    if (e >= prot_tr_up_lvl || e <= -prot_tr_dn_lvl || e - prot_err_hist[n-3] >= prot_tr_up_slope ||
-        e - prot_err_hist[n-3] <= -prot_tr_dn_slope)
+    if (prot_tr_rules(n - 1) != '0)
       tb_error($sformatf("%s: the real samples before the case already meet a rule", what));
   end
   foreach (values[i]) begin
@@ -1409,6 +1425,9 @@ task automatic test_prot_tr_detect();
   int width;
   int q[$];
   int base;
+  int window;
+  int up_limit;
+  int dn_limit;
   width = 16;
   prot_bring_up(1 << CTRL_TR_EN, 100, 3.0, 300_000, ok);
   if (!ok) return;
@@ -1419,20 +1438,28 @@ task automatic test_prot_tr_detect();
   prot_release_edge.delete();
   prot_act_mask = prot_mask(NUM_PHASES);
 
-  // slopes are taken from the newest real sample
+  // Slopes are taken from the newest real sample, or from zero on the far side of it. The second
+  // forced sample comes at most two spacings of a whole cycle more after it, and the limit is
+  // taken for that window.
+  window = 2 * (int'(PERIOD_RESET) / 32 / NUM_PHASES + 1);
+  up_limit = prot_slope_limit(prot_tr_up_slope, window);
+  dn_limit = prot_slope_limit(prot_tr_dn_slope, window);
+  tb_info(
+      $sformatf(
+      "prot: slope limits %0d and %0d mV over a window of %0d cycles", up_limit, dn_limit, window));
   prot_tr_reopen();
   q = '{prot_tr_up_lvl};
   prot_tr_case(q, 1, width, "step-up by level");
   prot_tr_reopen();
   base = prot_err_hist[$];
-  q = '{base + prot_tr_up_slope / 2, base + prot_tr_up_slope + 4};
+  q = '{base + up_limit / 2, ((base < 0) ? 0 : base) + up_limit + 1};
   prot_tr_case(q, 1, width, "step-up by two-sample slope");
   prot_tr_reopen();
   q = '{-prot_tr_dn_lvl};
   prot_tr_case(q, 0, width, "release by level");
   prot_tr_reopen();
   base = prot_err_hist[$];
-  q = '{base - prot_tr_dn_slope / 2, base - prot_tr_dn_slope - 4};
+  q = '{base - dn_limit / 2, ((base > 0) ? 0 : base) - dn_limit - 1};
   prot_tr_case(q, 0, width, "release by two-sample slope");
   prot_act_mask = '0;
   if (prot_runts(1) != 0) tb_error("detection: HS pulse shorter than TON_MIN");

@@ -106,8 +106,8 @@ the requirements.
 | Cycle-by-cycle OCP to high side off | 3 edges | at most 3 edges | `make test` (`prot_ocp_cycle`) |
 | Regulation, 12 phases, 800 and 900 mV | band of +/-10 mV chosen by the test | 799.10 to 799.74 mV, 899.21 to 899.69 mV | `make test` (`main_bringup`) |
 | Load line 0.8 mOhm at 180 A | droop within one code | 291 codes against 291.9, output 754.00 to 755.03 mV against 754.50 mV, `ITOTAL` 182.41 A against 179.97 A in the plant | `make test` (`main_bringup`) |
-| Current sharing, +/-10% DCR and L mismatch, recommended balancer settings | +/-5% within 200 us | in band 44.0 us after the step (small build 41.0 us) | `make test` (`sys_share`) |
-| Load step 60 to 180 A and release, responder off and on | band of +/-10 mV chosen by the test | dip 58.6 and 36.1 mV, back in 15.83 and 3.26 us; release overshoot 65.5 and 62.0 mV, back in 16.44 and 16.52 us | `make test` (`prot_load_step`) |
+| Current sharing, +/-10% DCR and L mismatch, recommended balancer settings | +/-5% within 200 us | in band 18.0 us after the step (small build 17.0 us) | `make test` (`sys_share`) |
+| Load step 60 to 180 A and release, responder off and on at the reset levels and rates | band of +/-10 mV chosen by the test | dip 58.6 and 26.7 mV, back in 15.83 and 3.29 us; release overshoot 65.5 and 61.7 mV, back in 16.44 and 16.53 us | `make test` (`prot_load_step`) |
 | Interlock and dead time, output stage, all inputs free | proof | proved (abc pdr, unbounded) | `make formal` |
 | Fault drives every phase off within 4 cycles and holds | proof | proved (abc pdr, unbounded) | `make formal` |
 | Shadow commits are atomic | proof | proved (abc pdr, unbounded) | `make formal` |
@@ -124,20 +124,14 @@ the requirements.
 Each known-issue test in `dv/tests.list` runs in `make test` without failing
 it. Where a line names a test, that test shows the issue.
 
-- `prot_tr_chatter` (small): a full-load step in 2 us with the reset responder
-  settings gives a second overlap 1.0 us after the first, because the error
-  rises 42 to 44 mV over two samples against `TR_UP_SLOPE` 40. The two
-  overlaps put about 90 A into the four phases, the output overshoots by about
-  135 mV and OVP latches. With four phases the two samples of the slope rule
-  span 0.5 us against 0.17 us on twelve, so the same threshold reacts to a
-  slope three times slower. The slope rule does not yet scale with the sample
-  rate.
-- The reset levels of the transient responder (`TR_UP_LVL` 60 mV,
-  `TR_UP_SLOPE` 40 mV) never detect the 60 to 180 A step of `prot_load_step` on
-  twelve phases (dip 58.6 mV, slope about 20 mV), so that test programs 30 mV.
-  A full-load release in 2 us reaches OVP whatever the responder does, because
-  with every high side off the inductor currents fall at about 40% of the
-  load's rate. `prot_tr_chatter` leaves that release out.
+- A full-load release in 2 us reaches OVP whatever the responder does. With
+  every high side off and the low sides on, each inductor current falls at
+  Vout/L, about 5.3 A/us, against the load's 12.5 A/us per phase.
+  Diode emulation of the blanked phases would let it fall at (Vout + 0.7 V)/L,
+  about 10 A/us, which the power-stage model supports, but the blank keeps
+  the low sides on and lasts only `TR_BLANK_WIDTH`, after which the
+  compensator resumes from the held full-load duty. Neither change is built,
+  and `prot_tr_chatter` leaves that release out.
 - Thin margins on the small build: `main_loop_release` passes its no-kick check
   by 3 LSB on the 50 mV step, and `prot_hiccup_restart` reaches -2.92 A
   against its 3 A limit with seed 2 (seed 1 is the one in the suite).

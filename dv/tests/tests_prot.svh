@@ -376,9 +376,9 @@ endtask
 task automatic prot_open_loop(input logic [31:0] ctrl_extra);
   logic [31:0] data;
   rd("COMP_STATUS", data);
+  wr("DUTY_OL", data[31:16]);
   wr("CTRL",
      (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (1 << CTRL_OPEN_LOOP) | ctrl_extra);
-  wr("DUTY_OL", data[31:16]);
 endtask
 
 // FAULT SOURCES

@@ -26,7 +26,8 @@ VERILATOR_SIM := verilator --binary --timing --assert -j 0 \
 
 TB_top := dv/tb/tb.f tvr_tb_top
 TB_dpwm := dv/unit/dpwm/tb.f tb_dpwm
-TBS := top dpwm
+TB_phase_mgr := dv/unit/phase_mgr/tb.f tb_phase_mgr
+TBS := top dpwm phase_mgr
 
 .PHONY: all check lint elab test tbs $(addprefix tb-,$(TBS)) clean
 

@@ -62,6 +62,10 @@ lists them all). "All" means every test that brings the rail up.
    * - ``c_auto_add``, ``c_auto_drop``
      - auto mode raises or lowers the count
      - ``sys_auto_ph``, ``ref_latency`` (add)
+   * - none (unit testbench)
+     - the phase manager's offset table, reciprocal, count and change event
+       after reset, at each commit and in auto mode
+     - ``phase_mgr_unit``
    * - ``c_trail_dither``
      - a trailing-edge pulse starts with dither on
      - ``ref_dither``

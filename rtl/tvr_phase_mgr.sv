@@ -337,12 +337,20 @@ module tvr_phase_mgr
   a_busy_after_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_req |=> o_table_busy);
 
-  a_no_commit_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> !o_table_busy);
+  // The register block never commits while busy, and one that did would take nothing.
+  a_busy_commit_ignored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit && o_table_busy |=> $stable(
+      {o_active_cnt, o_offset, o_recip}
+  ));
+
+  // The first cycle after a reset has no earlier count to compare with.
+  logic out_of_reset_r;
+
+  always_ff @(posedge i_clk) out_of_reset_r <= i_rst_n;
 
   a_change_evt_on_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ph_change_evt == (o_active_cnt != $past(
+      out_of_reset_r |-> o_ph_change_evt == (o_active_cnt != $past(
       o_active_cnt
   )));
 `endif

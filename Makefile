@@ -61,13 +61,19 @@ $(foreach tb,$(TBS),$(eval $(call TB_RULE,$(tb))))
 test: tbs
 	python3 dv/run_tests.py --build $(BUILD) --bdir $(BDIR) $(if $(ONLY),--only $(ONLY))
 
-# MUTATION CHECK, faults of dv/mutants/mutants.tsv applied to copies under $(BDIR)/mutants
+# MUTATION CHECK, faults of dv/mutants/mutants.tsv under $(BDIR)/mutants
+# Every row's line goes into one schemata copy, whose testbenches are built once, and a
+# row is picked at run time with +MUTANT=<id>. A row whose line takes no selection, or
+# one named in MUTANT_COPY (or all), gets its own faulty copy and build instead.
+# MUTANT_JOBS is simulations at once, 0 for one per core.
 MUTANT_JOBS ?= 0
+MUTANT_COPY ?=
 
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --build $(BUILD) --bdir $(BDIR) --jobs $(MUTANT_JOBS) \
-		$(if $(UNITS),--units $(UNITS)) $(if $(ONLY),--only $(ONLY)) $(if $(MUTANTS),--table $(MUTANTS))
+		$(if $(UNITS),--units $(UNITS)) $(if $(ONLY),--only $(ONLY)) $(if $(MUTANTS),--table $(MUTANTS)) \
+		$(if $(MUTANT_COPY),--copy $(MUTANT_COPY))
 
 $(BDIR):
 	mkdir -p $@

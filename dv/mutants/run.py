@@ -334,9 +334,6 @@ class Runner:
 
     # ONE ROW, SCHEMATA
     def run_schemata(self, row):
-        reason = self.wait_baseline(row)
-        if reason:
-            return NOT_RUN, reason
         folder = self.work / row["id"]
         folder.mkdir(parents=True, exist_ok=True)
         path, number, form = self.placed[row["id"]]
@@ -345,19 +342,35 @@ class Runner:
             self.schemata, name, limit, row_id=row["id"], log_dir=folder))
 
     def judge(self, row, note, run):
+        """Run the row's tests in order until one fails, then apply the baseline.
+
+        A test may start before its own baseline has finished. It then runs under the
+        baseline's own limit, and is judged against its proper limit afterwards.
+        """
         outcome, details = SURVIVED, []
         for name in row["tests"]:
+            if not testbenches(self.tests[name][1]):
+                self.baseline_done[name].wait()
+            known = self.baseline_done[name].is_set()
+            limit = self.limit(name) if known else max(
+                self.args.test_timeout_min, self.args.test_timeout_factor * self.args.test_timeout)
             with self.sims:
-                verdict, seconds, message = run(name, self.limit(name))
+                verdict, seconds, message = run(name, limit)
             with self.lock:
                 self.test_seconds[row["id"]] = self.test_seconds.get(row["id"], 0.0) + seconds
-            if verdict == "fail":
-                return KILLED, note + message
-            if verdict == "build-error":
-                return BUILD_ERROR, note + message
+            if not known:
+                self.baseline_done[name].wait()
+                if self.baseline[name][0] and verdict != "timeout" and seconds > self.limit(name):
+                    verdict, message = "timeout", f"{name} over {self.limit(name):.0f} s wall clock"
+            if verdict in ("fail", "build-error"):
+                outcome, details = (KILLED if verdict == "fail" else BUILD_ERROR), [message]
+                break
             if verdict == "timeout":
                 outcome = TIMEOUT
                 details.append(message)
+        reason = self.wait_baseline(row)
+        if reason:
+            return NOT_RUN, reason
         if outcome == SURVIVED:
             return self.survivor(row, note)
         return outcome, note + "; ".join(details)
@@ -484,8 +497,8 @@ class Runner:
         def one(row):
             row_start = time.time()
             if row["id"] not in self.fallback:
-                for name in row["tests"]:
-                    self.baseline_done[name].wait()
+                for bench in testbenches(" ".join(self.tests[n][1] for n in row["tests"])):
+                    built[bench].wait()
                 row_start = time.time()
             with self.lock:
                 schemata_row = row["id"] in self.placed

@@ -324,19 +324,52 @@ line is gone.
 The run
 ~~~~~~~
 
-``make mutants BUILD=small`` runs every row. ``UNITS`` and ``ONLY`` select rows
-by unit or id, so a unit's rows can join CI in the change where its own tests
-first pass. ``make check`` runs the rows of the compensator and the DPWM, whose
-tests have testbenches of their own. Every other row rebuilds the top
-testbench, which takes from about 1.5 minutes with ccache to 9 minutes when the
-fault changes the model's main header, so those rows run in ``make mutants``
-only.
+``make mutants BUILD=small`` runs every row, and ``make check`` calls it on
+the small build. ``UNITS`` and ``ONLY`` select rows by unit or id.
 
-The target first builds the testbenches from an unchanged copy and runs every
-named test there. A test that fails without a fault leaves its rows not run.
-Each row then gets its own copy. The old text must still be on the row's line,
-or on exactly one other line if the line has moved. Otherwise the row is
-``gone``. The fault is applied, the testbench is built and the tests are run.
+The rows share one build. The target copies ``rtl/`` and ``dv/`` once and
+rewrites the line of every row so that a selection made at run time picks the
+row's new text or its old text. The selection is the row number held in a
+package of the copy (``tvr_mutant_pkg``), which reads it from the plusarg
+``+MUTANT=M<n>`` at time zero and holds 0 when the plusarg is absent. The
+package is listed ahead of the RTL in every file list of the copy, so the top,
+DPWM and compensator testbenches all carry it. The repository RTL never carries
+a selection. The old text must still be on the row's line, or on exactly one
+other line if the line has moved. Each rewrite is derived from the old and new
+text and keeps the line on one line:
+
+- an ``if`` condition that holds the change becomes
+  ``((sel) ? (new) : (old))``;
+- a whole procedural statement (a non-blocking or blocking assignment, or a
+  ``return``) becomes ``if (sel) begin new end else begin old end``, so each
+  branch keeps its own widths and signs;
+- the right-hand side of a continuous assignment becomes
+  ``((sel) ? (type(L)'(new)) : (type(L)'(old)))``, where ``L`` is its target.
+  The cast is evaluated as an assignment to ``L``, so neither branch takes the
+  width or sign of the other;
+- a single literal inside a longer expression becomes
+  ``((sel) ? (new) : (old))`` when both literals have the same width and sign.
+
+For every row the runner checks that replacing the selection by its new branch
+gives back exactly the new line, and its old branch the old line, after
+whitespace is normalized, and that no other line of the copy changed. The copy
+is then linted with Verilator. A row with no form that fits, a failed check,
+or a lint or build error on its line gets a copy of its own with the fault
+applied as text and its own testbench build, as every row did before. The
+report names these rows in its ``run`` column. ``MUTANT_COPY`` sends chosen
+rows (or ``all``) that way too, which shows that both ways agree.
+
+The testbenches of the schemata copy are built once, and every named test runs
+there with no row selected. This is the baseline: a test that fails in it
+leaves its rows not run, and the target fails. Each row then runs its tests in
+order with ``+MUTANT=<id>`` added, and the first failing test kills it. The
+compensator test script builds its own testbench and writes its reference
+vectors, so the baseline runs the script whole and a row runs only the
+script's simulation line, judged by the script's rule. A test of a row may take
+5 times its baseline time, and at least 2 minutes, of wall clock. A row starts
+as soon as its testbench is built, so its tests can run beside their baseline.
+Such a test is held to that limit once its baseline has finished, and the row
+is not run if the baseline fails.
 
 .. list-table::
    :header-rows: 1
@@ -346,8 +379,10 @@ or on exactly one other line if the line has moved. Otherwise the row is
      - Meaning
    * - ``killed``
      - a test failed, by an error count, an assertion or the cycle watchdog
+   * - ``equivalent``
+     - every test passed, and the eqy proof of the row passed
    * - ``survived``
-     - every test passed
+     - every test passed, and there is no passing proof
    * - ``waived``
      - survived, with a reason in the waiver column
    * - ``build-error``
@@ -360,56 +395,71 @@ or on exactly one other line if the line has moved. Otherwise the row is
      - the test is missing, not ``pass`` on this build, or fails without the
        fault
 
+A survivor with a file ``dv/mutants/equiv/<id>.eqy`` gets an equivalence
+proof. The runner copies ``rtl/`` twice, applies the fault as text to the
+second copy, writes the file with ``@GOLD@`` and ``@GATE@`` replaced by the
+two copies' roots and runs ``eqy`` on it. The row is ``equivalent`` if eqy
+exits with 0 and reports ``PASS``, and it then counts as killed, not as a
+waiver. Any other eqy result leaves the row ``survived``, with the end of the
+eqy log in the detail.
+
 The target fails on any unwaived survivor, any ``timeout`` or ``not-run`` row,
 or more than two waivers. A survivor needs a new test, or a proof of
 equivalence by eqy or mcy. At most two survivors may be waived, each with its
 reason. ``gone`` and ``build-error`` rows are listed so that they can be taken
 out of the table.
 
-Rows run in parallel, up to ``MUTANT_JOBS`` at once. The default is one row per
-core, but no more rows than the free memory holds at about 6 GiB each, because
-a full rebuild of the top testbench compiles its three largest files at once.
-
-The testbench C++ goes through ccache with the precompiled header left out,
-because gcc writes a different header on every compile and that would miss the
-cache for every file that reads it. A fault that keeps the set of model
-variables then recompiles only the two or three generated files that changed.
-A fault that makes Verilator drop or add a variable changes the model header,
-and every generated file is compiled again, including the large test-process
-functions. Those rows set the run time.
+Simulations run in parallel, up to ``MUTANT_JOBS`` at once, one per core by
+default. Rows on their own copy build at most as many at once as the free
+memory holds at about 6 GiB each, because a full build of the top testbench
+compiles its three largest files at once. Their testbench C++ goes through
+ccache with the precompiled header left out, because gcc writes a different
+header on every compile and that would miss the cache for every file that
+reads it.
 
 Results
 ~~~~~~~
 
-Every row runs on the small build. The table gives the state after two runs of
-``make mutants BUILD=small`` with ``MUTANT_JOBS=1``. Rows M01 to M08, M16, M17
-and M20 to M22 were killed in an earlier run and were not run again. For M10,
-M11, M13, M14, M18 and M23 the run that killed them was stopped before it wrote
-its report, so only the result is known and not which of the named tests
-failed first.
+Every row runs on the small build, and every row took a run-time selection in
+the schemata copy, so no row needed a copy of its own. The table gives the
+result of ``make mutants BUILD=small`` with ``MUTANT_JOBS=2`` on the present
+RTL, where many lines have moved since the draw.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 16 70
+   :widths: 22 16 62
 
    * - Rows
      - Result
      - Test that failed, or the reason
-   * - M10, M11
-     - killed
-     - ``main_reg_access`` or ``main_reg_hold``
-   * - M13, M14
-     - killed
-     - ``sys_telem``
-   * - M18
+   * - M01, M18
      - killed
      - ``sys_share``
-   * - M23
+   * - M03, M20
      - killed
-     - ``sys_auto_ph`` or ``sys_add_drop_low``
+     - ``comp_unit``
+   * - M04, M21, M22, M31
+     - killed
+     - ``dpwm_unit`` (M04 by an assertion of ``tvr_dpwm_pulse``, M31 by the
+       cycle watchdog)
+   * - M06, M23
+     - killed
+     - ``sys_auto_ph``
+   * - M07
+     - killed
+     - ``sys_add_drop_low`` (an assertion of ``tvr_dpwm``)
+   * - M08
+     - killed
+     - ``prot_uvp_timing``
+   * - M10, M11, M26
+     - killed
+     - ``main_reg_access`` (M26: ``AOCP_THR`` reads 0x3FFFF after reset)
    * - M12, M27
      - killed
      - ``main_prebias_search``
+   * - M13, M14, M16, M17, M29, M30
+     - killed
+     - ``sys_telem``
    * - M15
      - killed
      - ``sys_step_up_auto``
@@ -419,27 +469,27 @@ failed first.
    * - M24
      - killed
      - ``main_pgood_window``
-   * - M26
-     - killed
-     - ``main_reg_access`` (``AOCP_THR`` reads 0x3FFFF after reset)
    * - M28
      - killed
      - ``ref_ramp``
-   * - M29, M30
-     - killed
-     - ``sys_telem`` (``ENERGY``)
-   * - M25
+   * - M09, M25
      - waived
      - equivalent, see below
-   * - M09
-     - survived, now waived
-     - equivalent, see below. The waiver was entered after the run
+   * - M32
+     - survived
+     - see below
 
-A row took from 70 to 135 seconds of wall time when ccache held the unchanged
-objects, and from 430 to 830 seconds when the fault or a test change rebuilt
-the large generated files. The unchanged baseline build took 608 seconds and
-the second run of eleven rows 48 minutes, on a machine that other builds were
-sharing.
+The run took 865 seconds on a machine that other builds were sharing (load
+about 12 on 8 cores). The top testbench took 683 seconds of it to build with an
+empty ccache, the DPWM testbench 79 seconds and the compensator script 150
+seconds, all three at once, and the tests of the 30 rows ran for 326 seconds in
+sum. A second run with the ccache of the first built the top testbench in 108
+seconds and took 310 seconds in all. The top testbench build sets the run time.
+A row starts as soon as its testbench is built, so on an idle machine with one
+simulation per core the target should take the build time plus the longest
+row, M19, which runs ``sys_share`` (20 seconds) and then ``sys_bal_trim`` (65
+seconds without a fault). That was not measured. M04 gives the same result on a copy of its own
+(``MUTANT_COPY=M04``) as in the schemata build.
 
 The new tests check rules that no test checked before:
 

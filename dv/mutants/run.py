@@ -82,7 +82,10 @@ class Runner:
         self.copies = threading.Semaphore(args.copy_jobs)
         self.baseline = {}  # test to (passed, seconds, message)
         self.baseline_done = {}  # test to event
-        self.bench_ok = {}
+        self.bench_ok = {}  # testbench to whether its baseline build passed
+        self.bench_folder = {}  # testbench to the copy of its baseline, where not self.folder
+        self.folder = self.schemata
+        self.base_lock = threading.Lock()
         self.test_seconds = {}  # row id to the time its tests ran
         self.lock = threading.Lock()
 
@@ -294,16 +297,41 @@ class Runner:
         target.write_text("\n".join(lines))
 
     # BASELINE
-    def baseline_on(self, folder, names, built):
+    def abandon(self, rows, uses, reason):
+        """Send the placed rows that use a test or testbench to their own copies."""
+        with self.lock:
+            for row in rows:
+                if row["id"] in self.placed and uses(row):
+                    self.fallback[row["id"]] = reason
+                    del self.placed[row["id"]]
+        self.log(f"schemata: {reason}, its rows go to their own copies")
+
+    def base(self):
+        """An unchanged copy, made once, for a baseline that the schemata copy cannot give."""
+        with self.base_lock:
+            folder = self.work / "base"
+            if not folder.exists():
+                self.copy(folder)
+            return folder
+
+    def baseline_on(self, names, built, rows):
         """Run the named tests without a row, each once its testbench is built."""
         def one(name):
-            for bench in testbenches(self.tests[name][1]):
+            benches = testbenches(self.tests[name][1])
+            for bench in benches:
                 built[bench].wait()
-            if not all(self.bench_ok.get((folder, b)) for b in testbenches(self.tests[name][1])):
+            folder = self.bench_folder.get(benches[0], self.folder) if benches else self.folder
+            if not all(self.bench_ok.get(b) for b in benches):
                 verdict, seconds, message = "fail", 0.0, "testbench did not build"
             else:
                 with self.sims:
                     verdict, seconds, message = self.run_test(folder, name, self.args.test_timeout)
+                if verdict == "build-error" and folder == self.schemata:
+                    self.abandon(rows, lambda row: name in row["tests"],
+                                 f"{name} does not build its testbench")
+                    folder = self.base()
+                    with self.sims:
+                        verdict, seconds, message = self.run_test(folder, name, self.args.test_timeout)
             self.baseline[name] = (verdict == "pass", seconds, message)
             self.log(f"baseline {name}: {verdict} [{seconds:.0f}s] {message}".rstrip())
             self.baseline_done[name].set()
@@ -313,18 +341,25 @@ class Runner:
             thread.start()
         return threads
 
-    def start_builds(self, folder, benches, rows):
+    def start_builds(self, benches, rows):
         built = {b: threading.Event() for b in benches}
 
         def one(bench):
-            if folder == self.schemata:
+            ok = False
+            if self.folder == self.schemata:
                 ok = self.build_schemata(bench, rows)
-            else:
+                if not ok:
+                    self.abandon(rows, lambda row: bench in testbenches(
+                        " ".join(self.tests[n][1] for n in row["tests"])),
+                        f"schemata tb-{bench} does not build")
+            if not ok:
+                folder = self.base()
                 start = time.time()
                 ok, _, message, _ = self.build(folder, bench)
                 self.log(f"baseline tb-{bench}: {'built' if ok else 'FAILED ' + message} "
                          f"[{time.time() - start:.0f}s]")
-            self.bench_ok[(folder, bench)] = ok
+                self.bench_folder[bench] = folder
+            self.bench_ok[bench] = ok
             built[bench].set()
 
         threads = [threading.Thread(target=one, args=(b,)) for b in benches]
@@ -485,20 +520,21 @@ class Runner:
         for row_id in sorted(self.fallback):
             self.log(f"  {row_id} on its own copy: {self.fallback[row_id]}")
 
-        # Builds of the schemata copy, or of an unchanged copy when it is not used; the
+        # Builds of the schemata copy, or of an unchanged copy where it is not used; the
         # baseline runs there with no row selected.
-        folder = self.schemata if schemata_ok else self.work / "base"
-        if not schemata_ok:
-            self.copy(folder)
+        self.folder = self.schemata if schemata_ok else self.base()
         benches = sorted({b for n in names for b in testbenches(self.tests[n][1])})
-        built, build_threads = self.start_builds(folder, benches, live)
-        base_threads = self.baseline_on(folder, names, built)
+        built, build_threads = self.start_builds(benches, live)
+        base_threads = self.baseline_on(names, built, live)
 
         def one(row):
             row_start = time.time()
             if row["id"] not in self.fallback:
-                for bench in testbenches(" ".join(self.tests[n][1] for n in row["tests"])):
-                    built[bench].wait()
+                for name in row["tests"]:
+                    for bench in testbenches(self.tests[name][1]):
+                        built[bench].wait()
+                    if not testbenches(self.tests[name][1]):
+                        self.baseline_done[name].wait()
                 row_start = time.time()
             with self.lock:
                 schemata_row = row["id"] in self.placed
@@ -519,7 +555,8 @@ class Runner:
         for thread in build_threads + base_threads:
             thread.join()
         if not self.args.keep:
-            shutil.rmtree(folder / "build", ignore_errors=True)
+            for folder in (self.schemata, self.work / "base"):
+                shutil.rmtree(folder / "build", ignore_errors=True)
         return results
 
 

@@ -6,6 +6,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -159,16 +160,18 @@ class Runner:
             return "build-error", 0.0, f"{name}: no way to select the row"
         log = (log_dir or folder) / f"{name}.log"
         start = time.time()
+        # a session of its own, so that a time-out ends the simulation and not only the shell
+        process = subprocess.Popen(command, shell=True, cwd=folder, env=self.env,
+                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                   text=True, errors="replace", start_new_session=True)
         try:
-            result = subprocess.run(command, shell=True, cwd=folder, env=self.env,
-                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                    text=True, timeout=timeout)
-        except subprocess.TimeoutExpired as error:
-            output = error.stdout or b""
-            if isinstance(output, bytes):
-                output = output.decode(errors="replace")
-            log.write_text(output)
+            output, _ = process.communicate(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
+            log.write_text(output or "")
             return "timeout", time.time() - start, f"{name} over {timeout:.0f} s wall clock"
+        result = subprocess.CompletedProcess(command, process.returncode, output)
         log.write_text(result.stdout)
         if judge == "mark":
             # the script's own rule: exit code 0 and a last TEST line that passes

@@ -479,17 +479,18 @@ RTL, where many lines have moved since the draw.
      - survived
      - see below
 
-The run took 865 seconds on a machine that other builds were sharing (load
-about 12 on 8 cores). The top testbench took 683 seconds of it to build with an
-empty ccache, the DPWM testbench 79 seconds and the compensator script 150
-seconds, all three at once, and the tests of the 30 rows ran for 326 seconds in
-sum. A second run with the ccache of the first built the top testbench in 108
-seconds and took 310 seconds in all. The top testbench build sets the run time.
-A row starts as soon as its testbench is built, so on an idle machine with one
-simulation per core the target should take the build time plus the longest
-row, M19, which runs ``sys_share`` (20 seconds) and then ``sys_bal_trim`` (65
-seconds without a fault). That was not measured. M04 gives the same result on a copy of its own
-(``MUTANT_COPY=M04``) as in the schemata build.
+The run took 720 seconds on a machine that other builds were sharing (load
+about 9 to 14 on 8 cores). The top testbench took 538 seconds of it to build
+with an empty ccache, the DPWM testbench 80 seconds and the compensator script
+115 seconds, all three at once, and the tests of the 30 rows ran for 292
+seconds in sum. A run with the ccache of an earlier one built the top
+testbench in 70 seconds and took 232 seconds in all. The top testbench build
+sets the run time. A row starts as soon as its testbench is built, so on an
+idle machine with one simulation per core the target should take the build
+time plus the longest row, M19, which runs ``sys_share`` (20 seconds) and then
+``sys_bal_trim`` (65 seconds without a fault). That was not measured. M04
+(killed by the same assertion) and M32 (survived) give the same result on a
+copy of their own (``MUTANT_COPY``) as in the schemata build.
 
 The new tests check rules that no test checked before:
 

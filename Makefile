@@ -17,12 +17,28 @@ RTL_F := rtl/tvr.f
 RTL_SV := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_F))
 DV_SV := $(shell find dv -name '*.sv')
 
-# Verilator inlines every task a test process calls, so the testbench processes become very
-# large C++ functions that take tens of minutes to optimize. They are compiled without
-# optimization, which costs simulation speed but keeps a build to a few minutes.
-VERILATOR_SIM := verilator --binary --timing --assert -j 0 \
-	--x-initial unique --x-assign unique -Wno-fatal $(VDEFS) \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+NPROC := $(shell nproc)
+
+# Verilator inlines every task a test process calls, so each test family becomes one C++
+# function of several megabytes. gcc needs minutes for such a file even without optimization,
+# so files over 4 MiB are compiled at -O0 and the rest, which hold the RTL and the models, at
+# -O2. The large files are started first, and the precompiled header is left out, because
+# one header cannot serve both levels.
+VERILATOR_SIM := verilator --cc --exe --main --timing --assert \
+	--x-initial unique --x-assign unique -Wno-fatal $(VDEFS)
+HEAVY_CPP := 4M
+BUILD_JOBS ?= $(NPROC)
+
+# $(call BUILD_TB,testbench,folder,options) builds folder/testbench/sim
+BUILD_TB = mkdir -p $(2)/$(1)/obj && \
+	{ $(VERILATOR_SIM) $(3) -f $(word 1,$(TB_$(1))) --top-module $(word 2,$(TB_$(1))) \
+	    -Mdir $(2)/$(1)/obj -o ../sim && \
+	  heavy="$$(find $(2)/$(1)/obj -maxdepth 1 -name '*.cpp' -size +$(HEAVY_CPP) -printf '%f ' | \
+	    sed 's/\.cpp /.o /g')" && \
+	  $(MAKE) -C $(2)/$(1)/obj -f V$(word 2,$(TB_$(1))).mk -j $(BUILD_JOBS) HEAVY="$$heavy" \
+	    OPT_FAST='$$(if $$(filter $$(HEAVY),$$@),-O0,-O2)' OPT_SLOW=-O0 OPT_GLOBAL=-O2 \
+	    VK_PCH_I_FAST= $$heavy default; \
+	} > $(2)/$(1).build.log 2>&1 || { tail -40 $(2)/$(1).build.log; exit 1; }
 
 TB_top := dv/tb/tb.f tvr_tb_top
 TB_dpwm := dv/unit/dpwm/tb.f tb_dpwm
@@ -51,10 +67,7 @@ tbs: $(addprefix tb-,$(TBS))
 
 define TB_RULE
 tb-$(1): | $(BDIR)
-	mkdir -p $$(BDIR)/$(1)/obj
-	$$(VERILATOR_SIM) -f $$(word 1,$$(TB_$(1))) --top-module $$(word 2,$$(TB_$(1))) \
-		-Mdir $$(BDIR)/$(1)/obj -o ../sim > $$(BDIR)/$(1).build.log 2>&1 || \
-		(tail -40 $$(BDIR)/$(1).build.log; exit 1)
+	$$(call BUILD_TB,$(1),$$(BDIR))
 endef
 $(foreach tb,$(TBS),$(eval $(call TB_RULE,$(tb))))
 
@@ -84,10 +97,7 @@ COV_JOBS ?= 3
 
 .PHONY: coverage
 coverage:
-	mkdir -p $(COV_DIR)/top/obj
-	$(VERILATOR_SIM) --coverage-line --coverage-user dv/coverage/coverage.vlt \
-		-f $(word 1,$(TB_top)) --top-module $(word 2,$(TB_top)) -Mdir $(COV_DIR)/top/obj \
-		-o ../sim > $(COV_DIR)/top.build.log 2>&1 || (tail -40 $(COV_DIR)/top.build.log; exit 1)
+	$(call BUILD_TB,top,$(COV_DIR),--coverage-line --coverage-user dv/coverage/coverage.vlt)
 	rm -rf $(COV_DIR)/data $(COV_DIR)/annotate
 	python3 dv/run_tests.py --build $(BUILD) --bdir $(COV_DIR) --status pass \
 		--coverage $(COV_DIR)/data --jobs $(COV_JOBS)

@@ -71,8 +71,17 @@ tb-$(1): | $(BDIR)
 endef
 $(foreach tb,$(TBS),$(eval $(call TB_RULE,$(tb))))
 
+TEST_JOBS ?= 4
+RUN_TESTS = python3 dv/run_tests.py --build $(BUILD) --bdir $(BDIR) --jobs $(TEST_JOBS) \
+	$(if $(ONLY),--only $(ONLY))
+
+# test-run takes the testbenches as they are
+.PHONY: test-run
 test: tbs
-	python3 dv/run_tests.py --build $(BUILD) --bdir $(BDIR) $(if $(ONLY),--only $(ONLY))
+	$(RUN_TESTS)
+
+test-run:
+	$(RUN_TESTS)
 
 # MUTATION CHECK, faults of dv/mutants/mutants.tsv applied to copies under $(BDIR)/mutants
 MUTANT_JOBS ?= 0
@@ -89,18 +98,26 @@ clean:
 	rm -rf build
 
 # COVERAGE
-# The top testbench is rebuilt with counters in its own folder. The unit tests are left
-# out: the DPWM testbench holds the unit under another hierarchy, so each of its branches
-# would be counted twice, and the compensator test builds its own model.
+# The top testbench is built with counters in its own folder, and every test of the build
+# runs there and is judged as make test judges it. The passing tests of status pass give the
+# data. The unit tests run without counters: the DPWM testbench holds the unit under another
+# hierarchy, so each of its branches would be counted twice, and the compensator test builds
+# its own model.
 COV_DIR ?= $(BDIR)/coverage
-COV_JOBS ?= 3
+COV_OPTIONS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
-.PHONY: coverage
-coverage:
-	$(call BUILD_TB,top,$(COV_DIR),--coverage-line --coverage-user dv/coverage/coverage.vlt)
-	rm -rf $(COV_DIR)/data $(COV_DIR)/annotate
-	python3 dv/run_tests.py --build $(BUILD) --bdir $(COV_DIR) --status pass \
-		--coverage $(COV_DIR)/data --jobs $(COV_JOBS)
+.PHONY: coverage tb-cov coverage-run
+coverage: tb-cov
+	$(MAKE) --no-print-directory coverage-run
+
+tb-cov:
+	$(call BUILD_TB,top,$(COV_DIR),$(COV_OPTIONS))
+	$(call BUILD_TB,dpwm,$(COV_DIR))
+
+coverage-run:
+	rm -rf $(COV_DIR)/data $(COV_DIR)/annotate $(COV_DIR)/merged.dat
+	python3 dv/run_tests.py --build $(BUILD) --bdir $(COV_DIR) --coverage $(COV_DIR)/data \
+		--jobs $(TEST_JOBS) $(if $(ONLY),--only $(ONLY))
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
 	verilator_coverage --annotate $(COV_DIR)/annotate --annotate-min 1 $(COV_DIR)/merged.dat \
 		> $(COV_DIR)/annotate.log

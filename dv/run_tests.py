@@ -36,8 +36,10 @@ def main():
     parser.add_argument("--status", choices=("pass", "known"), default="",
                         help="run only the tests of this status")
     parser.add_argument("--coverage", default="",
-                        help="folder for the coverage data of each simulation; "
-                        "tests whose model is not in the build folder are left out")
+                        help="folder for the coverage data of each passing test of status pass "
+                        "that runs on the instrumented testbench")
+    parser.add_argument("--coverage-tb", default="top",
+                        help="the testbench built with coverage, under the build folder")
     args = parser.parse_args()
 
     tests = load(args.list, args.build)
@@ -45,30 +47,27 @@ def main():
         tests = [t for t in tests if t[0] in args.only.split(",")]
     if args.status:
         tests = [t for t in tests if t[1] == args.status]
+    if not tests:
+        sys.exit("no tests selected")
     if args.coverage:
         covdir = pathlib.Path(args.coverage)
         covdir.mkdir(parents=True, exist_ok=True)
-        kept = []
-        for test in tests:
-            model = test[2].split()[0]
-            if model.startswith("{bdir}/") and pathlib.Path(
-                    model.format(build=args.build, bdir=args.bdir)).is_file():
-                kept.append(test)
-            else:
-                print(f"{'SKIP':10s} {test[0]} (no coverage model)", flush=True)
-        tests = kept
-    if not tests:
-        sys.exit("no tests selected")
+        model = pathlib.Path(args.bdir) / args.coverage_tb / "sim"
+        if not model.is_file():
+            sys.exit(f"no coverage model {model}")
 
     logdir = pathlib.Path(args.bdir) / "logs"
     logdir.mkdir(parents=True, exist_ok=True)
 
     def run(test):
         name, status, command = test
+        covered = args.coverage and command.startswith(f"{{bdir}}/{args.coverage_tb}/sim ")
         command = command.format(build=args.build, bdir=args.bdir)
-        if args.coverage:
-            (covdir / f"{name}.dat").unlink(missing_ok=True)
-            command += f" +verilator+coverage+file+{covdir / name}.dat"
+        if covered:
+            # Only passing tests of status pass count, so a known issue writes its data aside.
+            data = (covdir if status == "pass" else logdir) / f"{name}.dat"
+            data.unlink(missing_ok=True)
+            command += f" +verilator+coverage+file+{data}"
         start = time.time()
         try:
             result = subprocess.run(command, shell=True, stdout=subprocess.PIPE,
@@ -82,17 +81,24 @@ def main():
             output, code = output + "\nwall-clock time-out\n", 124
         (logdir / f"{name}.log").write_text(output)
         lines = [l for l in output.splitlines() if l.strip()]
-        ok = code == 0 and bool(lines) and lines[-1].strip() == "TEST PASSED"
-        tail = "" if ok else f"  ({lines[-1].strip() if lines else 'no output'})"
-        if ok and args.coverage and not (covdir / f"{name}.dat").is_file():
-            ok, tail = False, "  (no coverage data written)"
-        return name, status, ok, time.time() - start, tail
+        last = lines[-1].strip() if lines else "no output"
+        ok = code == 0 and last == "TEST PASSED"
+        # A known issue must still end in its own verdict. A crash, a time-out or a run
+        # without a verdict fails like any other test.
+        judged = ok or last.startswith("TEST FAILED")
+        tail = "" if ok else f"  ({last})"
+        if ok and covered and status == "pass" and not data.is_file():
+            ok, judged, tail = False, False, "  (no coverage data written)"
+        return name, status, ok, judged, time.time() - start, tail
 
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, status, ok, seconds, tail in pool.map(run, tests):
+        # Tests start in list order, so the longest come first there.
+        futures = [pool.submit(run, test) for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, status, ok, judged, seconds, tail = future.result()
             verdict = "PASS" if ok else "FAIL"
-            if status == "known":
+            if status == "known" and judged:
                 verdict = "KNOWN-PASS" if ok else "KNOWN"
                 known += 1
             elif ok:

@@ -125,22 +125,29 @@ coverage-run:
 		--exclusions dv/coverage/exclusions.txt --min 90 --build $(BUILD) --tests $(COV_DIR)/data
 
 # FORMAL, small build
-FORMAL_RUNS := tvr_phase_interlock:free tvr_phase_interlock:spec tvr_fault_off:prove \
-	tvr_fault_off:cover tvr_regs_commit:prove tvr_regs_commit:cover \
-	tvr_one_pulse:trail tvr_one_pulse:dual tvr_one_pulse:cover
+# longest first
+FORMAL_RUNS := tvr_one_pulse:cover tvr_one_pulse:trail tvr_one_pulse:dual \
+	tvr_phase_interlock:spec tvr_phase_interlock:free tvr_fault_off:prove \
+	tvr_fault_off:cover tvr_regs_commit:prove tvr_regs_commit:cover
 FORMAL_DIR ?= build/small/formal
+
+FORMAL_JOBS ?= 4
+FORMAL_TIMEOUT ?= 1800
 
 .PHONY: formal
 formal:
 	mkdir -p $(FORMAL_DIR)
-	@set -e; for run in $(FORMAL_RUNS); do \
-	  job=$${run%%:*}; task=$${run##*:}; start=$$(date +%s); \
-	  echo "sby $$job $$task"; \
-	  sby -f -d $(FORMAL_DIR)/$$job-$$task dv/formal/$$job.sby $$task > $(FORMAL_DIR)/$$job-$$task.log 2>&1 || \
-	    { tail -20 $(FORMAL_DIR)/$$job-$$task.log; exit 1; }; \
-	  grep -q "DONE (PASS" $(FORMAL_DIR)/$$job-$$task.log || { tail -20 $(FORMAL_DIR)/$$job-$$task.log; exit 1; }; \
-	  echo "  passed in $$(( $$(date +%s) - start )) s"; \
-	done
+	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(addprefix formal-,$(subst :,.,$(FORMAL_RUNS)))
+
+# One sby task, formal-JOB.TASK. A task that ends without a pass, or runs past the time-out,
+# fails.
+formal-%:
+	@run=$*; job=$${run%.*}; task=$${run##*.}; log=$(FORMAL_DIR)/$$job-$$task.log; \
+	start=$$(date +%s); \
+	timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$job-$$task dv/formal/$$job.sby $$task \
+	  > $$log 2>&1 && grep -q "DONE (PASS" $$log || \
+	  { status=$$?; tail -20 $$log; echo "sby $$job $$task FAILED (status $$status)"; exit 1; }; \
+	echo "sby $$job $$task passed in $$(( $$(date +%s) - start )) s"
 
 # SYNTHESIS AND SLOW-CORNER TIMING, outside the repository
 SYN_DIR ?= /tmp/tvr-syn-$(BUILD)

@@ -44,16 +44,70 @@ TB_top := dv/tb/tb.f tvr_tb_top
 TB_dpwm := dv/unit/dpwm/tb.f tb_dpwm
 TBS := top dpwm
 
-.PHONY: all check lint elab test tbs $(addprefix tb-,$(TBS)) clean
+.PHONY: all lint elab test tbs $(addprefix tb-,$(TBS)) clean
 
 all: check
 
-# Everything CI runs. Only the mutation rows of units with their own testbench run here,
-# because every other row rebuilds the top testbench. make mutants runs them all.
+# CONTINUOUS INTEGRATION
+# make check runs every CI step, each with its output in $(CHECK_LOGS). The large build's
+# steps, the small build's steps and the proofs run side by side. The small build's tests run
+# once, on the coverage testbench, and are judged there as make test judges them. The mutation
+# check follows the small build's testbenches, so no more than two builds share the memory.
+# The proofs run at a lower priority, because the builds and the mutation check set the time.
+CHECK_DIR ?= build
+CHECK_LOGS := $(CHECK_DIR)/check
+CHECK_TEST_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
+STEP_TIMEOUT ?= 3600
+
+# $(call STEP,name,lines to show,command) prints the time of one step and the matching lines
+# of its log, or the end of the log when it fails
+STEP = @start=$$(date +%s); \
+	timeout $(STEP_TIMEOUT) $(3) > $(CHECK_LOGS)/$(1).log 2>&1; status=$$?; end=$$(date +%s); \
+	if [ $$status -eq 0 ]; then \
+	  echo "check: $(1) passed in $$((end - start)) s, $$((end - $${CHECK_START:-$$start})) s from the start"; \
+	  $(if $(2),grep -E '$(2)' $(CHECK_LOGS)/$(1).log | sed 's/^/  /';) \
+	else \
+	  echo "check: $(1) FAILED with status $$status in $$((end - start)) s, log in $(CHECK_LOGS)/$(1).log"; \
+	  tail -n 40 $(CHECK_LOGS)/$(1).log | sed 's/^/  /'; \
+	  exit 1; \
+	fi
+
+TEST_LINES := ^(FAIL|KNOWN)|known issues run|passed, [0-9]+ failed
+CHECK_STEPS := check-test-large check-coverage-small check-formal check-mutants
+
+.PHONY: check $(CHECK_STEPS) check-lint-large check-lint-small check-tbs-large check-tbs-small
 check:
-	$(MAKE) lint elab test BUILD=large
-	$(MAKE) lint elab test formal coverage BUILD=small
-	$(MAKE) mutants BUILD=small UNITS=comp,dpwm
+	@mkdir -p $(CHECK_LOGS)
+	@start=$$(date +%s); \
+	CHECK_START=$$start $(MAKE) --no-print-directory -j 6 $(CHECK_STEPS); status=$$?; \
+	echo "check: $$([ $$status -eq 0 ] && echo passed || echo FAILED) in $$(($$(date +%s) - start)) s"; \
+	exit $$status
+
+check-lint-large:
+	$(call STEP,lint-large,,$(MAKE) lint elab BUILD=large BDIR=$(CHECK_DIR)/large)
+
+check-lint-small:
+	$(call STEP,lint-small,,$(MAKE) lint elab BUILD=small BDIR=$(CHECK_DIR)/small)
+
+check-tbs-large: check-lint-large
+	$(call STEP,tbs-large,,$(MAKE) -j 1 tbs BUILD=large BDIR=$(CHECK_DIR)/large)
+
+check-tbs-small: check-lint-small
+	$(call STEP,tbs-small,,$(MAKE) tb-cov BUILD=small BDIR=$(CHECK_DIR)/small)
+
+check-test-large: check-tbs-large
+	$(call STEP,test-large,$(TEST_LINES),$(MAKE) test-run BUILD=large BDIR=$(CHECK_DIR)/large \
+		TEST_JOBS=$(CHECK_TEST_JOBS))
+
+check-coverage-small: check-tbs-small
+	$(call STEP,coverage-small,$(TEST_LINES)|^total |^cover points hit|^COVERAGE,$(MAKE) \
+		coverage-run BUILD=small BDIR=$(CHECK_DIR)/small TEST_JOBS=$(CHECK_TEST_JOBS))
+
+check-formal:
+	$(call STEP,formal,^sby ,nice $(MAKE) formal BUILD=small FORMAL_DIR=$(CHECK_DIR)/small/formal)
+
+check-mutants: check-tbs-small
+	$(call STEP,mutants,^mutants: ,$(MAKE) mutants BUILD=small BDIR=$(CHECK_DIR)/small)
 
 lint:
 	verilator --lint-only -Wall $(VDEFS) -f $(RTL_F) --top-module tvr_top

@@ -324,13 +324,11 @@ line is gone.
 The run
 ~~~~~~~
 
-``make mutants BUILD=small`` runs every row. ``UNITS`` and ``ONLY`` select rows
-by unit or id, so a unit's rows can join CI in the change where its own tests
-first pass. ``make check`` runs the rows of the compensator and the DPWM, whose
-tests have testbenches of their own. Every other row rebuilds the top
-testbench, which takes from about 1.5 minutes with ccache to 9 minutes when the
-fault changes the model's main header, so those rows run in ``make mutants``
-only.
+``make mutants BUILD=small`` runs every row, and ``make check`` runs it in
+full. ``UNITS`` and ``ONLY`` select rows by unit or id, for a shorter run while
+a unit's tests are brought up. In ``make check`` the mutation check starts once
+the small build's testbenches are built, so it shares the machine with at most
+one other testbench build.
 
 The target first builds the testbenches from an unchanged copy and runs every
 named test there. A test that fails without a fault leaves its rows not run.

@@ -64,23 +64,29 @@ make check                  # what CI runs: see below
 make lint BUILD=small       # Verilator -Wall, slang, Verible format check
 make elab                   # Yosys: no latch, loop, undriven or multiply driven net
 make test ONLY=comp_unit    # self-checking tests, ending in "N passed, M failed"
-make formal                 # SymbiYosys proofs on the small build
-make coverage BUILD=small   # line, branch and test-plan cover points over the passing tests
+make formal                 # SymbiYosys proofs on the small build, four at a time
+make coverage BUILD=small   # every test on a testbench with counters, then line, branch and
+                            # test-plan cover points over the passing tests
 make mutants                # every row of dv/mutants/mutants.tsv, each on a copy
 make synth                  # synthesis and slow-corner timing, outside the repository
 make pnr BUILD=small        # place and route unit by unit, outside the repository
 make gls BUILD=small        # the netlist of make synth in Icarus, from X
 ```
 
-`make check` runs lint, elab and test on both builds, formal and coverage on
-the small build, and the mutation rows of the compensator and the DPWM, which
-have testbenches of their own. The other mutation rows rebuild the top
-testbench once each, so they run in `make mutants` and not in every landing.
-`make pnr` and `make gls` are sign-off steps and run outside CI. The last
-`.ci/run` from a clean clone with an empty HOME took 31 minutes on 8 cores.
+`make check` runs lint and elab on both builds, the large build's tests,
+`make coverage BUILD=small`, which judges every test of the small build as
+`make test` does and counts coverage over the passing ones, `make formal` and
+every mutation row (`make mutants BUILD=small`). The steps of the two builds
+and the proofs run side by side, and the mutation check starts after the small
+build's testbenches, so no more than two testbench builds run at once. Each
+step prints its time and leaves its log in `build/check`. From the steps timed
+one at a time we estimate `make check` at about 15 minutes on an idle 8-core
+machine. The whole run has not been timed since its steps were put side by
+side. `make pnr` and `make gls` are sign-off steps and run outside CI.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
-known issue. A known issue runs but does not fail `make test`. On the last
+known issue. A known issue runs but does not fail `make test`, unless it
+crashes, times out or ends without a verdict. On the last
 integration run the large build gave 84 passed, 0 failed and no known issue and the small build
 82 passed, 0 failed and 1 known issue (`prot_tr_chatter`).
 
@@ -192,6 +198,7 @@ it. Where a line names a test, that test shows the issue.
   anti-windup, responder re-arm rule and dual-edge dither. `tvr_balance`, `tvr_phase_mgr`,
   `tvr_telemetry`, `tvr_adc_fe` and `tvr_dpwm_edge` have not
   finished the flow, and the DPWM has not been routed whole.
-- The top-level testbench is compiled without C++ optimization, because
-  Verilator inlines every test task into one process and an optimized build
-  takes over 20 minutes.
+- The test processes of the top-level testbench are compiled without C++
+  optimization, because Verilator inlines every test task into one function per
+  test family and an optimized build of those takes over 20 minutes. The RTL
+  and the models are compiled at -O2.

@@ -17,28 +17,98 @@ RTL_F := rtl/tvr.f
 RTL_SV := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_F))
 DV_SV := $(shell find dv -name '*.sv')
 
-# Verilator inlines every task a test process calls, so the testbench processes become very
-# large C++ functions that take tens of minutes to optimize. They are compiled without
-# optimization, which costs simulation speed but keeps a build to a few minutes.
-VERILATOR_SIM := verilator --binary --timing --assert -j 0 \
-	--x-initial unique --x-assign unique -Wno-fatal $(VDEFS) \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+NPROC := $(shell nproc)
+
+# Verilator inlines every task a test process calls, so each test family becomes one C++
+# function of several megabytes. gcc needs minutes for such a file even without optimization,
+# so files over 4 MiB are compiled at -O0 and the rest, which hold the RTL and the models, at
+# -O2. The large files are started first, and the precompiled header is left out, because
+# one header cannot serve both levels.
+VERILATOR_SIM := verilator --cc --exe --main --timing --assert \
+	--x-initial unique --x-assign unique -Wno-fatal $(VDEFS)
+HEAVY_CPP := 4M
+BUILD_JOBS ?= $(NPROC)
+
+# $(call BUILD_TB,testbench,folder,options) builds folder/testbench/sim
+BUILD_TB = mkdir -p $(2)/$(1)/obj && \
+	{ $(VERILATOR_SIM) $(3) -f $(word 1,$(TB_$(1))) --top-module $(word 2,$(TB_$(1))) \
+	    -Mdir $(2)/$(1)/obj -o ../sim && \
+	  heavy="$$(find $(2)/$(1)/obj -maxdepth 1 -name '*.cpp' -size +$(HEAVY_CPP) -printf '%f ' | \
+	    sed 's/\.cpp /.o /g')" && \
+	  $(MAKE) -C $(2)/$(1)/obj -f V$(word 2,$(TB_$(1))).mk -j $(BUILD_JOBS) HEAVY="$$heavy" \
+	    OPT_FAST='$$(if $$(filter $$(HEAVY),$$@),-O0,-O2)' OPT_SLOW=-O0 OPT_GLOBAL=-O2 \
+	    VK_PCH_I_FAST= $$heavy default; \
+	} > $(2)/$(1).build.log 2>&1 || { tail -40 $(2)/$(1).build.log; exit 1; }
 
 TB_top := dv/tb/tb.f tvr_tb_top
 TB_dpwm := dv/unit/dpwm/tb.f tb_dpwm
 TB_phase_mgr := dv/unit/phase_mgr/tb.f tb_phase_mgr
 TBS := top dpwm phase_mgr
 
-.PHONY: all check lint elab test tbs $(addprefix tb-,$(TBS)) clean
+.PHONY: all lint elab test tbs $(addprefix tb-,$(TBS)) clean
 
 all: check
 
-# Everything CI runs. Only the mutation rows of units with their own testbench run here,
-# because every other row rebuilds the top testbench. make mutants runs them all.
+# CONTINUOUS INTEGRATION
+# make check runs every CI step, each with its output in $(CHECK_LOGS). The large build's
+# steps, the small build's steps and the proofs run side by side. The small build's tests run
+# once, on the coverage testbench, and are judged there as make test judges them. The mutation
+# check follows the small build's testbenches, so no more than two builds share the memory.
+# The proofs run at a lower priority, because the builds and the mutation check set the time.
+CHECK_DIR ?= build
+CHECK_LOGS := $(CHECK_DIR)/check
+CHECK_TEST_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
+STEP_TIMEOUT ?= 3600
+
+# $(call STEP,name,lines to show,command) prints the time of one step and the matching lines
+# of its log, or the end of the log when it fails
+STEP = @start=$$(date +%s); \
+	timeout $(STEP_TIMEOUT) $(3) > $(CHECK_LOGS)/$(1).log 2>&1; status=$$?; end=$$(date +%s); \
+	if [ $$status -eq 0 ]; then \
+	  echo "check: $(1) passed in $$((end - start)) s, $$((end - $${CHECK_START:-$$start})) s from the start"; \
+	  $(if $(2),grep -E '$(2)' $(CHECK_LOGS)/$(1).log | sed 's/^/  /';) \
+	else \
+	  echo "check: $(1) FAILED with status $$status in $$((end - start)) s, log in $(CHECK_LOGS)/$(1).log"; \
+	  tail -n 40 $(CHECK_LOGS)/$(1).log | sed 's/^/  /'; \
+	  exit 1; \
+	fi
+
+TEST_LINES := ^(FAIL|KNOWN)|known issues run|passed, [0-9]+ failed
+CHECK_STEPS := check-test-large check-coverage-small check-formal check-mutants
+
+.PHONY: check $(CHECK_STEPS) check-lint-large check-lint-small check-tbs-large check-tbs-small
 check:
-	$(MAKE) lint elab test BUILD=large
-	$(MAKE) lint elab test formal coverage BUILD=small
-	$(MAKE) mutants BUILD=small UNITS=comp,dpwm
+	@mkdir -p $(CHECK_LOGS)
+	@start=$$(date +%s); \
+	CHECK_START=$$start $(MAKE) --no-print-directory -j 6 $(CHECK_STEPS); status=$$?; \
+	echo "check: $$([ $$status -eq 0 ] && echo passed || echo FAILED) in $$(($$(date +%s) - start)) s"; \
+	exit $$status
+
+check-lint-large:
+	$(call STEP,lint-large,,$(MAKE) lint elab BUILD=large BDIR=$(CHECK_DIR)/large)
+
+check-lint-small:
+	$(call STEP,lint-small,,$(MAKE) lint elab BUILD=small BDIR=$(CHECK_DIR)/small)
+
+check-tbs-large: check-lint-large
+	$(call STEP,tbs-large,,$(MAKE) -j 1 tbs BUILD=large BDIR=$(CHECK_DIR)/large)
+
+check-tbs-small: check-lint-small
+	$(call STEP,tbs-small,,$(MAKE) tb-cov BUILD=small BDIR=$(CHECK_DIR)/small)
+
+check-test-large: check-tbs-large
+	$(call STEP,test-large,$(TEST_LINES),$(MAKE) test-run BUILD=large BDIR=$(CHECK_DIR)/large \
+		TEST_JOBS=$(CHECK_TEST_JOBS))
+
+check-coverage-small: check-tbs-small
+	$(call STEP,coverage-small,$(TEST_LINES)|^total |^cover points hit|^COVERAGE,$(MAKE) \
+		coverage-run BUILD=small BDIR=$(CHECK_DIR)/small TEST_JOBS=$(CHECK_TEST_JOBS))
+
+check-formal:
+	$(call STEP,formal,^sby ,nice $(MAKE) formal BUILD=small FORMAL_DIR=$(CHECK_DIR)/small/formal)
+
+check-mutants: check-tbs-small
+	$(call STEP,mutants,^mutants: ,$(MAKE) mutants BUILD=small BDIR=$(CHECK_DIR)/small)
 
 lint:
 	verilator --lint-only -Wall $(VDEFS) -f $(RTL_F) --top-module tvr_top
@@ -52,15 +122,21 @@ tbs: $(addprefix tb-,$(TBS))
 
 define TB_RULE
 tb-$(1): | $(BDIR)
-	mkdir -p $$(BDIR)/$(1)/obj
-	$$(VERILATOR_SIM) -f $$(word 1,$$(TB_$(1))) --top-module $$(word 2,$$(TB_$(1))) \
-		-Mdir $$(BDIR)/$(1)/obj -o ../sim > $$(BDIR)/$(1).build.log 2>&1 || \
-		(tail -40 $$(BDIR)/$(1).build.log; exit 1)
+	$$(call BUILD_TB,$(1),$$(BDIR))
 endef
 $(foreach tb,$(TBS),$(eval $(call TB_RULE,$(tb))))
 
+TEST_JOBS ?= 4
+RUN_TESTS = python3 dv/run_tests.py --build $(BUILD) --bdir $(BDIR) --jobs $(TEST_JOBS) \
+	$(if $(ONLY),--only $(ONLY))
+
+# test-run takes the testbenches as they are
+.PHONY: test-run
 test: tbs
-	python3 dv/run_tests.py --build $(BUILD) --bdir $(BDIR) $(if $(ONLY),--only $(ONLY))
+	$(RUN_TESTS)
+
+test-run:
+	$(RUN_TESTS)
 
 # MUTATION CHECK, faults of dv/mutants/mutants.tsv under $(BDIR)/mutants
 # Every row's line goes into one schemata copy, whose testbenches are built once, and a
@@ -83,21 +159,26 @@ clean:
 	rm -rf build
 
 # COVERAGE
-# The top testbench is rebuilt with counters in its own folder. The unit tests are left
-# out: the DPWM testbench holds the unit under another hierarchy, so each of its branches
-# would be counted twice, and the compensator test builds its own model.
+# The top testbench is built with counters in its own folder, and every test of the build
+# runs there and is judged as make test judges it. The passing tests of status pass give the
+# data. The unit tests run without counters: the DPWM testbench holds the unit under another
+# hierarchy, so each of its branches would be counted twice, and the compensator test builds
+# its own model.
 COV_DIR ?= $(BDIR)/coverage
-COV_JOBS ?= 3
+COV_OPTIONS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
-.PHONY: coverage
-coverage:
-	mkdir -p $(COV_DIR)/top/obj
-	$(VERILATOR_SIM) --coverage-line --coverage-user dv/coverage/coverage.vlt \
-		-f $(word 1,$(TB_top)) --top-module $(word 2,$(TB_top)) -Mdir $(COV_DIR)/top/obj \
-		-o ../sim > $(COV_DIR)/top.build.log 2>&1 || (tail -40 $(COV_DIR)/top.build.log; exit 1)
-	rm -rf $(COV_DIR)/data $(COV_DIR)/annotate
-	python3 dv/run_tests.py --build $(BUILD) --bdir $(COV_DIR) --status pass \
-		--coverage $(COV_DIR)/data --jobs $(COV_JOBS)
+.PHONY: coverage tb-cov coverage-run
+coverage: tb-cov
+	$(MAKE) --no-print-directory coverage-run
+
+tb-cov:
+	$(call BUILD_TB,top,$(COV_DIR),$(COV_OPTIONS))
+	$(call BUILD_TB,dpwm,$(COV_DIR))
+
+coverage-run:
+	rm -rf $(COV_DIR)/data $(COV_DIR)/annotate $(COV_DIR)/merged.dat
+	python3 dv/run_tests.py --build $(BUILD) --bdir $(COV_DIR) --coverage $(COV_DIR)/data \
+		--jobs $(TEST_JOBS) $(if $(ONLY),--only $(ONLY))
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
 	verilator_coverage --annotate $(COV_DIR)/annotate --annotate-min 1 $(COV_DIR)/merged.dat \
 		> $(COV_DIR)/annotate.log
@@ -105,22 +186,29 @@ coverage:
 		--exclusions dv/coverage/exclusions.txt --min 90 --build $(BUILD) --tests $(COV_DIR)/data
 
 # FORMAL, small build
-FORMAL_RUNS := tvr_phase_interlock:free tvr_phase_interlock:spec tvr_fault_off:prove \
-	tvr_fault_off:cover tvr_regs_commit:prove tvr_regs_commit:cover \
-	tvr_one_pulse:trail tvr_one_pulse:dual tvr_one_pulse:cover
+# longest first
+FORMAL_RUNS := tvr_one_pulse:cover tvr_one_pulse:trail tvr_one_pulse:dual \
+	tvr_phase_interlock:spec tvr_phase_interlock:free tvr_fault_off:prove \
+	tvr_fault_off:cover tvr_regs_commit:prove tvr_regs_commit:cover
 FORMAL_DIR ?= build/small/formal
+
+FORMAL_JOBS ?= 4
+FORMAL_TIMEOUT ?= 1800
 
 .PHONY: formal
 formal:
 	mkdir -p $(FORMAL_DIR)
-	@set -e; for run in $(FORMAL_RUNS); do \
-	  job=$${run%%:*}; task=$${run##*:}; start=$$(date +%s); \
-	  echo "sby $$job $$task"; \
-	  sby -f -d $(FORMAL_DIR)/$$job-$$task dv/formal/$$job.sby $$task > $(FORMAL_DIR)/$$job-$$task.log 2>&1 || \
-	    { tail -20 $(FORMAL_DIR)/$$job-$$task.log; exit 1; }; \
-	  grep -q "DONE (PASS" $(FORMAL_DIR)/$$job-$$task.log || { tail -20 $(FORMAL_DIR)/$$job-$$task.log; exit 1; }; \
-	  echo "  passed in $$(( $$(date +%s) - start )) s"; \
-	done
+	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(addprefix formal-,$(subst :,.,$(FORMAL_RUNS)))
+
+# One sby task, formal-JOB.TASK. A task that ends without a pass, or runs past the time-out,
+# fails.
+formal-%:
+	@run=$*; job=$${run%.*}; task=$${run##*.}; log=$(FORMAL_DIR)/$$job-$$task.log; \
+	start=$$(date +%s); \
+	timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$job-$$task dv/formal/$$job.sby $$task \
+	  > $$log 2>&1 && grep -q "DONE (PASS" $$log || \
+	  { status=$$?; tail -20 $$log; echo "sby $$job $$task FAILED (status $$status)"; exit 1; }; \
+	echo "sby $$job $$task passed in $$(( $$(date +%s) - start )) s"
 
 # SYNTHESIS AND SLOW-CORNER TIMING, outside the repository
 SYN_DIR ?= /tmp/tvr-syn-$(BUILD)

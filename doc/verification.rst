@@ -328,8 +328,11 @@ line is gone.
 The run
 ~~~~~~~
 
-``make mutants BUILD=small`` runs every row, and ``make check`` calls it on
-the small build. ``UNITS`` and ``ONLY`` select rows by unit or id.
+``make mutants BUILD=small`` runs every row, and ``make check`` runs it in
+full. ``UNITS`` and ``ONLY`` select rows by unit or id, for a shorter run while
+a unit's tests are brought up. In ``make check`` the mutation check starts once
+the small build's testbenches are built, so it shares the machine with at most
+one other testbench build.
 
 The rows share one build. The target copies ``rtl/`` and ``dv/`` once and
 rewrites the line of every row so that a selection made at run time picks the

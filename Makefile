@@ -161,9 +161,9 @@ clean:
 # COVERAGE
 # The top testbench is built with counters in its own folder, and every test of the build
 # runs there and is judged as make test judges it. The passing tests of status pass give the
-# data. The unit tests run without counters: the DPWM testbench holds the unit under another
-# hierarchy, so each of its branches would be counted twice, and the compensator test builds
-# its own model.
+# data. The unit tests run without counters: the DPWM and phase manager testbenches hold
+# their units under another hierarchy, so each of their branches would be counted twice, and
+# the compensator test builds its own model.
 COV_DIR ?= $(BDIR)/coverage
 COV_OPTIONS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 
@@ -174,6 +174,7 @@ coverage: tb-cov
 tb-cov:
 	$(call BUILD_TB,top,$(COV_DIR),$(COV_OPTIONS))
 	$(call BUILD_TB,dpwm,$(COV_DIR))
+	$(call BUILD_TB,phase_mgr,$(COV_DIR))
 
 coverage-run:
 	rm -rf $(COV_DIR)/data $(COV_DIR)/annotate $(COV_DIR)/merged.dat

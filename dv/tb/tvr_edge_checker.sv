@@ -111,6 +111,7 @@ module tvr_edge_checker
     real t = p.t_cyc;
     ref_event_t e;
     real error;
+    real dither_slack;
     bit matched = 0;
 
     // interlock at the pins
@@ -224,9 +225,12 @@ module tvr_edge_checker
              real'(e.dead) / UNITS_PER_CYCLE
              ));
     end
+    // A dithered turn-off may land one tap past the bound on the ideal edge, and in dual-edge
+    // mode the turn-on one tap early.
     if (!p.level && p.hs) begin
+      dither_slack   = e.dithered ? (e.dual_edge ? 2.0 : 1.0) / tvr_tb_pkg::dl_tpc[k] : 0.0;
       last_hs_off[k] = t;
-      if (t - last_hs_on[k] > max_on[k] + scale_eps(k))
+      if (t - last_hs_on[k] > max_on[k] + scale_eps(k) + dither_slack)
         fail($sformatf(
              "phase %0d HS on for %.4f cycles up to %.4f, maximum %.4f",
              k,

@@ -604,13 +604,15 @@ task automatic rnd_config_write();
 endtask
 
 // PERIOD and PHASE_CNT writes keep clear of the table time before a commit point, because the
-// model does not time a commit that waits for the offset table.
+// model does not time a commit that waits for the offset table. The waits are on rising edges:
+// a transfer started at a falling edge right after a transfer with no idle cycle would run
+// before the master's idle drive and repeat the access phase without a setup.
 task automatic rnd_table_wr(input addr_t a, input int value);
   longint room;
   room = longint'(tvr_ref_pkg::TABLE_TIME) + 12;
   while (tvr_ref_pkg::ref_cycle >= 0 &&
          tvr_ref_pkg::model.next_commit() - tvr_ref_pkg::ref_cycle < room)
-    @(negedge clk);
+    @(posedge clk);
   u_apb.gap = 0;
   rnd_apb_busy = 1;
   begin
@@ -680,7 +682,7 @@ endtask
 // write is not given.
 task automatic rnd_hold_wr(input logic [31:0] value);
   while (tvr_ref_pkg::ref_cycle >= 0 && tvr_ref_pkg::model.next_commit() - tvr_ref_pkg::ref_cycle < 8)
-    @(negedge clk);
+    @(posedge clk);
   rnd_wr(ADDR_CTRL, value);
 endtask
 

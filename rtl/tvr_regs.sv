@@ -138,8 +138,6 @@ module tvr_regs
   logic      [NUM_PHASES-1:0][  IADC_W-1:0]             ioffset_r;
   logic      [NUM_PHASES-1:0][ IGAIN_W-1:0]             igain_r;
   prot_cfg_t                                            prot_cfg_r;
-  logic                                                 fault_clr_latch_r;
-  logic                                                 fault_clr_log_r;
   tr_cfg_t                                              tr_cfg_r;
   tel_cfg_t                                             tel_cfg_r;
   logic      [          15:0]                           energy_hi_r;
@@ -530,8 +528,6 @@ module tvr_regs
       prot_cfg_r.hiccup_time <= HICCUP_CFG_RESET[15:0];
       prot_cfg_r.retry_max   <= HICCUP_CFG_RESET[HICCUP_RETRY_LSB+:8];
       prot_cfg_r.pg_win      <= PG_WIN_RESET[6:0];
-      fault_clr_latch_r      <= 1'b0;
-      fault_clr_log_r        <= 1'b0;
     end else begin
       if (wr_sel[REG_PROT_EN]) begin
         prot_cfg_r.ovp_en  <= i_pwdata[PROT_OVP];
@@ -561,14 +557,14 @@ module tvr_regs
         prot_cfg_r.retry_max   <= i_pwdata[HICCUP_RETRY_LSB+:8];
       end
       if (wr_sel[REG_PG_WIN]) prot_cfg_r.pg_win <= i_pwdata[6:0];
-      fault_clr_latch_r <= wr_sel[REG_FAULT_CLR] && i_pwdata[FAULT_CLR_LATCH];
-      fault_clr_log_r   <= wr_sel[REG_FAULT_CLR] && i_pwdata[FAULT_CLR_LOG];
     end
   end
 
   assign o_prot_cfg        = prot_cfg_r;
-  assign o_fault_clr_latch = fault_clr_latch_r;
-  assign o_fault_clr_log   = fault_clr_log_r;
+  // The clears leave in the cycle of the write, so the protection unit applies them at the
+  // edge that ends it, as every other write, and a read right after sees them.
+  assign o_fault_clr_latch = wr_sel[REG_FAULT_CLR] && i_pwdata[FAULT_CLR_LATCH];
+  assign o_fault_clr_log   = wr_sel[REG_FAULT_CLR] && i_pwdata[FAULT_CLR_LOG];
 
   // TRANSIENT RESPONDER
   always_ff @(posedge i_clk) begin

@@ -129,26 +129,49 @@ synth:
 # The controller is past what the flow routes in one piece, so every unit is taken as its
 # own top, and the DPWM as its time base and one of each per-phase module. ONLY=tvr_dpwm
 # routes the DPWM whole. Every unit starts from a clean folder, because the flow does not
-# rebuild when the configuration changes.
+# rebuild when the configuration changes. The machine is shared, so the flow runs on
+# PNR_THREADS threads.
 PNR_DIR ?= /tmp/tvr-pnr-$(BUILD)
+PNR_THREADS ?= 2
 PNR_UNITS := tvr_sync tvr_dl_cal tvr_transient tvr_balance tvr_phase_mgr tvr_setpoint \
 	tvr_protect tvr_telemetry tvr_adc_fe tvr_comp tvr_regs tvr_dpwm_timebase tvr_dpwm_phase \
 	tvr_dpwm_edge
 comma := ,
 PNR_RUN := $(if $(ONLY),$(subst $(comma), ,$(ONLY)),$(PNR_UNITS))
 
-.PHONY: pnr
-pnr:
+# Port budgets of every unit, from the controller synthesized with each module kept whole
+BUDGET_DIR := $(PNR_DIR)/budgets
+BUDGETS := $(BUDGET_DIR)/unit_budgets.tcl
+
+$(BUDGETS): $(RTL_F) $(RTL_SV) syn/config.mk syn/tvr.sdc syn/unit_budgets.tcl
+	rm -rf $(BUDGET_DIR)
+	mkdir -p $(BUDGET_DIR)
+	$(MAKE) -C $(BUDGET_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		REPO=$(CURDIR) BUILD=$(BUILD) WORK_HOME=$(BUDGET_DIR) NUM_CORES=$(PNR_THREADS) \
+		SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth > $(BUDGET_DIR)/synth.log 2>&1 || \
+		{ tail -n 20 $(BUDGET_DIR)/synth.log; exit 1; }
+	cd $(BUDGET_DIR) && RESULTS_DIR=$(BUDGET_DIR)/results/asap7/tvr_$(BUILD)/base \
+		UNITS="$(PNR_UNITS) tvr_dpwm" BUDGETS=$@.new \
+		sta -no_splash -exit $(CURDIR)/syn/unit_budgets.tcl > $(BUDGET_DIR)/sta.log 2>&1 || \
+		{ tail -n 20 $(BUDGET_DIR)/sta.log; exit 1; }
+	mv $@.new $@
+
+.PHONY: pnr budgets
+budgets: $(BUDGETS)
+
+pnr: $(BUDGETS)
 	@for unit in $(PNR_RUN); do \
 	  work=$(PNR_DIR)/$$unit; start=$$(date +%s); \
 	  echo "pnr $$unit"; \
 	  rm -rf $$work; mkdir -p $$work; \
 	  $(MAKE) -C $$work -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	    REPO=$(CURDIR) BUILD=$(BUILD) UNIT=$$unit WORK_HOME=$$work \
+	    REPO=$(CURDIR) BUILD=$(BUILD) UNIT=$$unit WORK_HOME=$$work NUM_CORES=$(PNR_THREADS) \
+	    PORT_BUDGETS=$(BUDGETS) \
 	    $$work/logs/asap7/tvr_$(BUILD)/base/6_report.log \
 	    $$work/results/asap7/tvr_$(BUILD)/base/6_final.sdc > $$work/flow.log 2>&1 && \
 	  (cd $$work && RESULTS_DIR=$$work/results/asap7/tvr_$(BUILD)/base FIGURES=$$work/figures.txt \
-	    openroad -no_init -exit $(CURDIR)/syn/pnr_sta.tcl > $$work/sta.log 2>&1) || \
+	    openroad -no_init -threads $(PNR_THREADS) -exit $(CURDIR)/syn/pnr_sta.tcl \
+	    > $$work/sta.log 2>&1) || \
 	    tail -n 5 $$work/flow.log $$work/sta.log; \
 	  echo "  done in $$(( $$(date +%s) - start )) s"; \
 	done

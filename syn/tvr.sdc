@@ -1,7 +1,8 @@
 # 425 MHz controller clock, picoseconds
 set clk_period 2353
+set clock_uncertainty 50
 create_clock -name clk -period $clk_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
 # The same constraints serve the whole controller and every unit built as its own top. The
 # flow names the top in DESIGN_NAME, and the synthesis timing script links tvr_top.
@@ -18,13 +19,42 @@ if {[dict exists $async_patterns $design]} {
 }
 set data_inputs [delete_from_list [all_inputs] [concat [get_ports i_clk] $async_inputs]]
 
-# Board-level budgets: inputs arrive late in the cycle, outputs are captured early. A unit
-# built alone gets the same budgets at its own ports. Several units pass a signal from an
-# input port to an output port through logic, which keeps a fifth of the period.
+# Board-level budgets: inputs arrive late in the cycle, outputs are captured early
 set_input_delay -max [expr {0.40 * $clk_period}] -clock clk $data_inputs
 set_input_delay -min 50 -clock clk $data_inputs
 set_output_delay -max [expr {0.40 * $clk_period}] -clock clk [all_outputs]
 set_output_delay -min -50 -clock clk [all_outputs]
+
+# UNIT PORT BUDGETS
+# A unit built as its own top takes the maximum delays of its ports from the whole block,
+# written by syn/unit_budgets.tcl. The minimum delays stay those of the board.
+if {$design ne "tvr_top"} {
+  if {![info exists ::env(PORT_BUDGETS)] || ![file exists $::env(PORT_BUDGETS)]} {
+    error "no port budgets for $design: set PORT_BUDGETS to the file of syn/unit_budgets.tcl"
+  }
+  source $::env(PORT_BUDGETS)
+  if {![dict exists $unit_input_max $design] || ![dict exists $unit_output_max $design]} {
+    error "no port budgets for $design in $::env(PORT_BUDGETS)"
+  }
+  set budgeted_inputs [dict get $unit_input_max $design]
+  set budgeted_outputs [dict get $unit_output_max $design]
+  foreach port [concat $data_inputs $async_inputs] {
+    if {![dict exists $budgeted_inputs [get_full_name $port]]} {
+      error "no budget for input [get_full_name $port] of $design"
+    }
+  }
+  foreach port [all_outputs] {
+    if {![dict exists $budgeted_outputs [get_full_name $port]]} {
+      error "no budget for output [get_full_name $port] of $design"
+    }
+  }
+  foreach port $data_inputs {
+    set_input_delay -max [dict get $budgeted_inputs [get_full_name $port]] -clock clk $port
+  }
+  foreach port [all_outputs] {
+    set_output_delay -max [dict get $budgeted_outputs [get_full_name $port]] -clock clk $port
+  }
+}
 
 # The comparators switch at any time and are sampled only by the two-flop synchronizer,
 # so their delays are placeholders and no path from them is timed.

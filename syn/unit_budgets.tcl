@@ -1,0 +1,213 @@
+# Maximum input and output delays of every unit port, from the controller synthesized with
+# every module kept whole. Each unit boundary pin splits the slack of the worst path through
+# it in two halves, one for each side. With A the latest arrival and R the earliest required
+# time at the pin, the side ahead of the pin may use the cycle up to (A + R) / 2 and the side
+# after it starts there. Both halves then add up to no more than the period, and each unit
+# keeps half of the margin the whole block has at that pin.
+#
+# The synthesized block has ideal clocks, but each unit is routed with its own clock tree. A
+# path leaving a unit then starts late by that tree's insertion delay, and a path entering
+# one is captured late by about as much, so every boundary is moved later by
+# clock_insertion.
+set clock_insertion 50
+set results_dir $::env(RESULTS_DIR)
+set units $::env(UNITS)
+set budgets $::env(BUDGETS)
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# SLOW CORNER LIBRARIES
+foreach lib {
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+} {
+  read_liberty $lib_dir/$lib
+}
+
+read_verilog $results_dir/1_2_yosys.v
+link_design tvr_top
+read_sdc [file dirname [file normalize [info script]]]/tvr.sdc
+
+# The reset is one unbuffered net into every flop before placement, so its arrival means
+# nothing here. Reset ports of the units keep the board-level budget of i_rst_n below.
+set_false_path -from [get_ports i_rst_n]
+
+# PIN TIMES
+# Reading a pin's arrival before any search has run crashes this version of the timer, so
+# the whole block is searched first.
+puts [format "block setup WNS %.1f ps, TNS %.1f ps" [worst_slack -max] \
+        [total_negative_slack -max]]
+
+proc finite {value} {
+  return [expr {![string match *INF* $value]}]
+}
+
+# Latest arrival at a set of leaf pins, or none
+proc latest_arrival {pins} {
+  set latest {}
+  foreach pin $pins {
+    foreach edge {rise fall} {
+      set arrival [get_property $pin arrival_max_$edge]
+      if {[finite $arrival] && ($latest eq {} || $arrival > $latest)} {
+        set latest $arrival
+      }
+    }
+  }
+  return $latest
+}
+
+# Earliest required time at a set of leaf pins, or none
+proc earliest_required {pins} {
+  set earliest {}
+  foreach pin $pins {
+    foreach edge {rise fall} {
+      set arrival [get_property $pin arrival_max_$edge]
+      set slack [get_property $pin slack_max_$edge]
+      if {[finite $arrival] && [finite $slack]} {
+        set required [expr {$arrival + $slack}]
+        if {$earliest eq {} || $required < $earliest} {
+          set earliest $required
+        }
+      }
+    }
+  }
+  return $earliest
+}
+
+# UNIT INSTANCES
+# Synthesis names each module after its instance, so the unit is the name up to the first $.
+set instances {}
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    set module [lindex [split [get_property $cell ref_name] "$"] 0]
+    if {$module in $units} {
+      dict lappend instances $module $cell
+    }
+  }
+}
+foreach unit $units {
+  if {![dict exists $instances $unit]} {
+    error "no instance of $unit in the synthesized controller"
+  }
+}
+
+# BUDGETS
+# A port on the same net as a controller port keeps that port's board-level budget, and so
+# does a port with no timed path through it in the whole block.
+set period [get_property [get_clocks clk] period]
+set external_default [expr {0.40 * $period}]
+set input_max [dict create]
+set output_max [dict create]
+set summary [dict create]
+
+foreach unit $units {
+  set unit_inputs [dict create]
+  set unit_outputs [dict create]
+  set board 0
+  set untimed 0
+  foreach cell [dict get $instances $unit] {
+    set prefix "[get_full_name $cell]/"
+    foreach pin [get_pins -of_objects $cell] {
+      set port [string range [get_full_name $pin] [string length $prefix] end]
+      set direction [get_property $pin direction]
+      if {$port eq "i_clk"} {
+        continue
+      }
+      set inside {}
+      set outside {}
+      set at_port 0
+      set net [get_nets -quiet -of_objects $pin]
+      if {$net eq {}} {
+        set connected {}
+      } else {
+        set connected [sta::net_connected_pins_sorted $net]
+      }
+      foreach other $connected {
+        if {[get_property $other is_port]} {
+          set at_port 1
+        } elseif {![get_property $other is_hierarchical]} {
+          if {[string first $prefix [get_full_name $other]] == 0} {
+            lappend inside $other
+          } else {
+            lappend outside $other
+          }
+        }
+      }
+
+      # Budget of this instance, none where the block times no path through the pin
+      set arrival [latest_arrival $inside]
+      if {$direction eq "input"} {
+        set required [earliest_required $inside]
+      } else {
+        set required [earliest_required $outside]
+      }
+      if {$at_port} {
+        set delay board
+      } elseif {$arrival eq {} || $required eq {}} {
+        set delay {}
+      } elseif {$direction eq "input"} {
+        set delay [expr {($arrival + $required) / 2.0 + $clock_insertion}]
+      } else {
+        set delay [expr {$period - $clock_uncertainty - ($arrival + $required) / 2.0 \
+                           - $clock_insertion}]
+      }
+
+      # A module built more than once takes the largest budget of its instances
+      if {$direction eq "input"} {
+        set table unit_inputs
+      } else {
+        set table unit_outputs
+      }
+      if {![dict exists [set $table] $port]} {
+        dict set $table $port $delay
+      } elseif {$delay eq "board"} {
+        dict set $table $port board
+      } elseif {$delay ne {}} {
+        set known [dict get [set $table] $port]
+        if {$known eq {} || ($known ne "board" && $delay > $known)} {
+          dict set $table $port $delay
+        }
+      }
+    }
+  }
+
+  foreach table {unit_inputs unit_outputs} {
+    dict for {port delay} [set $table] {
+      if {$delay eq "board"} {
+        dict set $table $port $external_default
+        incr board
+      } elseif {$delay eq {}} {
+        dict set $table $port $external_default
+        incr untimed
+      }
+    }
+  }
+  dict set input_max $unit $unit_inputs
+  dict set output_max $unit $unit_outputs
+  dict set summary $unit [list [dict size $unit_inputs] [dict size $unit_outputs] $board $untimed]
+}
+
+# OUTPUT
+set out [open $budgets w]
+foreach {name table} [list unit_input_max $input_max unit_output_max $output_max] {
+  puts $out "set $name \[dict create\]"
+  foreach unit $units {
+    foreach port [lsort -dictionary [dict keys [dict get $table $unit]]] {
+      puts $out [format "dict set %s %s {%s} %.1f" $name $unit $port \
+                   [dict get $table $unit $port]]
+    }
+  }
+}
+close $out
+
+puts [format "%-18s %7s %7s %7s %8s %9s %9s" unit inputs outputs board untimed \
+        "in max" "out max"]
+foreach unit $units {
+  lassign [dict get $summary $unit] inputs outputs board untimed
+  set in_worst [tcl::mathfunc::max 0 {*}[dict values [dict get $input_max $unit]]]
+  set out_worst [tcl::mathfunc::max 0 {*}[dict values [dict get $output_max $unit]]]
+  puts [format "%-18s %7d %7d %7d %8d %9.1f %9.1f" $unit $inputs $outputs $board $untimed \
+          $in_worst $out_worst]
+}

@@ -161,9 +161,12 @@ module tvr_comp
   logic                           clear_d_r;
   logic                           warm_start;  // partial sum of the start-up history
   logic                           start;
+  logic                           start_held;  // start without the bank restart
   logic                           restart;
-  logic                           bank_sel;
-  coef_bank_t                     bank;
+  coef_bank_t                     bank_cur;
+  coef_t                          next_a1;  // coefficients of the bank a start takes
+  coef_t                          next_b0;
+  coef_t                          head_b0;
   logic                           issue;
   op_e                            op_idx;
   op_e                            op_r;
@@ -203,9 +206,11 @@ module tvr_comp
   assign in_progress = wait_valid_r || head_valid_r || sum_valid_r;
   assign restart = !out_valid_r && !in_progress && !accept && (i_cfg.coef_sel != bank_r);
   assign warm_start = clear_d_r && !i_clear;
-  assign start = out_valid_r || restart || warm_start;
-  assign bank_sel = start ? i_cfg.coef_sel : bank_r;
-  assign bank = bank_sel ? i_bank1 : i_bank0;
+  assign start_held = out_valid_r || warm_start;
+  assign start = start_held || restart;
+  assign bank_cur = bank_r ? i_bank1 : i_bank0;
+  assign next_a1 = i_cfg.coef_sel ? i_bank1.a1 : i_bank0.a1;
+  assign next_b0 = i_cfg.coef_sel ? i_bank1.b0 : i_bank0.b0;
 
   // SAMPLE ENTRY
   // A waiting sample is used only while it can still meet DUTY_LAT_MAX after a full partial
@@ -217,7 +222,12 @@ module tvr_comp
   assign head_from_input = head_free && !wait_live && accept;
   assign drop_nxt = wait_valid_r && !head_from_wait && (accept || wait_stale);
   assign head_x_nxt = head_from_wait ? wait_x_r : i_err;
-  assign head_prod_nxt = B0_PROD_W'(bank.b0) * B0_PROD_W'(head_x_nxt);
+
+  // The head is loaded only when a sample is accepted or waiting, and a bank restart needs
+  // neither, so b0 is chosen without the restart. This keeps the hold input, which is logic
+  // of the error sample in the responder, out of the b0*x multiply.
+  assign head_b0 = start_held ? next_b0 : bank_cur.b0;
+  assign head_prod_nxt = B0_PROD_W'(head_b0) * B0_PROD_W'(head_x_nxt);
   assign sum_load = head_valid_r && psum_valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -464,54 +474,62 @@ module tvr_comp
   end
 
   // OPERAND SELECT
+  // A start always issues a1 times the low half of y1 from the next bank. It is selected
+  // last, so the bank restart, which depends on the hold input, drives only that select.
   always_comb begin
-    unique case (op_idx)
+    unique case (op_r)
       OP_A1_LO: begin
-        mul_coef = bank.a1;
+        mul_coef = bank_cur.a1;
         mul_operand = {1'b0, y1_r[HALF_W-1:0]};
         mul_term = TERM_A_LO;
       end
       OP_A1_HI: begin
-        mul_coef = bank.a1;
+        mul_coef = bank_cur.a1;
         mul_operand = {1'b0, y1_r[COMP_HIST_W-1:HALF_W]};
         mul_term = TERM_A_HI;
       end
       OP_A2_LO: begin
-        mul_coef = bank.a2;
+        mul_coef = bank_cur.a2;
         mul_operand = {1'b0, y2_r[HALF_W-1:0]};
         mul_term = TERM_A_LO;
       end
       OP_A2_HI: begin
-        mul_coef = bank.a2;
+        mul_coef = bank_cur.a2;
         mul_operand = {1'b0, y2_r[COMP_HIST_W-1:HALF_W]};
         mul_term = TERM_A_HI;
       end
       OP_A3_LO: begin
-        mul_coef = bank.a3;
+        mul_coef = bank_cur.a3;
         mul_operand = {1'b0, y3_r[HALF_W-1:0]};
         mul_term = TERM_A_LO;
       end
       OP_A3_HI: begin
-        mul_coef = bank.a3;
+        mul_coef = bank_cur.a3;
         mul_operand = {1'b0, y3_r[COMP_HIST_W-1:HALF_W]};
         mul_term = TERM_A_HI;
       end
       OP_B2: begin
-        mul_coef = bank.b2;
+        mul_coef = bank_cur.b2;
         mul_operand = x2_r;
         mul_term = TERM_B;
       end
       OP_B3: begin
-        mul_coef = bank.b3;
+        mul_coef = bank_cur.b3;
         mul_operand = x3_r;
         mul_term = TERM_B;
       end
       default: begin
-        mul_coef = bank.b1;
+        mul_coef = bank_cur.b1;
         mul_operand = x1_r;
         mul_term = TERM_B;
       end
     endcase
+
+    if (start) begin
+      mul_coef = next_a1;
+      mul_operand = {1'b0, y1_r[HALF_W-1:0]};
+      mul_term = TERM_A_LO;
+    end
   end
 
   // MULTIPLY STAGE

@@ -87,3 +87,8 @@ foreach corner {WC BC} {
   report_checks -corner $corner -path_delay max -group_path_count 3 -digits 1 >> $paths
   report_checks -corner $corner -path_delay min -group_path_count 3 -digits 1 >> $paths
 }
+
+# The port budgets assume an insertion delay of the unit's own clock tree
+sta::redirect_file_append_begin $paths
+report_clock_latency -digits 1
+sta::redirect_file_end

@@ -141,16 +141,19 @@ PNR_RUN := $(if $(ONLY),$(subst $(comma), ,$(ONLY)),$(PNR_UNITS))
 
 # Port budgets of every unit, from the controller synthesized with each module kept whole
 BUDGET_DIR := $(PNR_DIR)/budgets
+BUDGET_NETLIST := $(BUDGET_DIR)/results/asap7/tvr_$(BUILD)/base/1_2_yosys.v
 BUDGETS := $(BUDGET_DIR)/unit_budgets.tcl
 
-$(BUDGETS): $(RTL_F) $(RTL_SV) syn/config.mk syn/tvr.sdc syn/unit_budgets.tcl
+$(BUDGET_NETLIST): $(RTL_F) $(RTL_SV) syn/config.mk
 	rm -rf $(BUDGET_DIR)
 	mkdir -p $(BUDGET_DIR)
 	$(MAKE) -C $(BUDGET_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		REPO=$(CURDIR) BUILD=$(BUILD) WORK_HOME=$(BUDGET_DIR) NUM_CORES=$(PNR_THREADS) \
 		SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth > $(BUDGET_DIR)/synth.log 2>&1 || \
 		{ tail -n 20 $(BUDGET_DIR)/synth.log; exit 1; }
-	cd $(BUDGET_DIR) && RESULTS_DIR=$(BUDGET_DIR)/results/asap7/tvr_$(BUILD)/base \
+
+$(BUDGETS): $(BUDGET_NETLIST) syn/tvr.sdc syn/unit_budgets.tcl
+	cd $(BUDGET_DIR) && RESULTS_DIR=$(dir $(BUDGET_NETLIST)) \
 		UNITS="$(PNR_UNITS) tvr_dpwm" BUDGETS=$@.new \
 		sta -no_splash -exit $(CURDIR)/syn/unit_budgets.tcl > $(BUDGET_DIR)/sta.log 2>&1 || \
 		{ tail -n 20 $(BUDGET_DIR)/sta.log; exit 1; }

@@ -94,8 +94,9 @@ foreach unit $units {
 }
 
 # BUDGETS
-# A port on the same net as a controller port keeps that port's board-level budget, and so
-# does a port with no timed path through it in the whole block.
+# A port driven by a controller input keeps that input's board-level budget, and so does a
+# port with no timed path through it in the whole block. A controller output on the net is
+# one more load, with its board-level budget.
 set period [get_property [get_clocks clk] period]
 set external_default [expr {0.40 * $period}]
 set input_max [dict create]
@@ -126,7 +127,11 @@ foreach unit $units {
       }
       foreach other $connected {
         if {[get_property $other is_port]} {
-          set at_port 1
+          if {[get_property $other direction] eq "input"} {
+            set at_port 1
+          } else {
+            lappend outside $other
+          }
         } elseif {![get_property $other is_hierarchical]} {
           if {[string first $prefix [get_full_name $other]] == 0} {
             lappend inside $other

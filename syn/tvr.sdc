@@ -26,33 +26,37 @@ set_output_delay -max [expr {0.40 * $clk_period}] -clock clk [all_outputs]
 set_output_delay -min -50 -clock clk [all_outputs]
 
 # UNIT PORT BUDGETS
-# A unit built as its own top takes the maximum delays of its ports from the whole block,
-# written by syn/unit_budgets.tcl. The minimum delays stay those of the board.
+# A unit built as its own top takes the delays of its ports from the whole block, written by
+# syn/unit_budgets.tcl.
 if {$design ne "tvr_top"} {
   if {![info exists ::env(PORT_BUDGETS)] || ![file exists $::env(PORT_BUDGETS)]} {
     error "no port budgets for $design: set PORT_BUDGETS to the file of syn/unit_budgets.tcl"
   }
   source $::env(PORT_BUDGETS)
-  if {![dict exists $unit_input_max $design] || ![dict exists $unit_output_max $design]} {
-    error "no port budgets for $design in $::env(PORT_BUDGETS)"
+  foreach table {unit_input_max unit_input_min unit_output_max unit_output_min} {
+    if {![dict exists [set $table] $design]} {
+      error "no port budgets for $design in $::env(PORT_BUDGETS)"
+    }
   }
-  set budgeted_inputs [dict get $unit_input_max $design]
-  set budgeted_outputs [dict get $unit_output_max $design]
   foreach port [concat $data_inputs $async_inputs] {
-    if {![dict exists $budgeted_inputs [get_full_name $port]]} {
+    if {![dict exists $unit_input_max $design [get_full_name $port]]} {
       error "no budget for input [get_full_name $port] of $design"
     }
   }
   foreach port [all_outputs] {
-    if {![dict exists $budgeted_outputs [get_full_name $port]]} {
+    if {![dict exists $unit_output_max $design [get_full_name $port]]} {
       error "no budget for output [get_full_name $port] of $design"
     }
   }
   foreach port $data_inputs {
-    set_input_delay -max [dict get $budgeted_inputs [get_full_name $port]] -clock clk $port
+    set name [get_full_name $port]
+    set_input_delay -max [dict get $unit_input_max $design $name] -clock clk $port
+    set_input_delay -min [dict get $unit_input_min $design $name] -clock clk $port
   }
   foreach port [all_outputs] {
-    set_output_delay -max [dict get $budgeted_outputs [get_full_name $port]] -clock clk $port
+    set name [get_full_name $port]
+    set_output_delay -max [dict get $unit_output_max $design $name] -clock clk $port
+    set_output_delay -min [dict get $unit_output_min $design $name] -clock clk $port
   }
 }
 

@@ -8,8 +8,11 @@
 # The synthesized block has ideal clocks, but each unit is routed with its own clock tree. A
 # path leaving a unit then starts late by that tree's insertion delay, and a path entering
 # one is captured late by about as much, so every boundary is moved later by
-# clock_insertion.
+# clock_insertion. The board's minimum delays move by the same amount, because the earliest
+# change at a unit port also comes from a flop behind such a tree.
 set clock_insertion 50
+set board_input_min 50
+set board_output_min -50
 set results_dir $::env(RESULTS_DIR)
 set units $::env(UNITS)
 set budgets $::env(BUDGETS)
@@ -100,7 +103,9 @@ foreach unit $units {
 set period [get_property [get_clocks clk] period]
 set external_default [expr {0.40 * $period}]
 set input_max [dict create]
+set input_min [dict create]
 set output_max [dict create]
+set output_min [dict create]
 set summary [dict create]
 
 foreach unit $units {
@@ -178,25 +183,37 @@ foreach unit $units {
     }
   }
 
-  foreach table {unit_inputs unit_outputs} {
-    dict for {port delay} [set $table] {
-      if {$delay eq "board"} {
-        dict set $table $port $external_default
-        incr board
-      } elseif {$delay eq {}} {
-        dict set $table $port $external_default
-        incr untimed
-      }
+  set unit_inputs_min [dict create]
+  set unit_outputs_min [dict create]
+  dict for {port delay} $unit_inputs {
+    dict set unit_inputs_min $port [expr {$board_input_min + $clock_insertion}]
+    if {$delay eq "board"} {
+      dict set unit_inputs $port $external_default
+      dict set unit_inputs_min $port $board_input_min
+      incr board
+    } elseif {$delay eq {}} {
+      dict set unit_inputs $port $external_default
+      incr untimed
+    }
+  }
+  dict for {port delay} $unit_outputs {
+    dict set unit_outputs_min $port [expr {$board_output_min - $clock_insertion}]
+    if {$delay eq {}} {
+      dict set unit_outputs $port $external_default
+      incr untimed
     }
   }
   dict set input_max $unit $unit_inputs
+  dict set input_min $unit $unit_inputs_min
   dict set output_max $unit $unit_outputs
+  dict set output_min $unit $unit_outputs_min
   dict set summary $unit [list [dict size $unit_inputs] [dict size $unit_outputs] $board $untimed]
 }
 
 # OUTPUT
 set out [open $budgets w]
-foreach {name table} [list unit_input_max $input_max unit_output_max $output_max] {
+foreach {name table} [list unit_input_max $input_max unit_input_min $input_min \
+                          unit_output_max $output_max unit_output_min $output_min] {
   puts $out "set $name \[dict create\]"
   foreach unit $units {
     foreach port [lsort -dictionary [dict keys [dict get $table $unit]]] {

@@ -505,8 +505,9 @@ Sign-off flow
 -------------
 
 A release also passes ``make pnr`` and ``make gls``. Neither runs in ``make
-check``. On a shared machine at two threads a unit took from 4 minutes
-(``tvr_sync``) to 36 minutes (``tvr_comp``), so ``make pnr`` takes hours.
+check``. On a shared machine at two threads a unit took from 7 minutes
+(``tvr_transient``) to 44 minutes (``tvr_comp``), and the whole-block synthesis
+for the port budgets about 7 minutes, so ``make pnr`` takes hours.
 
 Place and route
 ~~~~~~~~~~~~~~~
@@ -516,7 +517,7 @@ floorplan, placement, clock-tree synthesis, global and detailed routing and the
 final report. Both builds are past 40,000 cells, so we build the controller unit
 by unit, each unit synthesized, placed and routed as its own top from one
 configuration (``syn/config.mk``, with the unit in ``UNIT``) and one constraint
-file (``syn/tvr.sdc``). The units are:
+file (``syn/tvr.sdc``), with the port budgets described below. The units are:
 
 - ``tvr_regs``, ``tvr_setpoint``, ``tvr_adc_fe``, ``tvr_comp``,
   ``tvr_transient``, ``tvr_protect``, ``tvr_balance``, ``tvr_phase_mgr``,
@@ -525,53 +526,89 @@ file (``syn/tvr.sdc``). The units are:
   module, ``tvr_dpwm_edge`` (with its two pulse engines) and
   ``tvr_dpwm_phase``. ``make pnr ONLY=tvr_dpwm`` routes the DPWM whole.
 
-The constraints are those of the whole block. The clock is 425 MHz on ``i_clk``
-with 50 ps of uncertainty. Every other input has a maximum input delay of 40% of
-the period and a minimum of 50 ps, and every output a maximum output delay of
-40% and a minimum of -50 ps, with a ``BUFx2`` driver and a 2 fF load. The
-comparator flags (``i_ocp_flag`` at the top, ``i_d`` of ``tvr_sync``) have
-zero delays and a false path, because they are asynchronous and only the
-two-flop synchronizer samples them. There is no other exception. The flow
-repairs setup and hold with 20 ps of margin, because it repairs on estimated
-wires and the extracted ones differ by a few picoseconds.
+The clock is 425 MHz on ``i_clk`` with 50 ps of uncertainty. The controller's
+own ports have the board-level budgets: a maximum input delay of 40% of the
+period and a minimum of 50 ps, a maximum output delay of 40% and a minimum of
+-50 ps, with a ``BUFx2`` driver and a 2 fF load. The comparator flags
+(``i_ocp_flag`` at the top, ``i_d`` of ``tvr_sync``) have zero delays and a
+false path, because they are asynchronous and only the two-flop synchronizer
+samples them. There is no other exception. The flow repairs setup with 20 ps
+and hold with 5 ps of margin, because it repairs on estimated wires and the
+extracted ones differ by a few picoseconds.
 
-After each unit, ``syn/pnr_sta.tcl`` reads the final database with the
-extracted parasitics and the slow (SS, 0.63 V, 100 C) and fast (FF, 0.77 V,
-25 C) libraries, and ``syn/pnr_check.py`` prints one line per unit. A unit
-passes when:
+Unit port budgets
+^^^^^^^^^^^^^^^^^
 
-- every signal net with two or more pins has routing;
-- the detailed router's last iteration reports no violation, and its report
-  lists the same number;
-- setup and hold slack are not negative at either corner.
+A unit port takes its maximum delay from the timing of the whole block. Before
+the first unit, ``make pnr`` synthesizes the controller with every module kept
+whole (``SYNTH_HIERARCHICAL``, in ``budgets`` under ``PNR_DIR``), and
+``syn/unit_budgets.tcl`` reads that netlist with the slow-corner libraries. At
+each unit pin it takes the latest arrival A and the earliest required time R
+of the paths through the pin, with T the period:
 
-A missing report, an unparsed line or a unit whose flow stopped counts as a
-failure, and the target fails if any unit fails. Each line also gives the
-register-to-register slack in parentheses, which does not depend on the port
-budgets.
+- an input gets a maximum delay of (A + R) / 2 + 50 ps;
+- an output gets a maximum delay of T - 50 ps - (A + R) / 2 - 50 ps, where the
+  first 50 ps is the clock uncertainty that the unit's own check applies again.
 
-The port budgets are those of the board, and they do not fit every unit
-boundary:
+The driving side of a pin must be done by the point where the receiving side
+starts, so a path cut by several unit boundaries still fits in one period, and
+each side keeps half of the slack the whole block has at that pin. A port
+driven straight from a flop in the next unit arrives early, and an output
+captured straight into a flop gets a small output delay, while a port with
+logic on the other side gets as much as that logic needs. The 50 ps added at
+each boundary stands for the unit's own clock tree. Each unit is routed with a
+tree of its own, so a launch behind a unit output and a capture behind a unit
+input are both late by about its insertion delay, and the path report of each
+unit gives the latency its tree reached.
 
-- A path from a flop in one unit to a flop in another is given 60% of the
-  period on each side, so the two halves can add up to more than one period.
-  Paths between units are timed whole only by ``make synth``, before placement
-  and at the slow corner.
-- A path that starts at a unit input and needs more than 60% of the period
-  fails, although at the top it starts at a flop early in the cycle. The worst
-  path of the block is of this kind. It runs from the error register of
-  ``tvr_adc_fe`` into the product register ``mul_prod_r`` of ``tvr_comp`` and
-  has 149.3 ps of slack in ``make synth BUILD=small``.
-- A unit output that is logic of a unit input keeps only a fifth of the
-  period. ``o_comp_hold`` of ``tvr_transient`` is such an output.
+Some ports keep the board-level budget: a unit input driven by a controller
+input (``i_rst_n`` among them), and a port with no timed path through it in
+the whole block, such as a bit tied to a constant or one that nothing reads. A
+controller output is one more load of the net that drives it, so the unit
+output behind it shares the board budget's slack with the wiring to the pin. A
+module built more than once (``tvr_dpwm_edge``, ``tvr_dpwm_phase``) takes the
+largest budget over its instances.
 
-Budgets taken from the timing of the whole block at each unit port would fix
-this, and are not built. The duty register and the on-time product in
-``tvr_dpwm`` itself are in none of the DPWM sub-units.
+The minimum delays are those of the board moved by the same 50 ps, so 100 ps at
+a unit input and -100 ps at a unit output, because the earliest change at a
+unit port also comes from a flop behind a clock tree. An input driven by a
+controller input keeps the board minimum of 50 ps. The reset is left out of the whole-block timing, as in ``make
+synth``, because it is one unbuffered net before placement. ``syn/tvr.sdc``
+stops with an error for a unit without a budget file or for a port without a
+budget. The budgets are rebuilt whenever the RTL or the constraint files are
+newer than they are.
 
-The last run of ``make pnr BUILD=small`` reached the units below. Slacks are in
-ps, with the register-to-register slack in parentheses, and cells include the
-buffers the flow adds.
+Built this way, the small build has a setup WNS of 281.3 ps at the slow corner
+before placement, against 242.2 ps for the flat netlist of ``make synth
+BUILD=small``. Its worst path runs from the error register of ``tvr_adc_fe``
+through the hold logic of ``tvr_transient`` into the product register
+``mul_prod_r`` of ``tvr_comp``.
+
+Compensator path
+^^^^^^^^^^^^^^^^
+
+With the first budgets the worst path of the kept-hierarchy netlist had 17.0 ps
+of slack. It ran from the error register of ``tvr_adc_fe`` through the hold
+logic of ``tvr_transient`` (``o_comp_hold``) and the sample accept and bank
+restart of ``tvr_comp`` into the bank select of both multiplies, and ended at
+``head_prod_r``. Split at two unit boundaries, that left each unit less than
+10 ps. A restart needs an idle compensator with no sample accepted or waiting,
+and the head is loaded only with such a sample, so the b0 of a head load never
+depends on the restart. ``tvr_comp`` now selects that b0 without the restart
+and muxes the start operands of the shared multiplier in last. Behaviour is
+unchanged (``comp_unit``, ``ref_latency``, ``ref_sample_replace``,
+``prot_load_step``, ``prot_coef_transient`` and ``main_reg_hold`` pass on the
+small build), and the path has 281.3 ps.
+
+Unit results
+^^^^^^^^^^^^
+
+The last run of ``make pnr BUILD=small``, on the present RTL, reached the units
+below. Slacks are in ps, with the register-to-register slack in parentheses,
+and cells include the buffers the flow adds. ``tvr_comp``, ``tvr_transient``
+and ``tvr_dpwm_phase`` ran with the board minimum delays of 50 ps and -50 ps at
+every port, before the minimums were moved by the insertion allowance, and the
+other units with the budgets above.
 
 .. list-table::
    :header-rows: 1
@@ -585,96 +622,53 @@ buffers the flow adds.
      - BC setup
      - BC hold
      - Result
-   * - ``tvr_sync``
-     - 51
-     - 6.3
-     - 1087.1 (2105.3)
-     - 65.1 (100.0)
-     - 1229.0 (2210.9)
-     - 22.6 (22.6)
-     - pass
-   * - ``tvr_dl_cal``
-     - 638
-     - 82.3
-     - 1009.1 (1742.6)
-     - 15.0 (62.7)
-     - 1184.9 (2019.8)
-     - 5.4 (5.4)
-     - pass
-   * - ``tvr_dpwm_timebase``
-     - 946
-     - 141.8
-     - 914.4 (1613.3)
-     - 15.4 (57.4)
-     - 1151.9 (1970.2)
-     - 5.3 (5.3)
-     - pass
-   * - ``tvr_dpwm_phase``
-     - 3,011
-     - 380.9
-     - 448.8 (1115.7)
-     - 21.9 (59.9)
-     - 931.3 (1729.3)
-     - 3.7 (3.7)
+   * - ``tvr_comp``
+     - 9,440
+     - 1174.0
+     - 60.8 (445.9)
+     - 58.1 (59.9)
+     - 790.2 (1408.4)
+     - 4.8 (4.8)
      - pass
    * - ``tvr_transient``
-     - 814
-     - 87.3
-     - -165.0 (1424.5)
-     - 14.4 (61.9)
-     - 140.9 (1873.9)
-     - 5.0 (5.0)
+     - 627
+     - 71.0
+     - 4.0 (1512.4)
+     - 20.6 (79.2)
+     - 255.0 (1930.0)
+     - 3.9 (13.0)
+     - pass
+   * - ``tvr_dpwm_phase``
+     - 3,389
+     - 421.3
+     - 415.8 (1010.6)
+     - 31.6 (55.7)
+     - 639.9 (1696.3)
+     - 2.4 (2.4)
+     - pass
+   * - ``tvr_balance``
+     - 6,354
+     - 826.8
+     - 38.5 (687.7)
+     - 16.0 (58.5)
+     - 192.6 (1522.0)
+     - -6.0 (3.5)
      - fail
-   * - ``tvr_comp``
-     - 7,769
-     - 903.0
-     - -141.8 (434.7)
-     - 34.2 (59.5)
-     - 637.4 (1399.8)
-     - 4.8 (4.8)
-     - fail
-   * - ``tvr_regs``
-     - 10,046
-     - 1226.9
-     - 56.8 (1444.5)
-     - 71.8 (76.2)
-     - 245.7 (1902.1)
-     - 10.3 (10.3)
-     - pass
-   * - ``tvr_setpoint``
-     - 5,288
-     - 631.2
-     - 134.1 (844.7)
-     - 43.6 (56.3)
-     - 780.7 (1610.8)
-     - 4.3 (4.3)
-     - pass
-   * - ``tvr_protect``
-     - 2,839
-     - 336.9
-     - 457.7 (1238.7)
-     - 26.3 (60.9)
-     - 931.0 (1793.7)
-     - 4.7 (4.7)
-     - pass
 
-Every unit that ran has every net routed and no router violation. Both
-failures are port paths of the kind described above, with the
-register-to-register paths well inside the period:
+Every unit in the table has every net routed and no router violation. The
+insertion delay of the units' trees at the slow corner was 39 to 82 ps in
+``tvr_transient``, against the 50 ps allowed at each boundary.
 
-- ``tvr_transient``: ``i_err`` to ``o_comp_hold``, about a dozen gates
-  between the 40% input and output budgets;
-- ``tvr_comp``: ``i_err_valid`` to the product register ``mul_prod_r``. At
-  the top this input comes from a flop of ``tvr_adc_fe``.
+``tvr_balance`` fails hold at the fast corner by 6.0 ps on ``o_trim``. The
+output flop, an ``AND3`` and the output buffer reach the pin 144 ps after the
+clock edge, against the 100 ps output minimum plus 50 ps of uncertainty. The
+final report of the flow also counts 10 hold violations, so its hold repair,
+which works on estimated wires, left them open. ``tvr_dpwm_edge`` first stopped in clock-tree synthesis, when
+hold repair reached the flow's cap of buffers against the board minimum of
+50 ps at its inputs. With the moved minimums it needed 991 hold buffers.
 
-The rows come from two states of the RTL. ``tvr_regs``, ``tvr_setpoint`` and
-``tvr_protect`` ran on the present RTL. The other six ran before the present compensator
-anti-windup, the responder's re-arm rule and the dual-edge turn-on dither, so
-their figures are not those of the present ``tvr_comp``, ``tvr_transient`` and
-``tvr_dpwm_phase``. ``tvr_balance``, ``tvr_phase_mgr``, ``tvr_telemetry``,
-``tvr_adc_fe`` and ``tvr_dpwm_edge`` have not run to the end
-of the flow, and the DPWM has not been routed whole. ``tvr_sync`` ran with a
-hold repair margin of 20 ps, and the others with the present 5 ps.
+The other units have not been run on the present RTL and budgets. The DPWM has
+not been routed whole.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

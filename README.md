@@ -116,7 +116,7 @@ the requirements.
 | Mutation check, 30 drawn faults | every fault caught, at most two waived | 27 killed, M09 and M25 waived, M32 survived. The compensator and DPWM rows ran on the present RTL (`make mutants BUILD=small UNITS=comp,dpwm`), the others on the RTL of their last run; M02 and M05 left the table when their lines went, and M31 and M32 were drawn in their place | `make mutants BUILD=small` |
 | Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | 180,133 cells, setup WNS +250.9 ps, TNS 0 (worst path APB address to read data); cell target missed, see known issues | `make synth` |
 | Synthesis, small build | no negative slack | 85,972 cells, setup WNS +242.2 ps, TNS 0 (worst path APB address to read data) | `make synth BUILD=small` |
-| Place and route, unit by unit, small build | every net routed, no DRC, no negative slack at both corners | 9 of 14 units routed, each with every net routed and no router violation: 7 pass, `tvr_transient` (-165.0 ps) and `tvr_comp` (-141.8 ps) fail setup at the slow corner on port paths, 5 not finished (see known issues) | `make pnr BUILD=small` |
+| Place and route, unit by unit, small build | every net routed, no DRC, no negative slack at both corners | 4 of 14 units run on the present RTL with port budgets from the whole block, each with every net routed and no router violation: `tvr_comp`, `tvr_transient` and `tvr_dpwm_phase` pass, `tvr_balance` fails hold at the fast corner by 6.0 ps; 10 not run (see known issues) | `make pnr BUILD=small` |
 | Gate-level simulation of the small-build netlist | known outputs out of reset, register test | passes on the 85,972-cell netlist: every output low in reset and known from the first cycle after it, 96 reset values, read-back and error responses, 4 high-side turn-ons per phase in 4 periods of soft start | `make gls BUILD=small` |
 
 ## Known issues
@@ -181,17 +181,16 @@ it. Where a line names a test, that test shows the issue.
   (SymbiYosys had no result after 30 minutes) and M25 is proved equivalent
   with the Yosys equivalence passes.
 - Place and route: the sign-off is not met. `make pnr BUILD=small` takes the
-  block unit by unit. `tvr_sync`, `tvr_dl_cal`, `tvr_dpwm_timebase`,
-  `tvr_dpwm_phase`, `tvr_regs`, `tvr_setpoint` and `tvr_protect` pass at both
-  corners.
-  `tvr_transient` and `tvr_comp` fail setup at the slow corner on paths from a
-  unit port, because one budget of 40% of the period on every port does not fit
-  the unit boundaries (their register-to-register slack is 1,424.5 and
-  434.7 ps). Port budgets taken from the whole block are not built. `tvr_comp`,
-  `tvr_transient` and `tvr_dpwm_phase` were routed before the present
-  anti-windup, responder re-arm rule and dual-edge dither. `tvr_balance`, `tvr_phase_mgr`,
-  `tvr_telemetry`, `tvr_adc_fe` and `tvr_dpwm_edge` have not
-  finished the flow, and the DPWM has not been routed whole.
+  block unit by unit, with the port budgets of every unit taken from the whole
+  block (see Sign-off flow in `doc/verification.rst`). On the present RTL
+  `tvr_comp`, `tvr_transient` and `tvr_dpwm_phase` pass at both corners,
+  all three with the board minimum delays, before the unit minimums were
+  moved by the clock-tree allowance. `tvr_balance` fails hold at the fast corner by 6.0 ps on
+  `o_trim` against the moved output minimum. `tvr_dpwm_edge`, `tvr_adc_fe`,
+  `tvr_telemetry`, `tvr_phase_mgr`, `tvr_sync`, `tvr_dl_cal`,
+  `tvr_dpwm_timebase`, `tvr_setpoint`, `tvr_protect` and `tvr_regs` have not
+  been run to the end on the present RTL and budgets, and the DPWM has not
+  been routed whole.
 - The top-level testbench is compiled without C++ optimization, because
   Verilator inlines every test task into one process and an optimized build
   takes over 20 minutes.

@@ -656,8 +656,10 @@ other units with the budgets above.
      - fail
 
 Every unit in the table has every net routed and no router violation. The
-insertion delay of the units' trees at the slow corner was 39 to 82 ps in
-``tvr_transient``, against the 50 ps allowed at each boundary.
+path reports give clock insertion delays from 39 to 82 ps in ``tvr_transient``
+up to 69 to 147 ps in ``tvr_balance``, so the 50 ps allowed at each boundary is
+at the low end. A larger allowance would give unit inputs more room and unit
+outputs less.
 
 ``tvr_balance`` fails hold at the fast corner by 6.0 ps on ``o_trim``. The
 output flop, an ``AND3`` and the output buffer reach the pin 144 ps after the

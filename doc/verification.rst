@@ -646,6 +646,14 @@ other units with the budgets above.
      - 639.9 (1696.3)
      - 2.4 (2.4)
      - pass
+   * - ``tvr_dpwm_edge``
+     - 10,331
+     - 1339.3
+     - 295.6 (704.7)
+     - 21.9 (59.3)
+     - 644.6 (1531.6)
+     - -5.0 (4.7)
+     - fail
    * - ``tvr_balance``
      - 6,354
      - 826.8
@@ -654,6 +662,14 @@ other units with the budgets above.
      - 192.6 (1522.0)
      - -6.0 (3.5)
      - fail
+   * - ``tvr_adc_fe``
+     - 4,342
+     - 556.1
+     - 28.5 (1092.4)
+     - 15.3 (59.2)
+     - 170.8 (1728.7)
+     - -19.7 (4.4)
+     - fail
 
 Every unit in the table has every net routed and no router violation. The
 path reports give clock insertion delays from 39 to 82 ps in ``tvr_transient``
@@ -661,13 +677,16 @@ up to 69 to 147 ps in ``tvr_balance``, so the 50 ps allowed at each boundary is
 at the low end. A larger allowance would give unit inputs more room and unit
 outputs less.
 
-``tvr_balance`` fails hold at the fast corner by 6.0 ps on ``o_trim``. The
-output flop, an ``AND3`` and the output buffer reach the pin 144 ps after the
-clock edge, against the 100 ps output minimum plus 50 ps of uncertainty. The
-final report of the flow also counts 10 hold violations, so its hold repair,
-which works on estimated wires, left them open. ``tvr_dpwm_edge`` first stopped in clock-tree synthesis, when
-hold repair reached the flow's cap of buffers against the board minimum of
-50 ps at its inputs. With the moved minimums it needed 991 hold buffers.
+``tvr_balance``, ``tvr_adc_fe`` and ``tvr_dpwm_edge`` fail hold at the fast
+corner, by 6.0, 19.7 and 5.0 ps, on registered outputs (``o_trim``, ``o_err``
+and ``o_isample``). Their register-to-register hold is met. The output flop
+behind a tree of about 70 ps reaches the pin 130 to 145 ps after the clock
+edge, against the moved output minimum of 100 ps plus 50 ps of uncertainty.
+The final report of the flow also counts hold violations for these units, so
+its hold repair, which works on estimated wires, left them open.
+``tvr_dpwm_edge`` had first stopped in clock-tree synthesis, when hold repair
+reached the flow's cap of buffers against the board minimum of 50 ps at its
+inputs. With the moved minimums it needed 991 hold buffers.
 
 The other units have not been run on the present RTL and budgets. The DPWM has
 not been routed whole.

@@ -116,7 +116,7 @@ the requirements.
 | Mutation check, 30 drawn faults | every fault caught, at most two waived | 27 killed, M09 and M25 waived, M32 survived. The compensator and DPWM rows ran on the present RTL (`make mutants BUILD=small UNITS=comp,dpwm`), the others on the RTL of their last run; M02 and M05 left the table when their lines went, and M31 and M32 were drawn in their place | `make mutants BUILD=small` |
 | Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | 180,133 cells, setup WNS +250.9 ps, TNS 0 (worst path APB address to read data); cell target missed, see known issues | `make synth` |
 | Synthesis, small build | no negative slack | 85,972 cells, setup WNS +242.2 ps, TNS 0 (worst path APB address to read data) | `make synth BUILD=small` |
-| Place and route, unit by unit, small build | every net routed, no DRC, no negative slack at both corners | 4 of 14 units run on the present RTL with port budgets from the whole block, each with every net routed and no router violation: `tvr_comp`, `tvr_transient` and `tvr_dpwm_phase` pass, `tvr_balance` fails hold at the fast corner by 6.0 ps; 10 not run (see known issues) | `make pnr BUILD=small` |
+| Place and route, unit by unit, small build | every net routed, no DRC, no negative slack at both corners | 6 of 14 units run on the present RTL with port budgets from the whole block, each with every net routed and no router violation: `tvr_comp`, `tvr_transient` and `tvr_dpwm_phase` pass, `tvr_dpwm_edge`, `tvr_balance` and `tvr_adc_fe` fail hold at the fast corner by 5.0, 6.0 and 19.7 ps on registered outputs; 8 not finished (see known issues) | `make pnr BUILD=small` |
 | Gate-level simulation of the small-build netlist | known outputs out of reset, register test | passes on the 85,972-cell netlist: every output low in reset and known from the first cycle after it, 96 reset values, read-back and error responses, 4 high-side turn-ons per phase in 4 periods of soft start | `make gls BUILD=small` |
 
 ## Known issues
@@ -185,12 +185,13 @@ it. Where a line names a test, that test shows the issue.
   block (see Sign-off flow in `doc/verification.rst`). On the present RTL
   `tvr_comp`, `tvr_transient` and `tvr_dpwm_phase` pass at both corners,
   all three with the board minimum delays, before the unit minimums were
-  moved by the clock-tree allowance. `tvr_balance` fails hold at the fast corner by 6.0 ps on
-  `o_trim` against the moved output minimum. `tvr_dpwm_edge`, `tvr_adc_fe`,
-  `tvr_telemetry`, `tvr_phase_mgr`, `tvr_sync`, `tvr_dl_cal`,
-  `tvr_dpwm_timebase`, `tvr_setpoint`, `tvr_protect` and `tvr_regs` have not
-  been run to the end on the present RTL and budgets, and the DPWM has not
-  been routed whole.
+  moved by the clock-tree allowance. `tvr_dpwm_edge`, `tvr_balance` and
+  `tvr_adc_fe` fail hold at the fast corner by 5.0, 6.0 and 19.7 ps on
+  registered outputs against the moved output minimum, which the flow's hold
+  repair left open. `tvr_telemetry`, `tvr_phase_mgr`, `tvr_sync`,
+  `tvr_dl_cal`, `tvr_dpwm_timebase`, `tvr_setpoint`, `tvr_protect` and
+  `tvr_regs` have not been run to the end on the present RTL and budgets, and
+  the DPWM has not been routed whole.
 - The top-level testbench is compiled without C++ optimization, because
   Verilator inlines every test task into one process and an optimized build
   takes over 20 minutes.

@@ -305,7 +305,7 @@ fault.
    * - DPWM
      - ``dpwm_unit``
    * - ``tvr_phase_mgr``
-     - ``sys_auto_ph``, ``sys_add_drop_low``
+     - ``sys_auto_ph``, ``sys_add_drop_low``, ``phase_mgr_unit``
    * - ``tvr_protect``
      - ``prot_uvp_timing``, ``prot_ocp_count``
    * - register block
@@ -479,12 +479,12 @@ RTL, where many lines have moved since the draw.
    * - M28
      - killed
      - ``ref_ramp``
-   * - M09, M25
-     - waived
-     - equivalent, see below
    * - M32
-     - survived
-     - see below
+     - killed
+     - ``phase_mgr_unit``
+   * - M09, M25
+     - equivalent
+     - eqy proof, see below
 
 The run took 720 seconds on a machine that other builds were sharing (load
 about 9 to 14 on 8 cores). The top testbench took 538 seconds of it to build
@@ -526,19 +526,43 @@ The new tests check rules that no test checked before:
   ``OTP_THR - OTP_HYST`` and clears at the sample that brings the last one
   below it, and that the next fault clears on time again.
 
-M25 moves the reset value of ``otp_en`` from bit 3 to bit 2 of
-``PROT_EN_RESET``, which is 0x1F, so both bits are 1 and the register is
-unchanged. Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` prove
-the faulty ``tvr_regs`` equal to the original on the small build, and the same
-script fails on a fault that reads a zero bit.
+Equivalence proofs are kept in ``dv/mutants/equiv``, one eqy file per row.
+Each file reads the unit on the small build with ``SYNTHESIS`` defined, so the
+assertions are left out. Every input is free in every cycle. eqy compares a
+port bit wherever the original drives a defined value, and matched internal
+nets are cut points whose partitions see them as free but equal on both sides,
+which only adds behaviour. Only eqy's sby strategy with abc pdr is used,
+because with the installed Yosys the sat strategy passed a partition that
+holds a register without checking it, and so passed a fault that makes
+``PROT_EN.OTP`` read 0 after reset.
 
-M09 flips the reset value of the OTP episode flag. The flag is read only while
-the fault latch is set, and the latch can only be set in a cycle that also
-writes the flag, so its reset value never reaches a port. ``sys_otp_restart``
-passes with the fault, as it must. The argument was made by reading
-``tvr_protect``. A SymbiYosys proof of a miter of the two versions (abc pdr)
-was stopped after 30 minutes without a result, so the waiver rests on the
-argument.
+- M25 moves the reset value of ``otp_en`` from bit 3 to bit 2 of
+  ``PROT_EN_RESET``, which is 0x1F. The proof needs no assumption on the reset,
+  because after elaboration both register files hold the same logic. It fails,
+  as it must, when the reset bit is also inverted.
+- M09 flips the reset value of the OTP episode flag. A wrapper holds the unit's
+  reset low in the first cycle and leaves ``i_rst_n`` free afterwards. Every
+  register of ``tvr_protect`` is reset, so every port is compared from the
+  second cycle on. The flag and the latch loop that reads it are left
+  unmatched, and the latch is proved together with every block that reads it.
+  PDR finds that the two latches agree and that the two flags agree while the
+  latch is set. The proof fails when, in addition, the flag is written only
+  while the latch is already set.
+
+M32 sets the phase manager's table load flag in reset. eqy found it not
+equivalent at the unit's ports: the first cycle after reset starts a table
+build from that cycle's shadow inputs, with ``o_table_busy`` low, and the next
+commit takes the result. With ``i_shadow_cnt`` at 1 in that cycle and a
+commit in cycle 5, the count, reciprocal and table change to those of one
+phase with a change event, where the specification keeps the reset values
+until a request. In ``tvr_top`` the shadow still holds its reset values in
+that cycle, so a bounded check found no difference there. The unit testbench
+``phase_mgr_unit`` drives that case and random inputs from the first cycle
+after reset, and catches M32. It also found two assertions of the phase
+manager that were wrong: the change-event check compared against the count
+before a one-cycle reset, and a check that no commit arrives while busy stated
+a rule of the register block, which keeps its own check, instead of the unit's
+own rule that such a commit takes nothing. Both were rewritten.
 
 ``sys_otp_restart`` found a fault in the search on the large build. After the
 OTP latch cleared, the search judged a sample of +95 mV that had been taken
@@ -552,12 +576,7 @@ Later RTL changes removed the lines of two rows. M02 (the operation sequence of
 the compensator) and M05 (the valid bit of a pulse engine event, now on two
 lines) are ``gone`` and have left the table. A second draw (seed
 ``tuvalu-vrc-mutants-2``, two control lines) added M31 in the DPWM output stage
-and M32 in the phase manager. ``make mutants BUILD=small ONLY=M31`` killed M31
-through the cycle watchdog of ``dpwm_unit``, and M32 survived. M32 sets the phase manager's table load flag
-after reset, so the offset table that reset already holds is computed again
-for the reset count and period and committed unchanged. We see no port that
-can differ, but this is an argument and not a proof, and the two waivers are
-used by M09 and M25, so ``make mutants BUILD=small`` fails on M32.
+and M32 in the phase manager.
 
 Sign-off flow
 -------------

@@ -55,6 +55,7 @@ module tvr_dpwm_pulse
   rel_t                    x_r;
   rel_t                    x_on_r;
   rel_t                    skip_r;  // moving edge at an on-time of TON_MIN before the trim
+  rel_t                    room_r;  // latest leading edge whose turn-on lies before hi_r
 
   // SUCCESSOR
   logic                    succ_known_r;
@@ -70,6 +71,7 @@ module tvr_dpwm_pulse
   logic                    ls_on_done_r;
   logic                    tail_done_r;
   logic                    skipped_r;
+  logic                    dropped_r;
   logic                    hs_on_pend_r;
   logic       [WAIT_W-1:0] hs_on_wait_r;
   pos_t                    hs_on_pos_r;
@@ -84,6 +86,7 @@ module tvr_dpwm_pulse
   span_t                   ton_half;
   logic                    carry_off;
   logic                    carry_on;
+  rel_t                    dt_rise_rel;
 
   /* verilator lint_off UNUSEDSIGNAL */  // only their position bits leave the stage
   rel_t                    edge_e;
@@ -96,6 +99,7 @@ module tvr_dpwm_pulse
 
   logic                    start_fire;
   logic                    lead_due;
+  logic                    drop_now;
   logic                    lead_fire;
   pos_t                    lead_pos;
   logic       [ SUM_W-1:0] hs_sum;
@@ -127,6 +131,7 @@ module tvr_dpwm_pulse
 
   assign dual = cfg_r.dual_edge;
   assign ready = busy_r && !fresh_r;
+  assign dt_rise_rel = rel_t'(cfg_r.dt_rise) <<< SUB_W;
 
   // ON-TIME
   // A pulse follows the on-time while its own period is active and keeps the last one after.
@@ -165,7 +170,7 @@ module tvr_dpwm_pulse
   // START AND LEADING EDGE
   assign start_fire = ready && !start_done_r && (dist_r >= 0) && (dual || !i_ls_block);
   assign lead_due = ready && !lead_done_r && (dual ? (l_dist <= dist_r) : (dist_r >= 0));
-  assign lead_fire = lead_due && !i_ls_block;
+  assign lead_fire = lead_due && !i_ls_block && !drop_now;
   always_comb begin
     if (dual) begin
       lead_pos = (l_dist == dist_r) ? edge_l[POS_W-1:0] : '0;
@@ -173,6 +178,15 @@ module tvr_dpwm_pulse
       lead_pos = (dist_r == '0) ? start_pos_r : '0;
     end
   end
+
+  // PULSE WITHOUT ROOM
+  // A dual-edge pulse whose turn-off bound falls at or before its turn-on issues no edge, and
+  // its low side stays on until the successor's leading edge. It is decided when the leading
+  // edge or the bound enters the commit window, whichever comes first, so the engine is free
+  // before the successor starts. A leading edge still outside the window lies past the bound.
+  assign drop_now = ready && dual && !lead_done_r &&
+      (lead_due || (dist_t'(hi_r >>> POS_W) <= dist_r)) &&
+      ((edge_l >= room_r) || ((rel_t'(dist_r) <<< POS_W) >= room_r));
 
   // PULSE SKIPPING
   // In diode emulation a pulse whose on-time is short of TON_MIN at its high-side turn-on
@@ -236,6 +250,7 @@ module tvr_dpwm_pulse
   // EDGE TIMES
   // Loaded at arming and read only while the engine is busy, so they need no reset.
   always_ff @(posedge i_clk) begin
+    room_r <= hi_r - dt_rise_rel;
     if (dual) begin
       x_r    <= x_base_r + rel_t'(ton_half) + rel_t'(carry_off);
       x_on_r <= fixed_r + ~rel_t'(ton_half) + rel_t'(!carry_on);
@@ -268,7 +283,8 @@ module tvr_dpwm_pulse
       if (succ_take) begin
         succ_dist_r <= i_succ_dist;
         if (i_succ_active && (i_succ_bound < hi_r)) begin
-          hi_r <= i_succ_bound;
+          hi_r   <= i_succ_bound;
+          room_r <= i_succ_bound - dt_rise_rel;
         end
         if (i_succ_active && (i_succ_bound < lo_r)) begin
           lo_r <= i_succ_bound;
@@ -298,6 +314,7 @@ module tvr_dpwm_pulse
       ls_on_done_r  <= 1'b0;
       tail_done_r   <= 1'b0;
       skipped_r     <= 1'b0;
+      dropped_r     <= 1'b0;
       hs_on_pend_r  <= 1'b0;
       hs_on_wait_r  <= '0;
       ls_on_pend_r  <= 1'b0;
@@ -316,6 +333,7 @@ module tvr_dpwm_pulse
         ls_on_done_r  <= 1'b0;
         tail_done_r   <= 1'b0;
         skipped_r     <= 1'b0;
+        dropped_r     <= 1'b0;
         hs_on_pend_r  <= 1'b0;
         ls_on_pend_r  <= 1'b0;
       end else begin
@@ -363,6 +381,13 @@ module tvr_dpwm_pulse
           hs_off_done_r <= 1'b1;
           ls_on_done_r  <= 1'b1;
         end
+        if (drop_now) begin
+          dropped_r     <= 1'b1;
+          lead_done_r   <= 1'b1;
+          hs_on_done_r  <= 1'b1;
+          hs_off_done_r <= 1'b1;
+          ls_on_done_r  <= 1'b1;
+        end
         if (tail_fire) begin
           tail_done_r <= 1'b1;
         end
@@ -402,8 +427,8 @@ module tvr_dpwm_pulse
 
   assign o_busy = busy_r;
   assign o_cfg = cfg_r;
-  assign o_hs_req = (hs_on_due && !(skip_now && !hs_on_pend_r)) || hs_off_due;
-  assign o_ls_req = lead_due || ((ls_now_due || ls_pend_due) && !succ_close) || tail_due;
+  assign o_hs_req = (hs_on_due && !(skip_now && !hs_on_pend_r) && !drop_now) || hs_off_due;
+  assign o_ls_req = (lead_due && !drop_now) || ((ls_now_due || ls_pend_due) && !succ_close) || tail_due;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -425,6 +450,10 @@ module tvr_dpwm_pulse
   a_skip_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       skipped_r |-> !o_hs_evt.valid && !ls_on_fire);
+  // a pulse without room stays silent
+  a_drop_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (drop_now || dropped_r) |-> !o_hs_evt.valid && !o_ls_evt.valid);
   a_ls_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {lead_fire, ls_on_fire, tail_fire}

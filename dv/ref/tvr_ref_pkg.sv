@@ -151,6 +151,7 @@ package tvr_ref_pkg;
     int unsigned clamped_to_lead;  // turn-offs placed at c + LEAD
     int unsigned clamped_to_next;  // turn-offs held by the next leading edge
     int unsigned dual_split;  // dual-edge pulses whose two edges took different on-times
+    int unsigned dual_dropped;  // dual-edge pulses left out, turn-on at or past the bound
     int unsigned at_ton_min;  // on-times raised to TON_MIN
     int unsigned at_ton_max;  // on-times cut to P - TOFF_MIN
 
@@ -218,6 +219,7 @@ package tvr_ref_pkg;
       clamped_to_lead = 0;
       clamped_to_next = 0;
       dual_split = 0;
+      dual_dropped = 0;
       at_ton_min = 0;
       at_ton_max = 0;
       soft_start = 0;
@@ -460,12 +462,26 @@ package tvr_ref_pkg;
       longint bound;
       longint floor_time = (c + LEAD) * UNITS_PER_CYCLE;
       if (!duty_known(c)) return 0;
+      bound = p.start + 16 * p.cfg.period;
+      if (p.next_known && p.next_start < bound) bound = p.next_start;
+      bound -= 8 * p.cfg.toff_min;
       if (p.stage == 0) begin
+        // A pulse whose turn-on would fall at or after its turn-off bound is left out, and the
+        // low side stays on for the next leading edge. A bound that enters the commit window
+        // before the leading edge lies before the turn-on.
         e = centre - half - 16 * p.cfg.dt_rise;
-        if ((e >>> 9) > c + LEAD) return 0;
+        if ((e >>> 9) > c + LEAD) begin
+          if ((bound >>> 9) > c + LEAD) return 0;
+          dual_dropped++;
+          return 1;
+        end
         if (e < floor_time) begin
+          if (floor_time + 16 * p.cfg.dt_rise < bound) clamped_to_lead++;
           e = floor_time;
-          clamped_to_lead++;
+        end
+        if (e + 16 * p.cfg.dt_rise >= bound) begin
+          dual_dropped++;
+          return 1;
         end
         pending[i].ls_off = e;
         pending[i].ton_on = ton;
@@ -485,9 +501,6 @@ package tvr_ref_pkg;
         return 0;
       end
       e = centre + ton - half;
-      bound = p.start + 16 * p.cfg.period;
-      if (p.next_known && p.next_start < bound) bound = p.next_start;
-      bound -= 8 * p.cfg.toff_min;
       if (e > bound) e = bound;
       if ((e >>> 9) > c + LEAD) return 0;
       if (e == bound && p.next_known && p.next_start < p.start + 16 * p.cfg.period)

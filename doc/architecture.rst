@@ -209,6 +209,29 @@ tri-state. In both cases the dropped pulse ends by the start of the re-added
 one plus the two dead times, so the rule above holds and no arming waits into
 the next commit.
 
+In dual-edge mode a pulse is centred half its own period after its start, so a
+commit that shortens ``PERIOD`` can start the phase's next pulse before the
+centre of the pulse in flight. Its high-side turn-off bound
+``min(S + 16*P, S') - 8*TOFF_MIN`` (see Edge schedule, dual-edge mode) then
+lies before its own turn-on. Such a pulse is left out:
+
+- it issues no low-side turn-off and no high-side edge, and the skip test is
+  not made,
+- the phase keeps the state that the previous pulse left (low side on, or
+  tri-state after diode emulation or a skipped pulse) until the next pulse's
+  leading edge,
+- the engine is released at the next edge.
+
+The decision is taken at the first edge ``c`` at which the leading low-side
+edge or the bound meets the commit rule. The pulse is left out when its
+turn-on, the committed leading edge plus ``16*DT_RISE``, is at or after the
+bound. A bound that meets the commit rule before the leading edge always lies
+before the turn-on. A pulse whose turn-on lies before the bound is issued and
+its turn-off is cut to the bound as usual. The bound lies ``8*TOFF_MIN``
+before ``S'``, so the engine is free before the next pulse starts. Every pulse
+of the new period is issued, so each phase keeps exactly one pulse per period
+of the new ``PERIOD``, and no high side overlaps that of the next pulse.
+
 In diode emulation a pulse that is too short is skipped rather than stretched
 to the minimum on-time. Diode emulation here means ``PWM_MODE.DIODE_EMU`` in
 the pulse's own settings, or the rail in soft start at the decision edge. At

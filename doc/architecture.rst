@@ -387,6 +387,11 @@ keeps one sum for its turn-offs and, in dual-edge mode, one for its turn-ons.
   turn-off and is taken only when the low-side code is at least 1. A turn-on
   whose rounded-up code is 0 keeps it. A step not taken stays in the sum for a
   later pulse, and the sum saturates at two taps.
+- A pulse skipped under the minimum on-time has no turn-on, so a step decided at
+  its leading edge is not taken and the sum is left as it was. The skip is not
+  known to the output stage at that edge, so the low-side turn-off keeps the tap
+  it took off. This is harmless because no high-side turn-on follows it. The next
+  pulse decides its own step at its own leading edge.
 
 In trailing-edge mode the turn-on is not modulated and is not dithered. The
 low-side edges move with the dithered high-side edges, as the Output stage

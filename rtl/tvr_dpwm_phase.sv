@@ -556,9 +556,16 @@ module tvr_dpwm_phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hs_def_r |-> !(hs3_r.valid && !hs3_late_r));
   a_ls_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ls_def_r |-> !(ls3_r.valid && !ls3_late_r));
-  // a turn-on step is taken by the turn-on of its own pulse, before the next leading edge
+  // A turn-on step is taken by the turn-on of its own pulse. Only a pulse with no turn-on, a
+  // skipped one, leaves it decided at the next leading edge, and the sum still holds it.
   a_on_step_used :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lead1 |-> !on_step_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lead1 && on_step_r |-> (hs_ons_r == '0) && on_acc_r[TAP_SHIFT]);
+  // the turn-on sum moves only at a dithered turn-on
+  a_on_sum_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(on1 && on_dither) |=> $stable(
+      on_acc_r
+  ));
 `endif
 
 endmodule

@@ -357,12 +357,13 @@ module tvr_tb_top;
   `include "tests_prot.svh"
   `include "tests_sys.svh"
   `include "tests_rand.svh"
+  `include "tests_dither.svh"
   `include "ref_hook.svh"
 
   // DISPATCH
   // Each test family runs from its own process. Verilator inlines every task a process calls,
   // and one process holding all tests compiles for many minutes.
-  localparam int unsigned NUM_FAMILIES = 5;
+  localparam int unsigned NUM_FAMILIES = 6;
 
   event tests_start;
   bit [NUM_FAMILIES-1:0] family_missed;
@@ -405,6 +406,13 @@ module tvr_tb_top;
     @(tests_start);
     run_rand_test(test_name, found);
     family_done(4, found);
+  end
+
+  initial begin : dispatch_dither
+    bit found;
+    @(tests_start);
+    run_dither_test(test_name, found);
+    family_done(5, found);
   end
 
   initial begin : dispatch

@@ -67,7 +67,7 @@ make test ONLY=comp_unit    # self-checking tests, ending in "N passed, M failed
 make formal                 # SymbiYosys proofs on the small build, four at a time
 make coverage BUILD=small   # every test on a testbench with counters, then line, branch and
                             # test-plan cover points over the passing tests
-make mutants                # every row of dv/mutants/mutants.tsv, each on a copy
+make mutants                # every row of dv/mutants/mutants.tsv, on a copy of the sources
 make synth                  # synthesis and slow-corner timing, outside the repository
 make pnr BUILD=small        # place and route unit by unit, outside the repository
 make gls BUILD=small        # the netlist of make synth in Icarus, from X
@@ -185,13 +185,6 @@ it. Where a line names a test, that test shows the issue.
   before pulse skipping and the add-back fix). The two pulse engines are about
   half of a phase, so the next cut would be one trailing-edge engine per
   phase with a small leading-edge unit, which is not built.
-- Mutation check: M32 (reset value of the phase manager's table load flag)
-  survives. After reset the flag recomputes the table that reset already
-  holds, so no port differs as far as we can see, but this is an argument
-  and not a proof, and two waivers (M09, M25) are already used, so `make
-  mutants BUILD=small` fails on M32. M09 is waived on a written argument
-  (SymbiYosys had no result after 30 minutes) and M25 is proved equivalent
-  with the Yosys equivalence passes.
 - Place and route: the sign-off is not met. `make pnr BUILD=small` takes the
   block unit by unit, with the port budgets of every unit taken from the whole
   block (see Sign-off flow in `doc/verification.rst`). On the present RTL

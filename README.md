@@ -87,8 +87,8 @@ side. `make pnr` and `make gls` are sign-off steps and run outside CI.
 `dv/tests.list` names every test, the builds it runs on and whether it is a
 known issue. A known issue runs but does not fail `make test`, unless it
 crashes, times out or ends without a verdict. On the last
-integration run the large build gave 84 passed, 0 failed and no known issue and the small build
-82 passed, 0 failed and 1 known issue (`prot_tr_chatter`).
+integration run the large build gave 94 passed, 0 failed and no known issue,
+and the small build 92 passed, 0 failed and 1 known issue (`sys_random_mix_2`).
 
 ## Results
 
@@ -155,6 +155,11 @@ it. Where a line names a test, that test shows the issue.
   build) below the reference in closed loop at 3 A per phase while the output
   capacitor's charging current runs down (`main_ol_handover`, early copy). The
   loop's recovery from this was not traced further.
+- `sys_random_mix_2` (small): after random DVFS requests, target writes and
+  `IRQ_STATUS` clears, the test reads `RAMP_DONE` clear at edge 52860 although
+  the reference model ends a ramp after the clear at edge 52323. Not yet traced
+  to the setpoint sequencer, the register block or the model. The large build
+  passes the same seed.
 - UVP arms in run only once an error sample lies within `PG_WIN`. An output
   that never reaches the window never arms UVP, and only OCP, average OCP and
   OVP protect it.

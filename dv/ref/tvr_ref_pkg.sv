@@ -588,17 +588,15 @@ package tvr_ref_pkg;
       int r_pre = sp_r;
       int t_pre = sp_t;
       bit target_write = 0;
+      bit stepped = 0;
       int target = 0;
       if (!sp_valid) return;
       if (sp_r != sp_t) begin
         int sum = sp_acc + (sp_soft ? ss_slew : vid_slew);
         if (sum >= SLEW_STEP) begin
           sp_r += (sp_t > sp_r) ? 1 : -1;
-          sp_acc = sum - SLEW_STEP;
-          if (sp_r == sp_t) begin
-            sp_done.push_back(c);
-            sp_soft = 0;
-          end
+          sp_acc  = sum - SLEW_STEP;
+          stepped = 1;
         end else begin
           sp_acc = sum;
         end
@@ -617,7 +615,13 @@ package tvr_ref_pkg;
       if (target_write) begin
         if (r_pre == t_pre) sp_acc = 0;
         sp_t = target;
-        if (sp_t == sp_r) sp_done_next = c + 1;
+        if (sp_t == sp_r && !stepped) sp_done_next = c + 1;
+      end
+      // A step lands on the target that stands after this edge. A write at the same edge that
+      // moves the target away keeps the ramp going, so that step ends no ramp.
+      if (stepped && sp_r == sp_t) begin
+        sp_done.push_back(c);
+        sp_soft = 0;
       end
       r_after[int'(c%HIST_DEPTH)] = sp_r;
     endfunction

@@ -155,11 +155,16 @@ it. Where a line names a test, that test shows the issue.
   build) below the reference in closed loop at 3 A per phase while the output
   capacitor's charging current runs down (`main_ol_handover`, early copy). The
   loop's recovery from this was not traced further.
-- `sys_random_mix_2` (small): after random DVFS requests, target writes and
-  `IRQ_STATUS` clears, the test reads `RAMP_DONE` clear at edge 52860 although
-  the reference model ends a ramp after the clear at edge 52323. Not yet traced
-  to the setpoint sequencer, the register block or the model. The large build
-  passes the same seed.
+- `sys_random_mix_2` (small): the last pulse of a phase dropped in dual-edge
+  mode with diode emulation can have its low-side turn-on (high-side turn-off
+  at the bound `S + 16*P - 8*TOFF_MIN`, plus `DT_FALL`) after the turn-off at
+  `S + 16*P`, because the register ranges allow `DT_FALL` above half of
+  `TOFF_MIN`. The specification has no rule for this. The pulse engine turns
+  the low side on and then off at the next clock with tap code 0, a low-side
+  runt of under one clock, which the reference model and the edge checker do
+  not expect. The high side is already off, so no shoot-through follows. The
+  likely fix is to leave out that final low-side pulse as other runts of one
+  clock are, in the engine, the model and the specification together.
 - UVP arms in run only once an error sample lies within `PG_WIN`. An output
   that never reaches the window never arms UVP, and only OCP, average OCP and
   OVP protect it.

@@ -71,7 +71,8 @@ lists them all). "All" means every test that brings the rail up.
      - ``ref_dither``
    * - ``c_dual_dither``
      - a dual-edge pulse starts with dither on
-     - none
+     - ``ref_dither_dual``, ``sys_dither_skip``, ``sys_dual_shrink``,
+       ``sys_random_mix``
    * - ``c_ton_min_clamp``
      - a pulse starts with its on-time raised to ``TON_MIN``
      - ``ref_clamps`` and 34 others
@@ -429,7 +430,7 @@ Results
 
 Every row runs on the small build, and every row took a run-time selection in
 the schemata copy, so no row needed a copy of its own. The table gives the
-result of ``make mutants BUILD=small`` with ``MUTANT_JOBS=2`` on the present
+result of ``make mutants BUILD=small`` within ``make check`` on the present
 RTL, where many lines have moved since the draw.
 
 .. list-table::
@@ -486,18 +487,12 @@ RTL, where many lines have moved since the draw.
      - equivalent
      - eqy proof, see below
 
-The run took 720 seconds on a machine that other builds were sharing (load
-about 9 to 14 on 8 cores). The top testbench took 538 seconds of it to build
-with an empty ccache, the DPWM testbench 80 seconds and the compensator script
-115 seconds, all three at once, and the tests of the 30 rows ran for 292
-seconds in sum. A run with the ccache of an earlier one built the top
-testbench in 70 seconds and took 232 seconds in all. The top testbench build
-sets the run time. A row starts as soon as its testbench is built, so on an
-idle machine with one simulation per core the target should take the build
-time plus the longest row, M19, which runs ``sys_share`` (20 seconds) and then
-``sys_bal_trim`` (65 seconds without a fault). That was not measured. M04
-(killed by the same assertion) and M32 (survived) give the same result on a
-copy of their own (``MUTANT_COPY``) as in the schemata build.
+In a clean-clone ``make check`` the mutation step took 646 seconds on a
+machine that other builds were sharing (load up to 19 on 8 cores). Most of it
+was the build of the schemata testbenches, which ran beside the large build's
+own. The rows took 346 seconds in sum, 108 of them in their tests and 169 in
+the two eqy proofs. On an earlier RTL, M04 was killed by the same assertion on
+a copy of its own (``MUTANT_COPY``) as in the schemata build.
 
 The new tests check rules that no test checked before:
 

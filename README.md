@@ -79,10 +79,11 @@ make gls BUILD=small        # the netlist of make synth in Icarus, from X
 every mutation row (`make mutants BUILD=small`). The steps of the two builds
 and the proofs run side by side, and the mutation check starts after the small
 build's testbenches, so no more than two testbench builds run at once. Each
-step prints its time and leaves its log in `build/check`. From the steps timed
-one at a time we estimate `make check` at about 15 minutes on an idle 8-core
-machine. The whole run has not been timed since its steps were put side by
-side. `make pnr` and `make gls` are sign-off steps and run outside CI.
+step prints its time and leaves its log in `build/check`. A `.ci/run`
+from a clean clone with an empty HOME passed in 1,470 seconds while other
+builds shared the 8-core machine (load up to 19), with the testbench builds
+taking 820 and 927 seconds of it. `make pnr` and `make gls` are sign-off steps
+and run outside CI.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
 known issue. A known issue runs but does not fail `make test`, unless it
@@ -118,8 +119,9 @@ the requirements.
 | Fault drives every phase off within 4 cycles and holds | proof | proved (abc pdr, unbounded) | `make formal` |
 | Shadow commits are atomic | proof | proved (abc pdr, unbounded) | `make formal` |
 | One pulse per period through add and drop, trailing and dual edge, pulse skipping free | proof | bounded, 180 cycles (two periods of 1,700 fs, one count change) | `make formal` |
-| RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.3% (2,213 of 2,229), branches 97.1% (728 of 750), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable | `make coverage BUILD=small` |
+| RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.5% (2,267 of 2,279), branches 98.2% (754 of 768), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable | `make coverage BUILD=small` |
 | Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 28 killed, M09 and M25 proved equivalent with eqy, none waived; M32 caught by the phase manager's unit test; every row on one schemata build of the present RTL | `make mutants BUILD=small` |
+| Random register, DVFS, load, fault and reset traffic, fixed seeds | within 1 fine step, fault to gates low within 4 edges | worst 0.771 fs over 1,395 edges (small build 0.766 fs over 1,240), spacing in closed loop 0.726 fs, every injected OVP, UVP and OCP count off in 3 edges | `make test` (`sys_random_mix`, `sys_random_faults`, `main_rst_random`) |
 | Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | 180,133 cells, setup WNS +250.9 ps, TNS 0 (worst path APB address to read data); cell target missed, see known issues | `make synth` |
 | Synthesis, small build | no negative slack | 85,972 cells, setup WNS +242.2 ps, TNS 0 (worst path APB address to read data) | `make synth BUILD=small` |
 | Place and route, unit by unit, small build | every net routed, no DRC, no negative slack at both corners | 6 of 14 units run on the present RTL with port budgets from the whole block, each with every net routed and no router violation: `tvr_comp`, `tvr_transient` and `tvr_dpwm_phase` pass, `tvr_dpwm_edge`, `tvr_balance` and `tvr_adc_fe` fail hold at the fast corner by 5.0, 6.0 and 19.7 ps on registered outputs; 8 not finished (see known issues) | `make pnr BUILD=small` |

@@ -487,11 +487,10 @@ RTL, where many lines have moved since the draw.
      - equivalent
      - eqy proof, see below
 
-In a clean-clone ``make check`` the mutation step took 646 seconds on a
-machine that other builds were sharing (load up to 19 on 8 cores). Most of it
-was the build of the schemata testbenches, which ran beside the large build's
-own. The rows took 346 seconds in sum, 108 of them in their tests and 169 in
-the two eqy proofs. On an earlier RTL, M04 was killed by the same assertion on
+In a clean-clone ``make check`` on an idle 8-core machine the mutation step
+took 569 seconds. Most of it was the build of the schemata testbenches, which
+ran beside the large build's own. The rows took 347 seconds in sum, 98 of
+them in their tests. On an earlier RTL, M04 was killed by the same assertion on
 a copy of its own (``MUTANT_COPY``) as in the schemata build.
 
 The new tests check rules that no test checked before:

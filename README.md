@@ -79,11 +79,11 @@ make gls BUILD=small        # the netlist of make synth in Icarus, from X
 every mutation row (`make mutants BUILD=small`). The steps of the two builds
 and the proofs run side by side, and the mutation check starts after the small
 build's testbenches, so no more than two testbench builds run at once. Each
-step prints its time and leaves its log in `build/check`. A `.ci/run`
-from a clean clone with an empty HOME passed in 1,470 seconds while other
-builds shared the 8-core machine (load up to 19), with the testbench builds
-taking 820 and 927 seconds of it. `make pnr` and `make gls` are sign-off steps
-and run outside CI.
+step prints its time and leaves its log in `build/check`. The last `.ci/run`
+from a clean clone with an empty HOME passed in 1,121 seconds on an idle
+8-core machine. The testbench builds took 547 (small, with coverage) and
+627 seconds (large) of it, and the mutation step 569 seconds after them.
+`make pnr` and `make gls` are sign-off steps and run outside CI.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
 known issue. A known issue runs but does not fail `make test`, unless it

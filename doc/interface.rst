@@ -789,6 +789,12 @@ Protection
      - RO
      - 0
      - hiccup retries, latch locked after the retry limit
+   * - 0x234
+     - ``UVP_ARM``
+     - 11:0
+     - RW
+     - 42
+     - UVP arming time after the rail enters run, units of 1024 cycles
 
 Transient responder
 ~~~~~~~~~~~~~~~~~~~
@@ -839,6 +845,12 @@ Transient responder
      - RW
      - 128
      - blank width, cycles (0 acts as 1)
+   * - 0x258
+     - ``TR_CTRL``
+     - 0
+     - RW
+     - 1
+     - bit 0 ``BRAKE``, both switches of a blanked phase off
 
 Telemetry
 ~~~~~~~~~

@@ -236,6 +236,7 @@ package tvr_pkg;
     logic [15:0] hiccup_time;  // units of 1024 cycles
     logic [7:0] retry_max;
     logic [6:0] pg_win;  // mV
+    logic [11:0] uvp_arm;  // units of 1024 cycles
   } prot_cfg_t;
 
   typedef struct packed {
@@ -245,6 +246,7 @@ package tvr_pkg;
     logic [7:0] dn_slope;  // mV/us
     logic [11:0] ovl_width;  // cycles
     logic [11:0] blank_width;  // cycles
+    logic brake;  // both switches off while blanked
   } tr_cfg_t;
 
   typedef struct packed {

@@ -90,6 +90,7 @@ package tvr_reg_pkg;
   localparam addr_t ADDR_FAULT_CLR = 12'h228;
   localparam addr_t ADDR_PG_WIN = 12'h22C;
   localparam addr_t ADDR_PROT_STATUS = 12'h230;
+  localparam addr_t ADDR_UVP_ARM = 12'h234;
 
   // TRANSIENT RESPONDER
   localparam addr_t ADDR_TR_UP_LVL = 12'h240;
@@ -98,6 +99,7 @@ package tvr_reg_pkg;
   localparam addr_t ADDR_TR_DN_SLOPE = 12'h24C;
   localparam addr_t ADDR_TR_OVL_WIDTH = 12'h250;
   localparam addr_t ADDR_TR_BLANK_WIDTH = 12'h254;
+  localparam addr_t ADDR_TR_CTRL = 12'h258;
 
   // TELEMETRY
   localparam addr_t ADDR_TELEM_CFG = 12'h280;
@@ -161,6 +163,9 @@ package tvr_reg_pkg;
   localparam int unsigned PROT_OTP = 3;
   localparam int unsigned PROT_OCP = 4;
 
+  // TR_CTRL FIELDS
+  localparam int unsigned TR_CTRL_BRAKE = 0;
+
   // FAULT_CLR FIELDS
   localparam int unsigned FAULT_CLR_LATCH = 0;
   localparam int unsigned FAULT_CLR_LOG = 1;
@@ -202,12 +207,14 @@ package tvr_reg_pkg;
   localparam logic [31:0] OCP_CNT_RESET = 32'd4;
   localparam logic [31:0] HICCUP_CFG_RESET = 32'h0003_019F;  // 415 x 1024 cycles, 3 retries
   localparam logic [31:0] PG_WIN_RESET = 32'd50;
+  localparam logic [31:0] UVP_ARM_RESET = 32'd42;  // 42 x 1024 cycles, 101 us
   localparam logic [31:0] TR_UP_LVL_RESET = 32'd60;
   localparam logic [31:0] TR_UP_SLOPE_RESET = 32'd96;  // mV/us
   localparam logic [31:0] TR_DN_LVL_RESET = 32'd60;
   localparam logic [31:0] TR_DN_SLOPE_RESET = 32'd96;  // mV/us
   localparam logic [31:0] TR_OVL_WIDTH_RESET = 32'd128;
   localparam logic [31:0] TR_BLANK_WIDTH_RESET = 32'd128;
+  localparam logic [31:0] TR_CTRL_RESET = 32'h1;  // braking on
   localparam logic [31:0] TELEM_CFG_RESET = 32'd4;
   localparam logic [31:0] CAL_INTERVAL_RESET = 32'd256;
 

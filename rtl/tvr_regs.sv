@@ -528,6 +528,7 @@ module tvr_regs
       prot_cfg_r.hiccup_time <= HICCUP_CFG_RESET[15:0];
       prot_cfg_r.retry_max   <= HICCUP_CFG_RESET[HICCUP_RETRY_LSB+:8];
       prot_cfg_r.pg_win      <= PG_WIN_RESET[6:0];
+      prot_cfg_r.uvp_arm     <= UVP_ARM_RESET[11:0];
     end else begin
       if (wr_sel[REG_PROT_EN]) begin
         prot_cfg_r.ovp_en  <= i_pwdata[PROT_OVP];
@@ -557,6 +558,7 @@ module tvr_regs
         prot_cfg_r.retry_max   <= i_pwdata[HICCUP_RETRY_LSB+:8];
       end
       if (wr_sel[REG_PG_WIN]) prot_cfg_r.pg_win <= i_pwdata[6:0];
+      if (wr_sel[REG_UVP_ARM]) prot_cfg_r.uvp_arm <= i_pwdata[11:0];
     end
   end
 
@@ -575,6 +577,7 @@ module tvr_regs
       tr_cfg_r.dn_slope    <= TR_DN_SLOPE_RESET[7:0];
       tr_cfg_r.ovl_width   <= TR_OVL_WIDTH_RESET[11:0];
       tr_cfg_r.blank_width <= TR_BLANK_WIDTH_RESET[11:0];
+      tr_cfg_r.brake       <= TR_CTRL_RESET[TR_CTRL_BRAKE];
     end else begin
       if (wr_sel[REG_TR_UP_LVL]) tr_cfg_r.up_lvl <= i_pwdata[6:0];
       if (wr_sel[REG_TR_UP_SLOPE]) tr_cfg_r.up_slope <= i_pwdata[7:0];
@@ -582,6 +585,7 @@ module tvr_regs
       if (wr_sel[REG_TR_DN_SLOPE]) tr_cfg_r.dn_slope <= i_pwdata[7:0];
       if (wr_sel[REG_TR_OVL_WIDTH]) tr_cfg_r.ovl_width <= i_pwdata[11:0];
       if (wr_sel[REG_TR_BLANK_WIDTH]) tr_cfg_r.blank_width <= i_pwdata[11:0];
+      if (wr_sel[REG_TR_CTRL]) tr_cfg_r.brake <= i_pwdata[TR_CTRL_BRAKE];
     end
   end
 

@@ -205,6 +205,7 @@ module tvr_regs_read
       end
       REG_FAULT_TIME: o_value = i_fault_log.stamp;
       REG_PG_WIN: o_value[6:0] = i_prot_cfg.pg_win;
+      REG_UVP_ARM: o_value[11:0] = i_prot_cfg.uvp_arm;
       REG_PROT_STATUS: begin
         o_value[7:0] = i_retry_cnt;
         o_value[PROT_LOCKED_BIT] = i_fault_locked;
@@ -216,6 +217,7 @@ module tvr_regs_read
       REG_TR_DN_SLOPE: o_value[7:0] = i_tr_cfg.dn_slope;
       REG_TR_OVL_WIDTH: o_value[11:0] = i_tr_cfg.ovl_width;
       REG_TR_BLANK_WIDTH: o_value[11:0] = i_tr_cfg.blank_width;
+      REG_TR_CTRL: o_value[TR_CTRL_BRAKE] = i_tr_cfg.brake;
 
       REG_TELEM_CFG: o_value[3:0] = i_tel_cfg.window;
       REG_TELEM_IOUT: o_value[ITOT_W-1:0] = i_tel_res.itot_avg;

@@ -64,12 +64,14 @@ package tvr_regs_sel_pkg;
     REG_FAULT_CLR,
     REG_PG_WIN,
     REG_PROT_STATUS,
+    REG_UVP_ARM,
     REG_TR_UP_LVL,
     REG_TR_UP_SLOPE,
     REG_TR_DN_LVL,
     REG_TR_DN_SLOPE,
     REG_TR_OVL_WIDTH,
     REG_TR_BLANK_WIDTH,
+    REG_TR_CTRL,
     REG_TELEM_CFG,
     REG_TELEM_IOUT,
     REG_TELEM_IOUT_MIN,
@@ -188,12 +190,14 @@ package tvr_regs_sel_pkg;
       ADDR_FAULT_CLR: decode = REG_FAULT_CLR;
       ADDR_PG_WIN: decode = REG_PG_WIN;
       ADDR_PROT_STATUS: decode = REG_PROT_STATUS;
+      ADDR_UVP_ARM: decode = REG_UVP_ARM;
       ADDR_TR_UP_LVL: decode = REG_TR_UP_LVL;
       ADDR_TR_UP_SLOPE: decode = REG_TR_UP_SLOPE;
       ADDR_TR_DN_LVL: decode = REG_TR_DN_LVL;
       ADDR_TR_DN_SLOPE: decode = REG_TR_DN_SLOPE;
       ADDR_TR_OVL_WIDTH: decode = REG_TR_OVL_WIDTH;
       ADDR_TR_BLANK_WIDTH: decode = REG_TR_BLANK_WIDTH;
+      ADDR_TR_CTRL: decode = REG_TR_CTRL;
       ADDR_TELEM_CFG: decode = REG_TELEM_CFG;
       ADDR_TELEM_IOUT: decode = REG_TELEM_IOUT;
       ADDR_TELEM_IOUT_MIN: decode = REG_TELEM_IOUT_MIN;

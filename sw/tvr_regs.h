@@ -90,6 +90,7 @@
 #define TVR_ADDR_FAULT_CLR             0x228u
 #define TVR_ADDR_PG_WIN                0x22Cu
 #define TVR_ADDR_PROT_STATUS           0x230u
+#define TVR_ADDR_UVP_ARM               0x234u
 
 /* TRANSIENT RESPONDER */
 #define TVR_ADDR_TR_UP_LVL             0x240u
@@ -98,6 +99,7 @@
 #define TVR_ADDR_TR_DN_SLOPE           0x24Cu
 #define TVR_ADDR_TR_OVL_WIDTH          0x250u
 #define TVR_ADDR_TR_BLANK_WIDTH        0x254u
+#define TVR_ADDR_TR_CTRL               0x258u
 
 /* TELEMETRY */
 #define TVR_ADDR_TELEM_CFG             0x280u
@@ -196,6 +198,10 @@
 #define TVR_PROT_OCP_POS               4u
 #define TVR_PROT_OCP_MSK               (1u << TVR_PROT_OCP_POS)
 
+/* TR_CTRL FIELDS */
+#define TVR_TR_CTRL_BRAKE_POS          0u
+#define TVR_TR_CTRL_BRAKE_MSK          (1u << TVR_TR_CTRL_BRAKE_POS)
+
 /* FAULT_CLR FIELDS */
 #define TVR_FAULT_CLR_LATCH_POS        0u
 #define TVR_FAULT_CLR_LATCH_MSK        (1u << TVR_FAULT_CLR_LATCH_POS)
@@ -239,12 +245,14 @@
 #define TVR_OCP_CNT_RESET              4u
 #define TVR_HICCUP_CFG_RESET           0x3019Fu  /* 415 x 1024 cycles, 3 retries */
 #define TVR_PG_WIN_RESET               50u
+#define TVR_UVP_ARM_RESET              42u  /* 42 x 1024 cycles, 101 us */
 #define TVR_TR_UP_LVL_RESET            60u
 #define TVR_TR_UP_SLOPE_RESET          96u  /* mV/us */
 #define TVR_TR_DN_LVL_RESET            60u
 #define TVR_TR_DN_SLOPE_RESET          96u  /* mV/us */
 #define TVR_TR_OVL_WIDTH_RESET         128u
 #define TVR_TR_BLANK_WIDTH_RESET       128u
+#define TVR_TR_CTRL_RESET              1u  /* braking on */
 #define TVR_TELEM_CFG_RESET            4u
 #define TVR_CAL_INTERVAL_RESET         256u
 

@@ -9,7 +9,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 
 # Package constants with these prefixes are bit positions, named <NAME>_POS in C.
-FIELD_PREFIXES = ("CTRL_", "MODE_", "STATUS_", "IRQ_", "PROT_", "FAULT_CLR_")
+FIELD_PREFIXES = ("CTRL_", "MODE_", "STATUS_", "IRQ_", "PROT_", "TR_CTRL_", "FAULT_CLR_")
 MAP_PHASES = 12
 WORD = 0xFFFFFFFF
 

@@ -358,12 +358,16 @@ module tvr_tb_top;
   `include "tests_sys.svh"
   `include "tests_rand.svh"
   `include "tests_dither.svh"
+  `include "tests_gate.svh"
+  `include "tests_resp.svh"
+  `include "tests_uvp.svh"
+  `include "tests_sag.svh"
   `include "ref_hook.svh"
 
   // DISPATCH
   // Each test family runs from its own process. Verilator inlines every task a process calls,
   // and one process holding all tests compiles for many minutes.
-  localparam int unsigned NUM_FAMILIES = 6;
+  localparam int unsigned NUM_FAMILIES = 10;
 
   event tests_start;
   bit [NUM_FAMILIES-1:0] family_missed;
@@ -413,6 +417,34 @@ module tvr_tb_top;
     @(tests_start);
     run_dither_test(test_name, found);
     family_done(5, found);
+  end
+
+  initial begin : dispatch_gate
+    bit found;
+    @(tests_start);
+    run_gate_test(test_name, found);
+    family_done(6, found);
+  end
+
+  initial begin : dispatch_resp
+    bit found;
+    @(tests_start);
+    run_resp_test(test_name, found);
+    family_done(7, found);
+  end
+
+  initial begin : dispatch_uvp
+    bit found;
+    @(tests_start);
+    run_uvp_test(test_name, found);
+    family_done(8, found);
+  end
+
+  initial begin : dispatch_sag
+    bit found;
+    @(tests_start);
+    run_sag_test(test_name, found);
+    family_done(9, found);
   end
 
   initial begin : dispatch

@@ -26,10 +26,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export PLACE_DENSITY = 0.60
 
 # Timing is repaired on estimated parasitics, before the detailed router and extraction
-# move the figures by a few picoseconds, so repairs aim a little past zero. A larger hold
-# margin runs small units into the repair's cap of hold buffers per cell.
+# move the figures. Registered unit outputs came out of routing up to 25 ps short of their
+# hold budget at the fast corner, so hold is repaired with 40 ps of margin.
 export SETUP_SLACK_MARGIN = 20
-export HOLD_SLACK_MARGIN = 5
+export HOLD_SLACK_MARGIN = 40
 
 # UNIT OVERRIDES
 # The comparator synchronizer is built as wide as the top builds it. Its few flops would

@@ -26,11 +26,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export PLACE_DENSITY = 0.60
 
 # Timing is repaired on estimated parasitics, before the detailed router and extraction
-# move the figures by a few picoseconds, so repairs aim a little past zero. The second hold
-# repair after the clock tree is in syn/hold_repair.tcl.
+# move the figures. Registered unit outputs came out of routing up to 25 ps short of their
+# hold budget at the fast corner after a repair with 5 ps of margin, so hold is repaired
+# with 30 ps.
 export SETUP_SLACK_MARGIN = 20
-export HOLD_SLACK_MARGIN = 5
-export POST_CTS_TCL = $(REPO)/syn/hold_repair.tcl
+export HOLD_SLACK_MARGIN = 30
+export PRE_CTS_TCL = $(REPO)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(REPO)/syn/hold_repair.tcl
 
 # UNIT OVERRIDES
 # The comparator synchronizer is built as wide as the top builds it. Its few flops would

@@ -1,8 +1,8 @@
-# Hold is repaired once more after the clock tree with 40 ps of margin, because registered
-# unit outputs came out of routing up to 25 ps short of their hold budget at the fast corner
-# after the flow's own repair. A small unit needs more hold buffers than the flow's cap of a
-# fifth of its cells, so the cap is raised to half.
-estimate_parasitics -placement
-repair_timing -hold -hold_margin 40 -max_buffer_percent 50 -verbose
-detailed_placement
-check_placement -verbose
+# Every registered unit output needs hold delay against the output minimum of its budget,
+# so a small unit reaches the flow's cap of hold buffers, a fifth of its cells, before its
+# hold is met. The repairs of the clock-tree and global-route steps take the largest cap the
+# tool allows, as many buffers as the unit has cells.
+rename repair_timing flow_repair_timing
+proc repair_timing {args} {
+  flow_repair_timing {*}$args -max_buffer_percent 100
+}

@@ -381,6 +381,190 @@ leading edge.
 A pulse skipped under the minimum on-time (see On-time) leaves the phase
 tri-stated from its leading edge to the next.
 
+Shortest switch intervals
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An *on interval* of a switch runs from its turn-on to its next turn-off, and an
+*off interval* from its turn-off to its next turn-on. Tri-state counts as off
+for both switches. Below, ``Tr = 16*DT_RISE``, ``Tf = 16*DT_FALL``,
+``Ton = 16*TON_MIN`` and ``Toff = 16*TOFF_MIN``, all in 1/16 fs, with the
+settings of the pulse that the edge belongs to, and one clock is 512.
+
+**The change edge.** A gate event changes its enable at one clock edge, its
+*change edge*: the coarse cycle of its committed time, or the next edge when its
+rounded tap code is 64 (see Tap codes). An override changes its enable at the
+output register edge at which it acts. A change at edge ``c`` with tap code
+``t`` reaches the pin at ``t(c)`` plus the delay of ``t`` taps.
+
+**The two-edge rule.** After an enable changes at edge ``c``, it does not change
+again before edge ``c + 2``. The only exception is an *immediate turn-off*: a
+turn-off at an edge at which the fault latch is set, the rail is not switching,
+the phase's synchronized OCP flag is high or the transient blank is active
+(with or without ``BRAKE``). It may come at ``c + 1``. Every other change that
+would break the rule is resolved at the output stage:
+
+#. *Runt pair.* A turn-on whose change edge is ``e``, where the next scheduled
+   change of the same switch is a turn-off with change edge ``e + 1``, is not
+   made at ``e``. A scheduled turn-on so refused is left out together with
+   that turn-off, which then finds the switch off and changes nothing (it still
+   counts as the pulse's leading edge or as the tail that parks a dropped
+   phase). A left-out high-side turn-on also leaves out the low-side turn-on of
+   the same pulse, so the phase stays tri-stated from that pulse's leading
+   edge to the next, as a skipped pulse does. An override turn-on (OCP, blank,
+   an override that still holds the high side off, overlap) so refused is not
+   made at ``e`` and is made at a later edge only if it is still requested
+   there.
+#. *Hold.* Any other turn-on, and any turn-off that is not immediate, that is
+   requested at ``c + 1`` is made at ``c + 2`` instead, if it is still
+   requested there, as an unscheduled change (the interlock records a
+   turn-off made so at edge ``c + 3``, fine 0). This covers a diode-emulation
+   turn-off one edge after the low side turned on, an overlap that starts one
+   edge after a low-side turn-on or ends one edge after its high-side turn-on,
+   a turn-on one edge after an override turn-off, and a scheduled change that
+   follows an unscheduled one.
+
+The interlock applies after both, so a held or refused change never brings the
+two enables on together, and a turn-on made later than scheduled keeps its dead
+time from the real turn-off of the other switch.
+
+At the pins, a change at ``c + 1`` keeps the tap code of the change at ``c``
+(a tap code never changes at an edge at which its own output changes), so an
+interval cut by an immediate turn-off lasts exactly one clock. Two changes two
+or more edges apart lie more than one clock less one tap apart. So **no on
+interval and no off interval of any switch is shorter than one clock less one
+tap at the pins**, in any mode and for every register value.
+
+**Scheduled intervals.** The table gives the shortest interval between two
+scheduled edges, in 1/16 fs of committed time (before tap rounding and
+dither), where the rule named in the last column can make it shorter. An
+interval that the table gives below 1024 (two clocks) can meet the two-edge
+rule, and then the runt pair rule applies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 16 16 18
+
+   * - Mode or event
+     - High side on
+     - High side off
+     - Low side on
+     - Low side off
+     - Shorter when
+   * - Trailing edge, synchronous
+     - ``Ton``
+     - ``Toff``
+     - ``Toff - Tr - Tf`` (on-time at its bound)
+     - ``Tr + Ton + Tf``
+     - never, in the table's terms
+   * - Dual edge, synchronous
+     - ``Ton``
+     - ``Toff``
+     - ``Toff - Tr - Tf``
+     - ``Tr + Ton + Tf``
+     - high side on: a ``PERIOD`` shrink or an earlier offset cuts the
+       turn-off to ``min(S+16P, S') - Toff/2``, down to just over 512 (two
+       change edges). A pulse whose turn-on is at or after the bound is left
+       out (see On-time)
+   * - Diode emulation (both modes)
+     - ``Ton``
+     - ``Toff``
+     - two change edges (a current sample below ``DE_THR`` ends it)
+     - ``Tr + Ton + Tf`` or until the next leading edge
+     - a diode-emulation turn-off one edge after the turn-on is held to the
+       second edge
+   * - Pulse skipped (diode emulation)
+     - none
+     - at least one period
+     - as before the skipped pulse
+     - from its leading edge to the next
+     - never
+   * - Last pulse of a dropped phase, trailing edge
+     - ``Ton``
+     - until the phase is added again
+     - ``Toff - Tr - Tf`` to the turn-off at ``S + 16P``
+     - as above
+     - runt pair rule leaves out the low-side pulse, the phase is tri-stated
+       from the high-side turn-off
+   * - Last pulse of a dropped phase, dual edge
+     - ``Ton``
+     - until the phase is added again
+     - ``Toff/2 - Tf`` to the turn-off at ``S + 16P``; when ``Tf > Toff/2``
+       the turn-on lies after ``S + 16P``
+     - as above
+     - runt pair rule: the low-side turn-on is left out when its change edge
+       is after, at or one before the change edge of ``S + 16P``; the
+       turn-off at ``S + 16P`` still parks the phase
+   * - Phase added back before ``S + 16P``
+     - as the mode
+     - as the mode, with ``S'``
+     - as the mode, with ``S'``
+     - as the mode
+     - as the mode
+   * - Phase added back later, first pulse
+     - as the mode
+     - from the park to the turn-on
+     - as the mode
+     - from the park (tri-state)
+     - never
+   * - Fault entry
+     - cut to one change edge (exactly one clock at the pins)
+     - until restart
+     - cut to one change edge
+     - until restart
+     - immediate turn-off
+   * - Restart after a fault or a stop
+     - as the mode from the phase's next leading edge
+     - from the fault to that turn-on
+     - as the mode
+     - from the fault
+     - never
+   * - Cycle-by-cycle OCP
+     - cut to one change edge
+     - to the next pulse's turn-on (held off until the next leading edge)
+     - two change edges (low side on ``Tf`` after the cut, to the next
+       leading edge or later)
+     - two change edges
+     - immediate turn-off; an override low-side turn-on one edge before a
+       scheduled low-side turn-off is refused
+   * - Transient blank, no ``BRAKE``
+     - cut to one change edge
+     - to the next pulse's turn-on
+     - two change edges
+     - two change edges
+     - as OCP
+   * - Transient blank with ``BRAKE``
+     - cut to one change edge
+     - to the next pulse's turn-on
+     - cut to one change edge
+     - to the phase's next scheduled low-side turn-on after its next leading
+       edge
+     - immediate turn-off of both switches
+   * - Transient overlap
+     - two change edges (entry ``Tr`` after the low-side turn-off, release
+       held to the second edge)
+     - two change edges
+     - two change edges
+     - two change edges
+     - hold rule at entry and release
+   * - Dither steps
+     - as the mode, at the pins within one tap
+     - as the mode, within one tap
+     - as the mode, within two taps
+     - as the mode, within two taps
+     - a step moves a pin edge, never a change edge except through code 64,
+       where the runt pair and hold rules apply to the moved edge
+
+**Which rule wins.** The interlock wins over everything that turns a switch on.
+An immediate turn-off wins over the two-edge rule. The two-edge rule wins over
+the schedule, over diode emulation and over the overlap: a scheduled pulse of
+one change edge is left out, any other change is held one edge. The high-side
+turn-off bound wins over the minimum on-time, as given in Edge schedule. Where
+the dead times and ``TOFF_MIN`` place a low-side turn-on at or after the
+turn-off that ends it (the last pulse of a dropped phase in dual-edge mode with
+``DT_FALL > TOFF_MIN/2``), the order of the two is not kept: the turn-on is
+left out with the turn-off, and the phase is tri-stated from the high-side
+turn-off of that pulse until it is added again.
+
 Tap codes
 ---------
 

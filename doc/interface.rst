@@ -511,6 +511,43 @@ The three-way rule on ``TOFF_MIN``, ``DT_RISE`` and ``DT_FALL`` is checked on
 the shadow values at a write to any of them, and a write that would break it is
 refused.
 
+Legal register combinations
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every value of every field is accepted except where the three-way rule above
+refuses a write, and for every accepted combination the block keeps the two
+enables of a phase apart and never makes an interval of a switch shorter than
+one clock less one tap at the pins (see Shortest switch intervals in
+:doc:`architecture`). No combination is refused for being short: where
+register values would place two changes of one switch on neighbouring clock
+edges, the output stage leaves the short pulse out or holds the change one
+edge, as that section gives.
+
+The schedule of the Edge schedule sections is placed exactly, with no pulse
+left out and no edge held by the two-edge rule, when, in fine steps,
+
+.. code-block:: text
+
+   TON_MIN  >= 65
+   TOFF_MIN >= DT_RISE + DT_FALL + 65
+   TOFF_MIN >= 2*DT_FALL + 130        dual-edge mode with a phase drop only
+
+65 fine steps are two clocks and one fine step: two edges plus the margin for
+a turn-on whose rounded tap code of 64 moves it one edge later. Outside these
+bounds the block does the following, and the reference model does the same:
+
+- ``TON_MIN`` below 65: a high-side pulse whose two change edges are
+  neighbours is left out together with the low-side turn-on of its pulse, and
+  the phase stays tri-stated from that pulse's leading edge to the next.
+- ``TOFF_MIN - DT_RISE - DT_FALL`` below 65: a low-side pulse between two
+  pulses whose change edges are neighbours is left out with the next leading
+  edge's turn-off. A high-side turn-on one edge after the previous high-side
+  turn-off (``TOFF_MIN`` below 65) is held to the second edge.
+- ``TOFF_MIN`` below ``2*DT_FALL + 130`` in dual-edge mode: the last
+  low-side pulse of a dropped phase is left out when its turn-on's change edge
+  is at, after or one before that of ``S + 16*P``, and the phase is tri-stated
+  from its last high-side turn-off.
+
 Balancer settings
 ^^^^^^^^^^^^^^^^^
 

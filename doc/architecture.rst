@@ -289,7 +289,12 @@ that leading edge. The low side then stays off through the gap. A low-side
 pulse of about one clock or less could not be placed, because a tap code never
 changes at an edge at which its own output changes. This happens only when
 ``TOFF_MIN - DT_RISE - DT_FALL`` is below two clocks and the on-time is at its
-bound.
+bound. The same holds for the turn-off at ``S + 16*P`` that ends the last pulse
+of a dropped phase, in both modes, also where the dead time puts the turn-on
+at or after that turn-off: the turn-on is left out, the turn-off still parks
+the phase, and the phase is tri-stated from its last high-side turn-off. Both
+are cases of the runt pair rule of Shortest switch intervals, which the output
+stage applies to every pair of changes of one switch, on change edges.
 
 Edge schedule, dual-edge mode
 -----------------------------
@@ -322,6 +327,14 @@ The first time ``coarse(E) <= c + COMMIT_LEAD`` (``COMMIT_LEAD = 4``) the edge
 is committed as ``max(E, (c + COMMIT_LEAD, 0, 0))`` and frozen. So an edge
 that a smaller on-time has moved into the commit window, or into the past,
 lands at ``c + COMMIT_LEAD`` with fine code 0.
+
+A pulse's high-side turn-off is decided no earlier than the edge after the
+edge that commits its high-side turn-on, even where it is already in the
+commit window there (an on-time of a few clocks). The turn-on is committed at
+its decision edge in trailing-edge mode, and in dual-edge mode at the edge
+``c + coarse(HS_on) - coarse(LS_off)``, with ``c`` the edge that commits the
+leading low-side turn-off. The low-side turn-on follows the committed
+turn-off, ``DT_FALL`` after it.
 
 ``COMMIT_LEAD`` equals the number of stages from the commit register to the
 gate output register. An assertion checks that every committed edge reaches the
@@ -387,62 +400,100 @@ Shortest switch intervals
 An *on interval* of a switch runs from its turn-on to its next turn-off, and an
 *off interval* from its turn-off to its next turn-on. Tri-state counts as off
 for both switches. Below, ``Tr = 16*DT_RISE``, ``Tf = 16*DT_FALL``,
-``Ton = 16*TON_MIN`` and ``Toff = 16*TOFF_MIN``, all in 1/16 fs, with the
+``Ton = 16*TON_MIN`` and ``Toff = 16*TOFF_MIN``, all in 1/16 fs, taken from the
 settings of the pulse that the edge belongs to, and one clock is 512.
 
 **The change edge.** A gate event changes its enable at one clock edge, its
 *change edge*: the coarse cycle of its committed time, or the next edge when its
-rounded tap code is 64 (see Tap codes). An override changes its enable at the
-output register edge at which it acts. A change at edge ``c`` with tap code
-``t`` reaches the pin at ``t(c)`` plus the delay of ``t`` taps.
+rounded tap code is 64 (see Tap codes; the pin time is the same). An override
+changes its enable at the output register edge at which it acts. A change at
+edge ``c`` with tap code ``t`` reaches the pin at ``t(c)`` plus the delay of
+``t`` taps.
 
 **The two-edge rule.** After an enable changes at edge ``c``, it does not change
 again before edge ``c + 2``. The only exception is an *immediate turn-off*: a
 turn-off at an edge at which the fault latch is set, the rail is not switching,
 the phase's synchronized OCP flag is high or the transient blank is active
 (with or without ``BRAKE``). It may come at ``c + 1``. Every other change that
-would break the rule is resolved at the output stage:
+would break the rule is resolved at the output stage, in this order:
 
-#. *Runt pair.* A turn-on whose change edge is ``e``, where the next scheduled
-   change of the same switch is a turn-off with change edge ``e + 1``, is not
-   made at ``e``. A scheduled turn-on so refused is left out together with
-   that turn-off, which then finds the switch off and changes nothing (it still
-   counts as the pulse's leading edge or as the tail that parks a dropped
-   phase). A left-out high-side turn-on also leaves out the low-side turn-on of
-   the same pulse, so the phase stays tri-stated from that pulse's leading
+#. *Runt pair.* No turn-on, whatever requests it, is made at an edge ``e``
+   when the next scheduled change of the same switch is a turn-off with change
+   edge ``e + 1``. A scheduled turn-on with change edge ``e`` so refused is
+   left out together with that turn-off, which then finds the switch off and
+   changes nothing (it still counts as the pulse's leading edge, or as the
+   turn-off at ``S + 16*P`` that parks a dropped phase). So is a scheduled
+   turn-on whose change edge is that of the next scheduled turn-off (a code of
+   64 moved the turn-on onto it), and a scheduled turn-on whose change edge is
+   that of the scheduled turn-off before it (a code of 64 moved that turn-off
+   onto it). A left-out high-side turn-on also leaves out the low-side turn-on
+   of the same pulse, so the phase stays tri-stated from that pulse's leading
    edge to the next, as a skipped pulse does. An override turn-on (OCP, blank,
-   an override that still holds the high side off, overlap) so refused is not
-   made at ``e`` and is made at a later edge only if it is still requested
-   there.
-#. *Hold.* Any other turn-on, and any turn-off that is not immediate, that is
-   requested at ``c + 1`` is made at ``c + 2`` instead, if it is still
-   requested there, as an unscheduled change (the interlock records a
-   turn-off made so at edge ``c + 3``, fine 0). This covers a diode-emulation
-   turn-off one edge after the low side turned on, an overlap that starts one
-   edge after a low-side turn-on or ends one edge after its high-side turn-on,
-   a turn-on one edge after an override turn-off, and a scheduled change that
-   follows an unscheduled one.
+   an override that still holds the high side off, overlap) so refused is made
+   at a later edge if it is still requested there.
+#. *Hold.* Any other turn-on requested at ``c + 1``, and any turn-off requested
+   at ``c + 1`` that is not immediate, is not made at ``c + 1``. It is made at
+   ``c + 2`` if it is still requested there, as an unscheduled change: fine 0
+   for the interlock, which records a turn-off made so at edge ``c + 3``, fine
+   0. This covers a diode-emulation turn-off one edge after the low side turned
+   on, an overlap that starts one edge after a low-side turn-on or ends one
+   edge after its high-side turn-on, a turn-on one edge after an override
+   turn-off, and a scheduled change one edge after any change, which only
+   register values outside the bounds of Legal register combinations
+   (:doc:`interface`) or a change of ``PWM_MODE`` or ``PERIOD`` produce.
 
 The interlock applies after both, so a held or refused change never brings the
 two enables on together, and a turn-on made later than scheduled keeps its dead
-time from the real turn-off of the other switch.
+time from the real turn-off of the other switch. Neither rule ever delays a
+turn-off past the edge after it was requested.
 
 At the pins, a change at ``c + 1`` keeps the tap code of the change at ``c``
 (a tap code never changes at an edge at which its own output changes), so an
-interval cut by an immediate turn-off lasts exactly one clock. Two changes two
-or more edges apart lie more than one clock less one tap apart. So **no on
-interval and no off interval of any switch is shorter than one clock less one
-tap at the pins**, in any mode and for every register value.
+interval cut by an immediate turn-off at the next edge lasts exactly one
+clock. Two changes two or more edges apart lie more than one clock less one
+tap apart. So **no on interval and no off interval of any switch is shorter
+than one clock less one tap at the pins**, in any mode and for every register
+value.
 
-**Scheduled intervals.** The table gives the shortest interval between two
-scheduled edges, in 1/16 fs of committed time (before tap rounding and
-dither), where the rule named in the last column can make it shorter. An
-interval that the table gives below 1024 (two clocks) can meet the two-edge
-rule, and then the runt pair rule applies.
+**Scheduled intervals.** Where both of its changes are scheduled and made at
+their own edges, an interval is at least the value below, in 1/16 fs of
+committed time (before tap rounding and dither; with dither a pin edge moves
+by up to one tap on the high side and two on the low side). Between two pulses
+the bound takes each pulse's own settings, the earlier pulse's (``Toff``,
+``Tr``, ``Tf``) and the later pulse's (``Toff'``, ``Tr'``), so it holds across
+a commit that changes ``PWM_MODE``, ``PERIOD``, the dead times or the minimum
+times:
+
+.. code-block:: text
+
+   A  = Toff - Tr       earlier pulse in trailing-edge mode: its high side turns
+                        off at least A before the next start S'
+   A  = Toff/2          earlier pulse in dual-edge mode (bound min(S+16P, S') - Toff/2)
+   B' = 0               later pulse in trailing-edge mode: its leading edge at S'
+   B' = Toff'/2 - Tr'   later pulse in dual-edge mode: its leading edge at least
+                        B' after S'
+
+   high side off, one pulse to the next          A + B' + Tr'
+   low side on, to the next pulse's leading edge A + B' - Tf
+   low side on, to S + 16*P of a dropped phase   A - Tf
+
+With one setting in force these give ``Toff`` for the high side off and
+``Toff - Tr - Tf`` for the low side on in both modes, and for a dropped phase
+``Toff - Tr - Tf`` (trailing edge) or ``Toff/2 - Tf`` (dual edge). After a
+change from dual-edge to trailing-edge mode they are ``Toff/2 + Tr'`` and
+``Toff/2 - Tf``. Within one pulse, in trailing-edge mode, the high side is on
+for at least ``min(Ton, 16*(P - TOFF_MIN))`` and the low side is off from the
+leading edge to the low-side turn-on for at least ``Tr`` plus that plus
+``Tf``. A low-side interval that comes out at or below zero is a turn-on at or
+after the turn-off that ends it, and any interval whose two change edges are
+neighbours is left out by the runt pair rule, so neither reaches the pins.
+
+The table names the events that make an interval shorter than these bounds, or
+end it otherwise.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 14 16 16 18
+   :widths: 20 16 16 16 16 16
 
    * - Mode or event
      - High side on
@@ -455,45 +506,53 @@ rule, and then the runt pair rule applies.
      - ``Toff``
      - ``Toff - Tr - Tf`` (on-time at its bound)
      - ``Tr + Ton + Tf``
-     - never, in the table's terms
+     - never; a pair on neighbouring change edges is left out (only with
+       ``TON_MIN`` or ``TOFF_MIN - DT_RISE - DT_FALL`` below 65)
    * - Dual edge, synchronous
      - ``Ton``
      - ``Toff``
      - ``Toff - Tr - Tf``
      - ``Tr + Ton + Tf``
      - high side on: a ``PERIOD`` shrink or an earlier offset cuts the
-       turn-off to ``min(S+16P, S') - Toff/2``, down to just over 512 (two
-       change edges). A pulse whose turn-on is at or after the bound is left
-       out (see On-time)
+       turn-off to ``min(S+16P, S') - Toff/2``, down to two change edges
+       (more than 512). A pulse whose turn-on is at or after that bound is
+       left out (see On-time), and so is one of neighbouring change edges.
+       Low side off shrinks with it
+   * - Change of ``PWM_MODE`` from dual to trailing edge
+     - as the mode
+     - ``Toff/2 + Tr'``
+     - ``Toff/2 - Tf``
+     - as the mode
+     - runt pair and hold rules where these are below two clocks
    * - Diode emulation (both modes)
      - ``Ton``
      - ``Toff``
      - two change edges (a current sample below ``DE_THR`` ends it)
-     - ``Tr + Ton + Tf`` or until the next leading edge
+     - ``Tr + Ton + Tf``, or to the next leading edge
      - a diode-emulation turn-off one edge after the turn-on is held to the
        second edge
    * - Pulse skipped (diode emulation)
      - none
      - at least one period
      - as before the skipped pulse
-     - from its leading edge to the next
+     - from its leading edge to the next pulse's low-side turn-on
      - never
    * - Last pulse of a dropped phase, trailing edge
      - ``Ton``
      - until the phase is added again
      - ``Toff - Tr - Tf`` to the turn-off at ``S + 16P``
-     - as above
-     - runt pair rule leaves out the low-side pulse, the phase is tri-stated
-       from the high-side turn-off
+     - as the mode
+     - runt pair rule leaves the low-side pulse out, and the phase is
+       tri-stated from the high-side turn-off
    * - Last pulse of a dropped phase, dual edge
      - ``Ton``
      - until the phase is added again
      - ``Toff/2 - Tf`` to the turn-off at ``S + 16P``; when ``Tf > Toff/2``
        the turn-on lies after ``S + 16P``
-     - as above
-     - runt pair rule: the low-side turn-on is left out when its change edge
-       is after, at or one before the change edge of ``S + 16P``; the
-       turn-off at ``S + 16P`` still parks the phase
+     - as the mode
+     - the low-side turn-on is left out when its change edge is after, at or
+       one before the change edge of ``S + 16P``; the turn-off at
+       ``S + 16P`` still parks the phase
    * - Phase added back before ``S + 16P``
      - as the mode
      - as the mode, with ``S'``
@@ -513,7 +572,7 @@ rule, and then the runt pair rule applies.
      - until restart
      - immediate turn-off
    * - Restart after a fault or a stop
-     - as the mode from the phase's next leading edge
+     - as the mode, from the phase's next leading edge
      - from the fault to that turn-on
      - as the mode
      - from the fault
@@ -551,19 +610,26 @@ rule, and then the runt pair rule applies.
      - as the mode, within one tap
      - as the mode, within two taps
      - as the mode, within two taps
-     - a step moves a pin edge, never a change edge except through code 64,
+     - a step moves a pin edge, and a change edge only through a code of 64,
        where the runt pair and hold rules apply to the moved edge
 
 **Which rule wins.** The interlock wins over everything that turns a switch on.
 An immediate turn-off wins over the two-edge rule. The two-edge rule wins over
 the schedule, over diode emulation and over the overlap: a scheduled pulse of
-one change edge is left out, any other change is held one edge. The high-side
-turn-off bound wins over the minimum on-time, as given in Edge schedule. Where
-the dead times and ``TOFF_MIN`` place a low-side turn-on at or after the
-turn-off that ends it (the last pulse of a dropped phase in dual-edge mode with
-``DT_FALL > TOFF_MIN/2``), the order of the two is not kept: the turn-on is
-left out with the turn-off, and the phase is tri-stated from the high-side
-turn-off of that pulse until it is added again.
+neighbouring change edges is left out, and any other change is held one edge.
+The high-side turn-off bound wins over the minimum on-time, as given in Edge
+schedule. Where the dead times and ``TOFF_MIN`` place a low-side turn-on at or
+after the turn-off that ends it (the last pulse of a dropped phase in
+dual-edge mode with ``DT_FALL > TOFF_MIN/2``, or the change from dual-edge to
+trailing-edge mode with the same values), the order of the two is not kept:
+the turn-on is left out with the turn-off, and the phase is tri-stated from
+the high-side turn-off of that pulse until its next leading edge or, for a
+dropped phase, until it is added again.
+
+``a_hs_two_edge`` and ``a_ls_two_edge`` check the two-edge rule at the gate
+enables, and ``a_hs_on_min``, ``a_hs_off_min``, ``a_ls_on_min`` and
+``a_ls_off_min`` check the scheduled bounds above (the within-pulse ones in
+trailing-edge mode), in every simulation.
 
 Tap codes
 ---------
@@ -614,7 +680,9 @@ active phases are always ``0..N-1``.
 - A dropped phase finishes the pulse whose leading edge belongs to the old
   period, then stays tri-stated. Its low side turns on ``DT_FALL`` after the
   high side turns off, as in every pulse, and turns off at ``S + 16*P``, where
-  the phase's next leading edge would have been.
+  the phase's next leading edge would have been. A low-side turn-on whose
+  change edge is at, after or one before that of ``S + 16*P`` is left out (see
+  Edge schedule, trailing-edge mode, and Shortest switch intervals).
 - An added phase starts from tri-state at its new offset in the first period
   after the commit. Its low side is already off, so its first edge is the
   high-side turn-on at ``S + 16*DT_RISE``.

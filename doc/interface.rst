@@ -530,11 +530,15 @@ left out and no edge held by the two-edge rule, when, in fine steps,
 
    TON_MIN  >= 65
    TOFF_MIN >= DT_RISE + DT_FALL + 65
-   TOFF_MIN >= 2*DT_FALL + 130        dual-edge mode with a phase drop only
+   TOFF_MIN >= 2*DT_FALL + 130        only for a phase drop in dual-edge mode and
+                                      for a change from dual-edge to trailing-edge
+                                      mode
 
 65 fine steps are two clocks and one fine step: two edges plus the margin for
-a turn-on whose rounded tap code of 64 moves it one edge later. Outside these
-bounds the block does the following, and the reference model does the same:
+an edge whose rounded tap code of 64 moves it one edge later. A ``PERIOD``
+shrink or an earlier offset in dual-edge mode can cut a high-side pulse to
+fewer than two edges with any values (see On-time). Outside these bounds the
+block does the following, and the reference model does the same:
 
 - ``TON_MIN`` below 65: a high-side pulse whose two change edges are
   neighbours is left out together with the low-side turn-on of its pulse, and
@@ -546,7 +550,13 @@ bounds the block does the following, and the reference model does the same:
 - ``TOFF_MIN`` below ``2*DT_FALL + 130`` in dual-edge mode: the last
   low-side pulse of a dropped phase is left out when its turn-on's change edge
   is at, after or one before that of ``S + 16*P``, and the phase is tri-stated
-  from its last high-side turn-off.
+  from its last high-side turn-off. At a change from dual-edge to
+  trailing-edge mode the last dual-edge pulse's low-side pulse is left out in
+  the same way against the first trailing-edge leading edge.
+- A scheduled change one edge after a change of the same switch that is not a
+  runt pair (a high-side turn-on one edge after the previous turn-off, with
+  ``TOFF_MIN`` below 65 or at a change of mode) is held to the second edge and
+  made there with fine code 0.
 
 Balancer settings
 ^^^^^^^^^^^^^^^^^

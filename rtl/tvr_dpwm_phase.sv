@@ -106,11 +106,24 @@ module tvr_dpwm_phase
   logic trunc_done_r;
   logic edge_evt_r;
   logic trunc_evt_r;
+  logic hs_chg_r;  // high-side enable changed at the last edge
+  logic ls_chg_r;
+  logic hs_void_r;  // high-side pulse left out as a runt; its low-side turn-on goes with it
 
   logic ev_hs;
   logic ev_hs_on;
   logic ev_ls;
   logic ev_ls_on;
+  logic nx_hs_off;
+  logic nx_ls_off;
+  logic runt_hs;
+  logic runt_ls;
+  logic late_runt_hs;
+  logic late_runt_ls;
+  logic lost_hs_on;
+  logic void_ls;
+  logic ev_hs_use;
+  logic ev_ls_use;
   logic lead;
   logic sched_hs_nxt;
   logic sched_ls_nxt;
@@ -151,6 +164,11 @@ module tvr_dpwm_phase
   logic hs_chg;
   logic ls_chg;
   logic trunc;
+  logic imm_off;
+  logic hs_keep_on;
+  logic hs_keep_off;
+  logic ls_keep_on;
+  logic ls_keep_off;
 
   // PULSE SETTINGS
   // taken over at each leading edge, so a pulse in flight keeps its own dead times
@@ -277,8 +295,28 @@ module tvr_dpwm_phase
   assign ev_ls_on = ls_def_r ? ls_def_on_r : ls3_r.on;
   assign lead = ls3_r.valid && ls3_r.lead;
 
-  assign sched_hs_nxt = ev_hs ? ev_hs_on : sched_hs_r;
-  assign sched_ls_nxt = ev_ls ? ev_ls_on : sched_ls_r;
+  // RUNT PAIRS
+  // The next scheduled change of each output, when it falls on the next edge: an event one
+  // stage back that keeps its edge, or this stage's event moved one edge by a code of 64.
+  // A scheduled turn-on followed there by a turn-off is left out, and the turn-off then finds
+  // the output off. A high-side pulse left out takes its low-side turn-on with it, so the
+  // phase stays tri-stated until its next leading edge. No turn-on of any source is made
+  // one edge before a scheduled turn-off of the same output.
+  assign nx_hs_off = (hs3_r.valid && hs3_late_r) ? !hs3_r.on : (hs2_r.valid && !hs2_late_r && !hs2_r.on);
+  assign nx_ls_off = (ls3_r.valid && ls3_late_r) ? !ls3_r.on : (ls2_r.valid && !ls2_late_r && !ls2_r.on);
+  assign runt_hs = ev_hs && ev_hs_on && nx_hs_off;
+  assign runt_ls = ev_ls && ev_ls_on && nx_ls_off;
+  // A turn-on moved one edge by a code of 64 onto the edge of the next turn-off is left out
+  // here, before it moves, and a turn-on on the edge of a turn-off so moved is lost under it.
+  assign late_runt_hs = hs3_r.valid && hs3_late_r && hs3_r.on && hs2_r.valid && !hs2_late_r && !hs2_r.on;
+  assign late_runt_ls = ls3_r.valid && ls3_late_r && ls3_r.on && ls2_r.valid && !ls2_late_r && !ls2_r.on;
+  assign lost_hs_on = hs_def_r && !hs_def_on_r && hs3_r.valid && !hs3_late_r && hs3_r.on;
+  assign void_ls = ev_ls && ev_ls_on && hs_void_r && !lead;
+  assign ev_hs_use = ev_hs && !runt_hs;
+  assign ev_ls_use = ev_ls && !runt_ls && !void_ls;
+
+  assign sched_hs_nxt = ev_hs_use ? ev_hs_on : sched_hs_r;
+  assign sched_ls_nxt = ev_ls_use ? ev_ls_on : sched_ls_r;
 
   // A low-side turn-off that leads no pulse is the tail of a dropped phase.
   assign tail_evt = ev_ls && !ev_ls_on && (ls_def_r ? !def_lead_r : !ls3_r.lead);
@@ -331,29 +369,40 @@ module tvr_dpwm_phase
   // pulse in force: a scheduled one is measured at its own position, any other at position 0,
   // which the tap it happens to hold can only delay. The high side wins a conflicting request,
   // so the two enables are never high together.
-  assign ls_off_now = ls_en_r && !want_ls;
+  //
+  // TWO-EDGE RULE
+  // An output that changed at the last edge does not change at this one, except for a
+  // turn-off under a fault, a stopped rail, OCP or a blank. A held change is made at the next
+  // edge if it is still wanted, as an unscheduled one.
+  assign imm_off = !run_ok || i_ocp || i_blank;
+  assign hs_keep_on = hs_chg_r && hs_en_r && !imm_off;
+  assign hs_keep_off = (hs_chg_r && !hs_en_r) || nx_hs_off;
+  assign ls_keep_on = ls_chg_r && ls_en_r && !imm_off;
+  assign ls_keep_off = (ls_chg_r && !ls_en_r) || nx_ls_off;
+
+  assign ls_off_now = ls_en_r && !want_ls && !ls_keep_on;
   assign ls_off_sched = ls_off_now && ev_ls && !ev_ls_on && ls_tap_ok_r;
   assign ls_off_pos = ls_def_r ? pos_t'(0) : ls3_r.pos;
-  assign hs_sched_on = ev_hs && ev_hs_on && hs_tap_ok_r;
+  assign hs_sched_on = ev_hs_use && ev_hs_on && hs_tap_ok_r;
   assign hs_on_pos = (hs_sched_on && !hs_def_r) ? hs3_r.pos : pos_t'(0);
   assign hs_dead = GAP_W'({cfg_use.dt_rise, {SUB_W{1'b0}}});
   assign hs_gap = ls_off_now ? (GAP_W'(hs_on_pos) - GAP_W'(ls_off_pos)) :
       ((GAP_W'(hs_age_r) << POS_W) + GAP_W'(hs_on_pos) - GAP_W'(ls_off_at_r));
   assign hs_gap_ok = (ls_off_now ? ls_off_sched : !ls_en_r) && (hs_gap >= hs_dead);
   assign hs_pair = hs_sched_on && hs_gap_ok;
-  assign hs_nxt = want_hs && (hs_en_r || hs_gap_ok);
+  assign hs_nxt = hs_keep_on || (want_hs && (hs_en_r || (hs_gap_ok && !hs_keep_off)));
 
   assign hs_off_now = hs_en_r && !hs_nxt;
   assign hs_off_sched = hs_off_now && ev_hs && !ev_hs_on && hs_tap_ok_r;
   assign hs_off_pos = hs_def_r ? pos_t'(0) : hs3_r.pos;
-  assign ls_sched_on = ev_ls && ev_ls_on && ls_tap_ok_r;
+  assign ls_sched_on = ev_ls_use && ev_ls_on && ls_tap_ok_r;
   assign ls_on_pos = (ls_sched_on && !ls_def_r) ? ls3_r.pos : pos_t'(0);
   assign ls_dead = GAP_W'({cfg_use.dt_fall, {SUB_W{1'b0}}});
   assign ls_gap = hs_off_now ? (GAP_W'(ls_on_pos) - GAP_W'(hs_off_pos)) :
       ((GAP_W'(ls_age_r) << POS_W) + GAP_W'(ls_on_pos) - GAP_W'(hs_off_at_r));
   assign ls_gap_ok = (hs_off_now ? hs_off_sched : !hs_en_r) && (ls_gap >= ls_dead);
   assign ls_pair = ls_sched_on && ls_gap_ok;
-  assign ls_nxt = want_ls && !hs_nxt && (ls_en_r || ls_gap_ok);
+  assign ls_nxt = ls_keep_on || (want_ls && !hs_nxt && (ls_en_r || (ls_gap_ok && !ls_keep_off)));
 
   assign hs_chg = (hs_nxt != hs_en_r);
   assign ls_chg = (ls_nxt != ls_en_r);
@@ -387,7 +436,17 @@ module tvr_dpwm_phase
       trunc_done_r <= 1'b0;
       edge_evt_r   <= 1'b0;
       trunc_evt_r  <= 1'b0;
+      hs_chg_r     <= 1'b0;
+      ls_chg_r     <= 1'b0;
+      hs_void_r    <= 1'b0;
     end else begin
+      hs_chg_r <= hs_chg;
+      ls_chg_r <= ls_chg;
+      if (runt_hs || late_runt_hs || lost_hs_on) begin
+        hs_void_r <= 1'b1;
+      end else if (lead) begin
+        hs_void_r <= 1'b0;
+      end
       hs_en_r     <= hs_nxt;
       ls_en_r     <= ls_nxt;
       sched_hs_r  <= sched_hs_nxt;
@@ -397,8 +456,8 @@ module tvr_dpwm_phase
       hs_lock_r   <= hs_lock_nxt;
       de_lock_r   <= de_lock_nxt;
       de_win_r    <= de_win_nxt;
-      hs_def_r    <= hs3_r.valid && hs3_late_r;
-      ls_def_r    <= ls3_r.valid && ls3_late_r;
+      hs_def_r    <= hs3_r.valid && hs3_late_r && !late_runt_hs;
+      ls_def_r    <= ls3_r.valid && ls3_late_r && !late_runt_ls;
       hs_def_on_r <= hs3_r.on;
       ls_def_on_r <= ls3_r.on;
       def_lead_r  <= ls3_r.lead;
@@ -551,9 +610,11 @@ module tvr_dpwm_phase
   // one scheduled high-side pulse per leading edge
   a_one_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hs_ons_r <= 2'd1);
-  // pipeline keeps one edge between transitions of one output
+  // pipeline keeps one edge between transitions of one output, except a turn-on lost under a
+  // turn-off that a code of 64 moved onto its edge
   a_hs_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hs_def_r |-> !(hs3_r.valid && !hs3_late_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hs_def_r |-> !(hs3_r.valid && !hs3_late_r) || lost_hs_on);
   a_ls_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ls_def_r |-> !(ls3_r.valid && !ls3_late_r));
   // A turn-on step is taken by the turn-on of its own pulse. Only a pulse with no turn-on, a
@@ -566,6 +627,177 @@ module tvr_dpwm_phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(on1 && on_dither) |=> $stable(
       on_acc_r
   ));
+
+  // SHORTEST SWITCH INTERVALS (architecture, Output stage)
+  // Two-edge rule at the gate outputs: an enable that changed at one edge changes again at the
+  // next only by an immediate turn-off (fault or stopped rail, OCP, blank with or without
+  // braking), decided from the inputs of that edge.
+  a_hs_two_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      o_hs_en
+  ) ##1 $changed(
+      o_hs_en
+  ) |-> !o_hs_en && $past(
+      imm_off
+  ));
+  a_ls_two_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      o_ls_en
+  ) ##1 $changed(
+      o_ls_en
+  ) |-> !o_ls_en && $past(
+      imm_off
+  ));
+
+  // Scheduled intervals, in 1/16 fs of committed time, between two changes that both come
+  // from the schedule at their own edges: the table's bounds for the settings in force. An
+  // interval longer than AGE_SAT cycles is longer than every bound.
+  localparam int unsigned IAGE_W = 8;
+  localparam logic [IAGE_W-1:0] IAGE_SAT = '1;
+  typedef struct packed {
+    logic [TON_MIN_W-1:0] ton_min;
+    logic [TOFF_MIN_W-1:0] toff_min;
+    dt_t dt_rise;
+    dt_t dt_fall;
+    period_t period;
+    logic dual_edge;
+  } ivl_cfg_t;
+
+  atime_t hs_son_t_r;  // last high-side turn-on, when scheduled
+  atime_t hs_soff_t_r;  // last high-side turn-off, when scheduled
+  atime_t ls_son_t_r;
+  atime_t ls_soff_t_r;
+  logic hs_son_r;  // the high side's last change was a scheduled turn-on
+  logic hs_soff_r;
+  logic ls_son_r;
+  logic ls_soff_lead_r;  // the low side's last change was a scheduled leading-edge turn-off
+  logic [IAGE_W-1:0] hs_iage_r;  // cycles since the high side's last change
+  logic [IAGE_W-1:0] ls_iage_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // each check reads the settings it needs
+  ivl_cfg_t hs_off_cfg_r;  // settings of the pulse of the last high-side turn-off
+  ivl_cfg_t ls_on_cfg_r;  // and of the last low-side turn-on
+  /* verilator lint_on UNUSEDSIGNAL */
+  ivl_cfg_t cfg_now;
+  logic hs_son_now;
+  logic hs_soff_now;
+  logic ls_son_now;
+  logic ls_soff_now;
+  atime_t hs_chg_t;
+  atime_t ls_chg_t;
+  int hs_on_min;  // trailing edge: Ton, or the maximum on-time where that is smaller
+  int hs_off_min;
+  int ls_on_min;
+  int ls_off_min;
+
+  // a high-side turn-off and a low-side turn-on end the pulse in force before this edge's lead
+  assign cfg_now = '{
+          ton_min: cfg_r.ton_min,
+          toff_min: cfg_r.toff_min,
+          dt_rise: cfg_r.dt_rise,
+          dt_fall: cfg_r.dt_fall,
+          period: cfg_r.period,
+          dual_edge: cfg_r.dual_edge
+      };
+  assign hs_son_now = hs_nxt && !hs_en_r && hs_pair;
+  assign hs_soff_now = hs_off_sched;
+  assign ls_son_now = ls_nxt && !ls_en_r && ls_pair;
+  assign ls_soff_now = ls_off_sched;
+  assign hs_chg_t = {i_now, hs_nxt ? ((hs_pair && !hs_def_r) ? hs3_r.pos : pos_t'(0)) : hs_off_pos};
+  assign ls_chg_t = {i_now, ls_nxt ? ((ls_pair && !ls_def_r) ? ls3_r.pos : pos_t'(0)) : ls_off_pos};
+
+  // Between two pulses the bounds take each pulse's own settings: the earlier pulse's
+  // high-side turn-off lies at most TOFF_MIN (trailing edge, less DT_RISE) or TOFF_MIN/2 (dual
+  // edge) before the next start S', the next pulse's leading edge at least 0 (trailing edge) or
+  // TOFF_MIN/2 - DT_RISE (dual edge) after it, and a dropped phase's turn-off is at S + 16*P.
+  always_comb begin
+    int span;
+    int lead_after;  // leading edge of this pulse after its start, at the least
+    span = 16 * (int'(cfg_r.period) - int'(cfg_r.toff_min));
+    hs_on_min = (16 * int'(cfg_r.ton_min) < span) ? 16 * int'(cfg_r.ton_min) : span;
+    ls_off_min = 16 * int'(cfg_r.dt_rise) + hs_on_min + 16 * int'(cfg_r.dt_fall);
+    lead_after = cfg_use.dual_edge ? 8 * int'(cfg_use.toff_min) - 16 * int'(cfg_use.dt_rise) : 0;
+    hs_off_min = lead_after + 16 * int'(cfg_use.dt_rise) +
+        (hs_off_cfg_r.dual_edge ? 8 * int'(hs_off_cfg_r.toff_min) :
+                                  16 * (int'(hs_off_cfg_r.toff_min) - int'(hs_off_cfg_r.dt_rise)));
+    ls_on_min = (lead ? lead_after : 0) - 16 * int'(ls_on_cfg_r.dt_fall) +
+        (ls_on_cfg_r.dual_edge ? 8 * int'(ls_on_cfg_r.toff_min) :
+                                 16 * (int'(ls_on_cfg_r.toff_min) - int'(ls_on_cfg_r.dt_rise)));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hs_son_r       <= 1'b0;
+      hs_soff_r      <= 1'b0;
+      ls_son_r       <= 1'b0;
+      ls_soff_lead_r <= 1'b0;
+      hs_iage_r      <= IAGE_SAT;
+      ls_iage_r      <= IAGE_SAT;
+    end else begin
+      if (hs_chg) begin
+        hs_son_r  <= hs_son_now;
+        hs_soff_r <= hs_soff_now;
+        hs_iage_r <= '0;
+        if (hs_son_now) begin
+          hs_son_t_r <= hs_chg_t;
+        end
+        if (hs_soff_now) begin
+          hs_soff_t_r  <= hs_chg_t;
+          hs_off_cfg_r <= cfg_now;
+        end
+      end else if (hs_iage_r != IAGE_SAT) begin
+        hs_iage_r <= hs_iage_r + IAGE_W'(1);
+      end
+      if (ls_chg) begin
+        ls_son_r       <= ls_son_now;
+        ls_soff_lead_r <= ls_soff_now && lead;
+        ls_iage_r      <= '0;
+        if (ls_son_now) begin
+          ls_son_t_r  <= ls_chg_t;
+          ls_on_cfg_r <= cfg_now;
+        end
+        if (ls_soff_now) begin
+          ls_soff_t_r <= ls_chg_t;
+        end
+      end else if (ls_iage_r != IAGE_SAT) begin
+        ls_iage_r <= ls_iage_r + IAGE_W'(1);
+      end
+    end
+  end
+
+  // high side on: trailing-edge mode (dual edge can be cut by the bound of a shrinking period)
+  a_hs_on_min :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hs_chg && hs_soff_now && hs_son_r && !cfg_r.dual_edge && (hs_iage_r != IAGE_SAT) |->
+      (int'(hs_chg_t - hs_son_t_r) >= hs_on_min))
+  else $error("high side on %0d < %0d (1/16 fs)", int'(hs_chg_t - hs_son_t_r), hs_on_min);
+  // high side off, between two pulses
+  a_hs_off_min :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hs_chg && hs_son_now && hs_soff_r && (hs_iage_r != IAGE_SAT) |->
+      (int'(hs_chg_t - hs_soff_t_r) >= hs_off_min))
+  else $error("high side off %0d < %0d (1/16 fs)", int'(hs_chg_t - hs_soff_t_r), hs_off_min);
+  // low side on, to the next pulse's leading edge or the turn-off at S + 16*P
+  a_ls_on_min :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ls_chg && ls_soff_now && ls_son_r && (ls_iage_r != IAGE_SAT) |->
+      (int'(ls_chg_t - ls_son_t_r) >= ls_on_min))
+  else
+    $error(
+        "low side on %0d < %0d (1/16 fs), lead %0d, dual %0d toff %0d dtr %0d dtf %0d",
+        int'(ls_chg_t - ls_son_t_r),
+        ls_on_min,
+        lead,
+        ls_on_cfg_r.dual_edge,
+        ls_on_cfg_r.toff_min,
+        ls_on_cfg_r.dt_rise,
+        ls_on_cfg_r.dt_fall
+    );
+  // low side off, from a leading edge to the low-side turn-on of its pulse, trailing-edge mode
+  a_ls_off_min :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ls_chg && ls_son_now && ls_soff_lead_r && !cfg_r.dual_edge && (ls_iage_r != IAGE_SAT) |->
+      (int'(ls_chg_t - ls_soff_t_r) >= ls_off_min))
+  else $error("low side off %0d < %0d (1/16 fs)", int'(ls_chg_t - ls_soff_t_r), ls_off_min);
 `endif
 
 endmodule

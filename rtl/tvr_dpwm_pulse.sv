@@ -120,6 +120,7 @@ module tvr_dpwm_pulse
   logic                    ls_pend_due;
   logic                    ls_on_req;
   logic                    succ_close;
+  logic                    tail_close;
   logic                    ls_on_fire;
   logic                    ls_on_drop;
   pos_t                    ls_on_pos;
@@ -229,8 +230,13 @@ module tvr_dpwm_pulse
   // A fixed leading edge replaces a low-side turn-on that would land on it or one edge before it.
   assign succ_close = succ_known_r && succ_active_r && !succ_dual_r &&
       ((CNT_W + 1)'(signed'(succ_dist_r)) <= (CNT_W + 1)'(signed'(dist_r)) + (CNT_W + 1)'(1));
-  assign ls_on_drop = ls_on_req && succ_close;
-  assign ls_on_fire = ls_on_req && !succ_close && !i_ls_block;
+  // So does the turn-off at S + 16*P of a dropped phase, also when the dead time puts the
+  // turn-on after it (dual edge mode with DT_FALL above TOFF_MIN/2). The turn-off still comes
+  // and parks the phase, which stays tri-stated from the high-side turn-off.
+  assign tail_close = succ_known_r && !succ_active_r &&
+      ((CNT_W + 1)'(signed'(tail_dist)) <= (CNT_W + 1)'(signed'(dist_r)) + (CNT_W + 1)'(1));
+  assign ls_on_drop = ls_on_req && (succ_close || tail_close);
+  assign ls_on_fire = ls_on_req && !succ_close && !tail_close && !i_ls_block;
 
   // DROPPED PHASE: low side off a period after the start
   assign tail_due = ready && ls_on_done_r && succ_known_r && !succ_active_r && !tail_done_r &&
@@ -428,7 +434,8 @@ module tvr_dpwm_pulse
   assign o_busy = busy_r;
   assign o_cfg = cfg_r;
   assign o_hs_req = (hs_on_due && !(skip_now && !hs_on_pend_r) && !drop_now) || hs_off_due;
-  assign o_ls_req = (lead_due && !drop_now) || ((ls_now_due || ls_pend_due) && !succ_close) || tail_due;
+  assign o_ls_req = (lead_due && !drop_now) || ((ls_now_due || ls_pend_due) && !succ_close && !tail_close) ||
+      tail_due;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -169,6 +169,7 @@ module tb_dpwm;
     longint lson;
     bit de;  // diode emulation in the pulse's own settings
     bit on_decided;  // high-side turn-on decision taken
+    longint on_n;  // edge that commits the high-side turn-on; the turn-off is decided after it
   } mpulse_t;
 
   typedef struct {
@@ -213,6 +214,8 @@ module tb_dpwm;
     end
   endfunction
 
+  int tails_left_out = 0;  // last low-side pulses of dropped phases left out
+
   // arm every phase for the period starting at t0_next with the settings just committed
   function automatic void model_arm();
     for (int k = 0; k < NP; k++) begin
@@ -234,6 +237,16 @@ module tb_dpwm;
         end
         if (!active) begin
           xq_insert(k, 0, pulses[k][last].s + 16 * pulses[k][last].p, 1'b0);
+          // a low-side turn-on at, after or one edge before the turn-off at S + 16*P goes
+          if (pulses[k][last].lson_pend && (cyc_of(
+                  pulses[k][last].s + 16 * pulses[k][last].p
+              ) <= cyc_of(
+                  pulses[k][last].lson
+              ) + 1)) begin
+            xq_remove(k, 0, pulses[k][last].lson, 1'b1);
+            pulses[k][last].lson_pend = 1'b0;
+            tails_left_out++;
+          end
         end
       end
       iso_edges[k].push_back(cyc_of(s + 8 * act.period));
@@ -291,6 +304,7 @@ module tb_dpwm;
             if (cyc_of(e) <= n + 4) begin
               if (e < (n + 4) * CYC) e = (n + 4) * CYC;
               pulses[k][i].lead_done = 1'b1;
+              pulses[k][i].on_n = n + cyc_of(e + 16 * pulses[k][i].dtr) - cyc_of(e);
               xq_insert(k, 0, e, 1'b0);
               if (skip) begin
                 pulses[k][i].h_done = 1'b1;
@@ -304,12 +318,14 @@ module tb_dpwm;
           if (pulses[k][i].succ_known && pulses[k][i].succ_active && pulses[k][i].sp < bnd)
             bnd = pulses[k][i].sp;
           bnd = bnd - 8 * pulses[k][i].toffmin;
-          e   = c + ton - hh;
+          if (n <= pulses[k][i].on_n) continue;
+          e = c + ton - hh;
           if (e > bnd) e = bnd;
         end else begin
           if (!pulses[k][i].on_decided) begin
             if (cyc_of(pulses[k][i].s + 16 * pulses[k][i].dtr) > n + 4) continue;
             pulses[k][i].on_decided = 1'b1;
+            pulses[k][i].on_n = n;
             if (skip) begin
               xq_remove(k, 1, pulses[k][i].s + 16 * pulses[k][i].dtr, 1'b1);
               pulses[k][i].h_done = 1'b1;
@@ -317,6 +333,7 @@ module tb_dpwm;
               continue;
             end
           end
+          if (n <= pulses[k][i].on_n) continue;
           e = pulses[k][i].s + 16 * pulses[k][i].dtr + ton;
           if (pulses[k][i].succ_known && pulses[k][i].succ_active &&
               e > pulses[k][i].sp + 16 * (pulses[k][i].dtr - pulses[k][i].toffmin))
@@ -333,7 +350,13 @@ module tb_dpwm;
                   pulses[k][i].sp
               ) <= cyc_of(
                   l
-              ) + 1)) begin
+              ) + 1) && !(pulses[k][i].succ_known && !pulses[k][i].succ_active && cyc_of(
+                  pulses[k][i].s + 16 * pulses[k][i].p
+              ) <= cyc_of(
+                  l
+              ) + 1 &&
+              ++tails_left_out
+              > 0)) begin
             xq_insert(k, 0, l, 1'b1);
             pulses[k][i].lson_pend = 1'b1;
             pulses[k][i].lson = l;
@@ -346,8 +369,51 @@ module tb_dpwm;
     end
   endfunction
 
+  // TWO-EDGE RULE
+  // Edge at which an expected transition changes its enable: a turn-on whose rounded-up code
+  // reaches 64 moves to the next edge.
+  function automatic longint eff_cyc(input int k, input xev_t e);
+    longint c = cyc_of(e.t);
+    if (e.level && ((((e.t & 511) * longint'(scale[k])) + 32767) >>> 15) >= 64) c++;
+    return c;
+  endfunction
+
+  // A turn-on at this edge whose next change is a turn-off at the next edge is left out with
+  // it; a high-side pulse left out takes the low-side turn-on of its pulse with it.
+  int runts_seen = 0;
+  function automatic void prune_runts(input int k);
+    for (int side = 0; side < 2; side++) begin
+      bit lvl = sched_lvl[k][side];
+      for (int i = 0; i < xq[k][side].size(); i++) begin
+        if (xq[k][side][i].level == lvl) continue;
+        if (xq[k][side][i].level && eff_cyc(k, xq[k][side][i]) == n) begin
+          for (int j = i + 1; j < xq[k][side].size(); j++) begin
+            if (xq[k][side][j].level) continue;
+            if (eff_cyc(k, xq[k][side][j]) <= n + 1) begin
+              longint toff = xq[k][side][j].t;
+              xq[k][side].delete(j);
+              xq[k][side].delete(i);
+              runts_seen++;
+              if (side == 1) begin
+                for (int m = 0; m < xq[k][0].size(); m++) begin
+                  if (xq[k][0][m].level && xq[k][0][m].t >= toff && xq[k][0][m].t < toff + 16 * 512) begin
+                    xq[k][0].delete(m);
+                    break;
+                  end
+                end
+              end
+            end
+            break;
+          end
+        end
+        break;
+      end
+    end
+  endfunction
+
   // OBSERVATION
   bit prev_en[NP][2];
+  longint chg_edge[NP][2];  // edge of the last change of each enable
   int prev_tap[NP][2];
   real last_fall[NP][2];
   real last_rise[NP][2];
@@ -378,8 +444,11 @@ module tb_dpwm;
 
   task automatic observe();
     bit changed[NP];
+    bit ls_chg_before[NP];
     for (int k = 0; k < NP; k++) begin
-      changed[k]  = 1'b0;
+      changed[k] = 1'b0;
+      ls_chg_before[k] = (chg_edge[k][0] == n - 1);
+      prune_runts(k);
       lead_now[k] = lead_next[k];
       if (lead_next[k]) begin
         tb_lock[k] = 1'b0;
@@ -414,13 +483,19 @@ module tb_dpwm;
         if (side == 1 && tb_de_win[k] && de_at_edge[k]) begin
           if (!tb_de_lock[k]) de_trips++;
           tb_de_lock[k] = 1'b1;
-          if (ls_en[k])
+          // a low side that turned on at the edge before is held on for one more edge
+          if (ls_en[k] && !ls_chg_before[k])
             fail($sformatf("phase %0d low side still on after a current below DE_THR", k));
         end
         if (side == 1 && ovl_at_edge[k]) ovl_in_pulse[k] = 1'b1;
         if (en != prev_en[k][side]) begin
           real pin = real'(n) + real'(tap) / tpc(k);
           changed[k] = 1'b1;
+          // two-edge rule: only a fault, a stop, OCP or a blank turns an enable off at the edge
+          // after its last change
+          if (chg_edge[k][side] == n - 1 && !(!en && hs_off_at_edge[k]))
+            fail($sformatf("phase %0d side %0d changed at two edges in a row", k, side));
+          chg_edge[k][side] = n;
           if (tap != prev_tap[k][side])
             fail($sformatf("phase %0d side %0d tap moved at its own edge", k, side));
           if (en) last_rise[k][side] = pin;
@@ -437,7 +512,7 @@ module tb_dpwm;
                    (pin - last_fall[k][0]) * 32.0,
                    cur_set[k].dt_rise
                    ));
-            if (tb_lock[k] && !overlap_mask[k])
+            if (tb_lock[k] && !ovl_at_edge[k])
               fail($sformatf(
                    "phase %0d high side on before its next leading edge after an override", k));
           end
@@ -558,11 +633,12 @@ module tb_dpwm;
       else if (lead_now[k]) tb_tri[k] = 1'b0;
       if (!tb_tri[k] && hs_off_at_edge[k]) force_edges[k]++;
       else force_edges[k] = 0;
-      if (force_edges[k] >= 2 + (cur_set[k].dt_fall + 31) / 32 && !ls_en[k])
+      // one more edge for the two-edge rule
+      if (force_edges[k] >= 3 + (cur_set[k].dt_fall + 31) / 32 && !ls_en[k])
         fail($sformatf("phase %0d low side not on %0d edges into OCP or blank", k, force_edges[k]));
       if (!tb_tri[k] && !hs_off_at_edge[k] && ovl_at_edge[k]) ovl_edges[k]++;
       else ovl_edges[k] = 0;
-      if (ovl_edges[k] >= 2 + (cur_set[k].dt_rise + 31) / 32 && !hs_en[k])
+      if (ovl_edges[k] >= 4 + (cur_set[k].dt_rise + 31) / 32 && !hs_en[k])
         fail($sformatf("phase %0d high side not on %0d edges into an overlap", k, ovl_edges[k]));
       if (lead_now[k]) trunc_in_pulse[k] = 0;
       if (ocp_trunc_evt[k]) begin
@@ -732,11 +808,14 @@ module tb_dpwm;
   endtask
 
   // back to exact checking once every phase has restarted and matches the schedule
+  // The match is taken after the checks of an edge, so that a change at that edge (a turn-on
+  // moved one edge by a code of 64) is seen by them.
   task automatic resync();
     bit same;
     periods(2);
     do begin
-      step(1);
+      @(negedge clk);
+      #1;
       same = 1'b1;
       for (int k = 0; k < NP; k++) begin
         if (hs_en[k] != sched_lvl[k][1] || ls_en[k] != sched_lvl[k][0]) same = 1'b0;
@@ -745,10 +824,6 @@ module tb_dpwm;
         end
       end
     end while (!same);
-    for (int k = 0; k < NP; k++) begin
-      prev_en[k][0] = ls_en[k];
-      prev_en[k][1] = hs_en[k];
-    end
     strict = 1'b1;
   endtask
 
@@ -806,6 +881,7 @@ module tb_dpwm;
       for (int side = 0; side < 2; side++) begin
         prev_en[k][side]   = 1'b0;
         prev_tap[k][side]  = 0;
+        chg_edge[k][side]  = -10;
         sched_lvl[k][side] = 1'b0;
         last_fall[k][side] = -1000.0;
         last_rise[k][side] = -1000.0;
@@ -1040,7 +1116,6 @@ module tb_dpwm;
     phase_name = "pulse skipping";
     for (int mode = 0; mode < 4; mode++) begin
       int skips_before;
-      skips_before = skips_seen;
       s = defaults();
       s.dual = (mode == 1);
       s.diode_emu = (mode < 2);
@@ -1048,6 +1123,8 @@ module tb_dpwm;
       pre_bias = (mode == 2);
       new_settings(s);
       periods(1);
+      // counted from here, so that a pulse decided under the last mode's settings is left out
+      skips_before = skips_seen;
       duty_walk(8 * 425, 0.0, 0.045);
       if (mode < 3 && skips_seen - skips_before < 2 * NP)
         fail($sformatf(
@@ -1089,6 +1166,93 @@ module tb_dpwm;
     s = defaults();
     new_settings(s);
     resync();
+
+    // The last low-side pulse of a dropped phase whose turn-on falls at, after or one edge
+    // before its turn-off at S + 16*P: dual edge with DT_FALL above TOFF_MIN/2, and trailing
+    // edge with TOFF_MIN just above DT_RISE + DT_FALL. Phases are dropped and added back
+    // after S + 16*P (the add-back before it is left to the top-level reference tests).
+    phase_name = "dropped phase, long DT_FALL";
+    begin
+      int tails_before = tails_left_out;
+      for (int mode = 0; mode < 4; mode++) begin
+        s = defaults();
+        s.dual = (mode < 2);
+        s.diode_emu = mode[0];
+        s.dt_rise = s.dual ? 60 : 200;
+        s.dt_fall = s.dual ? 400 : 300;
+        s.toff_min = s.dual ? 500 : 505;
+        duty_ol = duty_t'(duty_of(0.99));
+        new_settings(s);
+        periods(2);
+        s.cnt = (NP > 4) ? 5 : 2;
+        new_settings(s);
+        periods(3);
+        s.cnt = NP;
+        new_settings(s);
+        periods(3);
+        s.period = 6800;
+        new_settings(s);
+        periods(2);
+        s.cnt = 1;
+        new_settings(s);
+        periods(3);
+        s.cnt = NP;
+        new_settings(s);
+        periods(3);
+        s.period = 13600;
+        new_settings(s);
+        periods(2);
+      end
+      $display("dropped-phase low-side pulses left out: %0d", tails_left_out - tails_before);
+      if (tails_left_out - tails_before < 2 * NP)
+        fail($sformatf(
+             "only %0d dropped-phase low-side pulses left out", tails_left_out - tails_before));
+    end
+
+    // Minimum times below two clocks: runt pairs of both switches are left out.
+    phase_name = "short minimum times";
+    begin
+      int runts_before = runts_seen;
+      for (int i = 0; i < 8; i++) begin
+        if (i == 4) begin
+          // a full-scale line, where a turn-on code of 64 moves its edge
+          loose();
+          run = 1'b0;
+          step(8);
+          set_scale(4095);
+          step(8);
+          run = 1'b1;
+          resync();
+        end
+        s = defaults();
+        s.dual = i[0];
+        s.period = i[1] ? 6800 : 13600;
+        s.dt_rise = $urandom % 24;
+        s.dt_fall = $urandom % 24;
+        s.toff_min = ((s.dt_rise + s.dt_fall > 65) ? s.dt_rise + s.dt_fall : 65) + ($urandom % 8);
+        s.ton_min = $urandom % 60;
+        // The two-edge rule also holds changes that follow a change of mode or period with
+        // intervals this short, which the model leaves out, so each setting starts loose.
+        loose();
+        new_settings(s);
+        periods(2);
+        resync();
+        duty_walk(3 * 425, 0.0, 0.02);
+        duty_walk(3 * 425, 0.97, 0.999);
+      end
+      loose();
+      run = 1'b0;
+      step(8);
+      set_scale(3224);
+      step(8);
+      run = 1'b1;
+      s   = defaults();
+      new_settings(s);
+      resync();
+      $display("runt pairs left out: %0d", runts_seen - runts_before);
+      if (runts_seen - runts_before < 4 * NP)
+        fail($sformatf("only %0d runt pairs left out", runts_seen - runts_before));
+    end
 
     phase_name = "overrides";
     loose();

@@ -279,7 +279,8 @@ new leading edge. The bound wins over the minimum on-time.
 
 The high-side turn-on decision of a pulse is the commit of its high-side
 turn-on, at edge ``coarse(S + 16*DT_RISE) - COMMIT_LEAD`` (later only when the
-pulse was armed late, and never before its leading edge is committed). The
+pulse was armed late or the older pulse's edge held the channel, see The commit
+rule, and never before its leading edge is committed). The
 skip test there compares ``S + 16*DT_RISE + ton_raw + trim(k)``, the trailing
 edge before clamping, with ``S + 16*(DT_RISE + TON_MIN)``.
 
@@ -335,6 +336,21 @@ its decision edge in trailing-edge mode, and in dual-edge mode at the edge
 ``c + coarse(HS_on) - coarse(LS_off)``, with ``c`` the edge that commits the
 leading low-side turn-off. The low-side turn-on follows the committed
 turn-off, ``DT_FALL`` after it.
+
+Each switch of a phase takes one committed edge per cycle. Where the pulse in
+flight and the next pulse of the phase commit an edge of the same switch in
+one cycle, the older pulse's edge is committed and the younger one's waits:
+
+- a low-side turn-on of the older pulse in the cycle of the younger pulse's
+  leading edge is left out instead (both fall on one change edge, a runt pair,
+  see Shortest switch intervals), and the leading edge is committed as usual;
+- any other edge of the younger pulse is committed at the next edge as
+  ``(c + 1 + COMMIT_LEAD, 0, 0)``, and a turn-on or turn-off paired with it by
+  a dead time follows it as usual.
+
+This happens only where a scheduled interval between two pulses is below one
+clock, for instance a high-side turn-off at the bound and the next pulse's
+turn-on with ``TOFF_MIN`` below 32.
 
 ``COMMIT_LEAD`` equals the number of stages from the commit register to the
 gate output register. An assertion checks that every committed edge reaches the
@@ -433,9 +449,9 @@ would break the rule is resolved at the output stage, in this order:
    at a later edge if it is still requested there.
 #. *Hold.* Any other turn-on requested at ``c + 1``, and any turn-off requested
    at ``c + 1`` that is not immediate, is not made at ``c + 1``. It is made at
-   ``c + 2`` if it is still requested there, as an unscheduled change: fine 0
-   for the interlock, which records a turn-off made so at edge ``c + 3``, fine
-   0. This covers a diode-emulation turn-off one edge after the low side turned
+   ``c + 2`` if it is still requested there, as an unscheduled change with tap
+   code 0 (set at ``c + 1``, so its pin time is ``t(c + 2)``): fine 0 for the
+   interlock, which records a turn-off made so at edge ``c + 3``, fine 0. This covers a diode-emulation turn-off one edge after the low side turned
    on, an overlap that starts one edge after a low-side turn-on or ends one
    edge after its high-side turn-on, a turn-on one edge after an override
    turn-off, and a scheduled change one edge after any change, which only

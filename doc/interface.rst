@@ -556,7 +556,12 @@ block does the following, and the reference model does the same:
 - A scheduled change one edge after a change of the same switch that is not a
   runt pair (a high-side turn-on one edge after the previous turn-off, with
   ``TOFF_MIN`` below 65 or at a change of mode) is held to the second edge and
-  made there with fine code 0.
+  made there with tap code 0. With ``TOFF_MIN`` below 32 the high-side
+  turn-off at the bound and the next pulse's turn-on can fall in one cycle:
+  the turn-off goes out on time, the turn-on one edge later with fine code 0
+  and is then held to the second edge, so the high side is off for two edges
+  (``DT_RISE`` 8, ``DT_FALL`` 8, ``TOFF_MIN`` 16, ``TON_MIN`` 0 at full duty
+  is an example).
 
 Balancer settings
 ^^^^^^^^^^^^^^^^^

@@ -80,6 +80,8 @@ module tvr_dpwm_edge
   logic        [NUM_ENGINES-1:0] ls_req;
   logic        [NUM_ENGINES-1:0] hs_block;
   logic        [NUM_ENGINES-1:0] ls_block;
+  logic        [NUM_ENGINES-1:0] ls_yield;
+  logic        [NUM_ENGINES-1:0] lead_req;
   gate_evt_t   [NUM_ENGINES-1:0] eng_hs;
   gate_evt_t   [NUM_ENGINES-1:0] eng_ls;
 
@@ -200,11 +202,15 @@ module tvr_dpwm_edge
   end
 
   // PULSE ENGINES
-  // The older engine owns a gate channel when both want it in one cycle.
-  assign hs_block[0] = latest_r && hs_req[1];
-  assign hs_block[1] = !latest_r && hs_req[0];
-  assign ls_block[0] = latest_r && ls_req[1];
-  assign ls_block[1] = !latest_r && ls_req[0];
+  // The older engine owns a gate channel when both want it in one cycle, so the pulse in
+  // flight ends before the next one starts. latest_r names the engine armed last, the younger.
+  assign hs_block[0] = !latest_r && hs_req[1];
+  assign hs_block[1] = latest_r && hs_req[0];
+  assign ls_block[0] = !latest_r && ls_req[1];
+  assign ls_block[1] = latest_r && ls_req[0];
+  // An older low-side turn-on in the cycle of the younger leading edge is left out instead.
+  assign ls_yield[0] = latest_r && lead_req[1];
+  assign ls_yield[1] = !latest_r && lead_req[0];
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     tvr_dpwm_pulse u_pulse (
@@ -224,10 +230,12 @@ module tvr_dpwm_edge
         .i_succ_bound (succ_bound_r),
         .i_hs_block   (hs_block[e]),
         .i_ls_block   (ls_block[e]),
+        .i_ls_yield   (ls_yield[e]),
         .o_busy       (busy[e]),
         .o_cfg        (eng_cfg[e]),
         .o_hs_req     (hs_req[e]),
         .o_ls_req     (ls_req[e]),
+        .o_lead_req   (lead_req[e]),
         .o_hs_evt     (eng_hs[e]),
         .o_ls_evt     (eng_ls[e])
     );

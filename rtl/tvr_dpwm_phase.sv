@@ -169,6 +169,8 @@ module tvr_dpwm_phase
   logic hs_keep_off;
   logic ls_keep_on;
   logic ls_keep_off;
+  logic hs_held;
+  logic ls_held;
 
   // PULSE SETTINGS
   // taken over at each leading edge, so a pulse in flight keeps its own dead times
@@ -404,6 +406,10 @@ module tvr_dpwm_phase
   assign ls_pair = ls_sched_on && ls_gap_ok;
   assign ls_nxt = ls_keep_on || (want_ls && !hs_nxt && (ls_en_r || (ls_gap_ok && !ls_keep_off)));
 
+  // A change held at this edge is made at the next one with tap code 0, set here.
+  assign hs_held = (hs_keep_on && !want_hs) || (hs_chg_r && !hs_en_r && want_hs && hs_gap_ok);
+  assign ls_held = (ls_keep_on && !want_ls) || (ls_chg_r && !ls_en_r && want_ls && !hs_nxt && ls_gap_ok);
+
   assign hs_chg = (hs_nxt != hs_en_r);
   assign ls_chg = (ls_nxt != ls_en_r);
 
@@ -466,6 +472,9 @@ module tvr_dpwm_phase
       // tap of the next transition, loaded one edge ahead and held across its own edge
       if (hs_chg || (hs3_r.valid && hs3_late_r)) begin
         hs_tap_ok_r <= hs_tap_ok_r && !hs_chg;
+      end else if (hs_held) begin
+        hs_tap_r    <= '0;
+        hs_tap_ok_r <= 1'b0;
       end else if (hs2_r.valid) begin
         hs_tap_r    <= hs2_tap_r;
         hs_tap_ok_r <= 1'b1;
@@ -475,6 +484,9 @@ module tvr_dpwm_phase
       end
       if (ls_chg || (ls3_r.valid && ls3_late_r)) begin
         ls_tap_ok_r <= ls_tap_ok_r && !ls_chg;
+      end else if (ls_held) begin
+        ls_tap_r    <= '0;
+        ls_tap_ok_r <= 1'b0;
       end else if (ls2_r.valid) begin
         ls_tap_r    <= ls2_tap_r;
         ls_tap_ok_r <= 1'b1;

@@ -19,10 +19,12 @@ module tvr_dpwm_pulse
     input  rel_t       i_succ_bound,
     input  logic       i_hs_block,
     input  logic       i_ls_block,
+    input  logic       i_ls_yield,     // the younger pulse's leading edge is due in this cycle
     output logic       o_busy,
     output pulse_cfg_t o_cfg,
     output logic       o_hs_req,
     output logic       o_ls_req,
+    output logic       o_lead_req,
     output gate_evt_t  o_hs_evt,
     output gate_evt_t  o_ls_evt
 );
@@ -235,8 +237,10 @@ module tvr_dpwm_pulse
   // and parks the phase, which stays tri-stated from the high-side turn-off.
   assign tail_close = succ_known_r && !succ_active_r &&
       ((CNT_W + 1)'(signed'(tail_dist)) <= (CNT_W + 1)'(signed'(dist_r)) + (CNT_W + 1)'(1));
-  assign ls_on_drop = ls_on_req && (succ_close || tail_close);
-  assign ls_on_fire = ls_on_req && !succ_close && !tail_close && !i_ls_block;
+  // A turn-on that meets the next pulse's leading edge in one cycle lands on its edge, so it
+  // gives way and is left out as well.
+  assign ls_on_drop = ls_on_req && (succ_close || tail_close || i_ls_yield);
+  assign ls_on_fire = ls_on_req && !succ_close && !tail_close && !i_ls_yield && !i_ls_block;
 
   // DROPPED PHASE: low side off a period after the start
   assign tail_due = ready && ls_on_done_r && succ_known_r && !succ_active_r && !tail_done_r &&
@@ -296,10 +300,15 @@ module tvr_dpwm_pulse
           lo_r <= i_succ_bound;
         end
       end
-      if (lead_fire) begin
+      // an edge that the older pulse's edge held off the channel goes out one edge late, fine 0
+      if (hs_on_due && i_hs_block) begin
+        hs_on_pos_r <= '0;
+      end else if (lead_fire) begin
         hs_on_pos_r <= hs_sum[POS_W-1:0];
       end
-      if (hs_off_fire) begin
+      if (ls_on_req && i_ls_block) begin
+        ls_on_pos_r <= '0;
+      end else if (hs_off_fire) begin
         ls_on_pos_r <= ls_sum[POS_W-1:0];
       end
     end
@@ -354,9 +363,10 @@ module tvr_dpwm_pulse
         end
         if (lead_fire) begin
           lead_done_r <= 1'b1;
-          if (dual && (hs_cycles != '0) && !skip_fire) begin
+          // a turn-on due with the leading edge but held off the channel waits one edge
+          if (dual && ((hs_cycles != '0) || !hs_on_fire) && !skip_fire) begin
             hs_on_pend_r <= 1'b1;
-            hs_on_wait_r <= hs_cycles - WAIT_W'(1);
+            hs_on_wait_r <= (hs_cycles != '0) ? hs_cycles - WAIT_W'(1) : '0;
           end
         end
         if (hs_on_fire) begin
@@ -434,17 +444,21 @@ module tvr_dpwm_pulse
   assign o_busy = busy_r;
   assign o_cfg = cfg_r;
   assign o_hs_req = (hs_on_due && !(skip_now && !hs_on_pend_r) && !drop_now) || hs_off_due;
-  assign o_ls_req = (lead_due && !drop_now) || ((ls_now_due || ls_pend_due) && !succ_close && !tail_close) ||
-      tail_due;
+  assign o_ls_req = (lead_due && !drop_now) ||
+      ((ls_now_due || ls_pend_due) && !succ_close && !tail_close && !i_ls_yield) || tail_due;
+  assign o_lead_req = lead_due && !drop_now;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // fixed edges are issued exactly COMMIT_LEAD edges ahead
   a_start_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_fire |-> (dist_r == '0));
+  // (or one edge late when the older pulse of the phase held the channel)
   a_hs_on_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hs_on_fire && !dual |-> (hs_on_dist == dist_r));
+      hs_on_fire && !dual |-> (hs_on_dist == dist_r) || $past(
+      hs_on_due && i_hs_block
+  ));
   // the committed trailing edge never passes the maximum on-time
   a_max_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

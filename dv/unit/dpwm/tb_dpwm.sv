@@ -1121,10 +1121,12 @@ module tb_dpwm;
       s.diode_emu = (mode < 2);
       for (int k = 0; k < NP; k++) s.trim[k] = int'($urandom % 1025) - 512;
       pre_bias = (mode == 2);
+      // counted from a few edges after the soft-start input changes, so that a pulse decided
+      // under the last mode's input is left out
+      step(4);
+      skips_before = skips_seen;
       new_settings(s);
       periods(1);
-      // counted from here, so that a pulse decided under the last mode's settings is left out
-      skips_before = skips_seen;
       duty_walk(8 * 425, 0.0, 0.045);
       if (mode < 3 && skips_seen - skips_before < 2 * NP)
         fail($sformatf(
@@ -1239,6 +1241,23 @@ module tb_dpwm;
         resync();
         duty_walk(3 * 425, 0.0, 0.02);
         duty_walk(3 * 425, 0.97, 0.999);
+      end
+      // Register limits: TOFF_MIN at the sum of small dead times and TON_MIN 0 at full duty,
+      // where the high-side turn-off and the next pulse's turn-on meet within a clock. The
+      // model does not hold changes, so this runs loose, under the pin checks and the
+      // assertions.
+      for (int i = 0; i < 4; i++) begin
+        s = defaults();
+        s.dual = i[0];
+        s.period = 6800;
+        s.dt_rise = 8;
+        s.dt_fall = 8;
+        s.toff_min = i[1] ? 16 : 20;
+        s.ton_min = 0;
+        loose();
+        new_settings(s);
+        duty_walk(3 * 213, 0.99, 0.9999);
+        duty_walk(3 * 213, 0.0, 0.01);
       end
       loose();
       run = 1'b0;

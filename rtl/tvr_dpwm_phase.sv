@@ -17,6 +17,7 @@ module tvr_dpwm_phase
     input  logic       i_fault,
     input  logic       i_ocp,
     input  logic       i_blank,
+    input  logic       i_brake,
     input  logic       i_overlap,
     input  logic       i_iph_valid,
     input  cur_t       i_iph,
@@ -117,6 +118,7 @@ module tvr_dpwm_phase
   logic run_ok;
   logic tri_nxt;
   logic tri_hold;
+  logic brake;
   logic tail_evt;
   logic park_nxt;
   logic hs_force_off;
@@ -289,7 +291,8 @@ module tvr_dpwm_phase
   // that an override turned off or kept off.
   assign run_ok = i_run && !i_fault;
   assign tri_hold = tri_r && !lead;
-  assign tri_nxt = !run_ok || tri_hold;
+  assign brake = i_blank && i_brake;
+  assign tri_nxt = !run_ok || tri_hold || brake;
   assign hs_force_off = i_ocp || i_blank;
   assign hs_lock_nxt = !tri_nxt && ((hs_lock_r && !lead) || (hs_force_off && sched_hs_nxt));
   assign de_active = cfg_use.diode_emu || i_pre_bias;
@@ -309,7 +312,7 @@ module tvr_dpwm_phase
       want_ls = 1'b0;
     end else if (hs_force_off) begin
       want_hs = 1'b0;
-      want_ls = !park_nxt && !tri_hold;
+      want_ls = !park_nxt && !tri_hold && !brake;
     end else if (i_overlap) begin
       want_hs = 1'b1;
       want_ls = 1'b0;
@@ -526,6 +529,8 @@ module tvr_dpwm_phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (hs3_r.valid || ls3_r.valid) && $past(
       i_rst_n, 3
   ) |-> (target3_r == i_now));
+  a_brake_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) brake |=> !hs_en_r && !ls_en_r);
   a_parked_ls_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_r && !sched_ls_r |-> !ls_en_r);
   a_never_both :

@@ -118,6 +118,7 @@ module tvr_top
   logic                                      sample_drop_evt;
   ph_mask_t                                  overlap_mask;
   logic                                      blank;
+  logic                                      brake;
   logic                                      comp_hold;
   logic                                      step_up_evt;
   logic                                      transient_evt;
@@ -318,6 +319,7 @@ module tvr_top
       .i_err         (err_data),
       .o_overlap_mask(overlap_mask),
       .o_blank       (blank),
+      .o_brake       (brake),
       .o_comp_hold   (comp_hold),
       .o_step_up_evt (step_up_evt),
       .o_event_evt   (transient_evt)
@@ -378,6 +380,7 @@ module tvr_top
       .i_fault        (fault),
       .i_ocp          (ocp_sync),
       .i_blank        (blank),
+      .i_brake        (brake),
       .i_overlap_mask (overlap_mask),
       .i_iph_valid    (iph_valid),
       .i_iph          (iph),

@@ -15,6 +15,7 @@ module tvr_transient
     input  err_t        i_err,
     output ph_mask_t    o_overlap_mask,
     output logic        o_blank,
+    output logic        o_brake,
     output logic        o_comp_hold,
     output logic        o_step_up_evt,
     output logic        o_event_evt
@@ -80,6 +81,7 @@ module tvr_transient
   width_t   blank_left;
   logic     overlap_r;
   logic     blank_r;
+  logic     brake_r;
   width_t   left_r;
   ph_mask_t mask_r;
   logic     step_up_evt_r;
@@ -209,6 +211,7 @@ module tvr_transient
     if (!i_rst_n) begin
       overlap_r <= 1'b0;
       blank_r   <= 1'b0;
+      brake_r   <= 1'b0;
       left_r    <= '0;
       mask_r    <= '0;
     end else if (step_up) begin
@@ -217,11 +220,13 @@ module tvr_transient
       mask_r    <= active_mask;
     end else if (release_hit) begin
       blank_r <= 1'b1;
+      brake_r <= i_cfg.brake;
       left_r  <= blank_left;
     end else if (acting) begin
       if (left_r == '0) begin
         overlap_r <= 1'b0;
         blank_r   <= 1'b0;
+        brake_r   <= 1'b0;
         mask_r    <= '0;
       end else begin
         left_r <= left_r - 1'b1;
@@ -241,6 +246,8 @@ module tvr_transient
 
   assign o_overlap_mask = mask_r;
   assign o_blank = blank_r;
+  // taken at the release, so a TR_CTRL write lands at the next blank
+  assign o_brake = brake_r;
   // The detecting sample is held back as well, because the jump it carries would otherwise
   // sit in the compensator history and kick the duty when the hold ends.
   assign o_comp_hold = acting || step_up || release_hit;
@@ -272,6 +279,9 @@ module tvr_transient
 
   a_no_overlap_with_blank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !((|o_overlap_mask) && o_blank));
+
+  a_brake_only_in_blank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_brake |-> o_blank);
 
   a_mask_only_in_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_overlap_mask) |-> overlap_r);

@@ -27,6 +27,7 @@ module tvr_formal_fault
     input logic                                     i_run,
     input ph_mask_t                                 i_ocp,
     input logic                                     i_blank,
+    input logic                                     i_brake,
     input ph_mask_t                                 i_overlap,
     input ph_mask_t                                 i_iph_valid,
     input logic       [NUM_PHASES-1:0][  CUR_W-1:0] i_iph
@@ -89,6 +90,7 @@ module tvr_formal_fault
         .i_fault        (fault),
         .i_ocp          (i_ocp[k]),
         .i_blank        (i_blank),
+        .i_brake        (i_brake),
         .i_overlap      (i_overlap[k]),
         .i_iph_valid    (i_iph_valid[k]),
         .i_iph          (i_iph[k]),

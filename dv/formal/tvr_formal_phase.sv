@@ -15,6 +15,7 @@ module tvr_formal_phase
     input logic       i_fault,
     input logic       i_ocp,
     input logic       i_blank,
+    input logic       i_brake,
     input logic       i_overlap,
     input logic       i_iph_valid,
     input cur_t       i_iph
@@ -66,6 +67,7 @@ module tvr_formal_phase
       .i_fault        (i_fault),
       .i_ocp          (i_ocp),
       .i_blank        (i_blank),
+      .i_brake        (i_brake),
       .i_overlap      (i_overlap),
       .i_iph_valid    (i_iph_valid),
       .i_iph          (i_iph),

@@ -59,6 +59,7 @@ module tb_dpwm;
       .i_fault        (fault),
       .i_ocp          (ocp),
       .i_blank        (blank),
+      .i_brake        (1'b0),
       .i_overlap_mask (overlap_mask),
       .i_iph_valid    (iph_valid),
       .i_iph          (iph),

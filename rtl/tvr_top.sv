@@ -312,6 +312,7 @@ module tvr_top
       .i_cfg         (tr_cfg),
       .i_rail_state  (rail_state),
       .i_pre_bias    (pre_bias),
+      .i_ramping     (ramping),
       .i_fault       (fault),
       .i_auto        (ctrl.auto_ph),
       .i_active_cnt  (active_cnt),

@@ -8,6 +8,7 @@ module tvr_transient
     input  tr_cfg_t     i_cfg,
     input  rail_state_e i_rail_state,
     input  logic        i_pre_bias,
+    input  logic        i_ramping,
     input  logic        i_fault,
     input  logic        i_auto,
     input  ph_cnt_t     i_active_cnt,
@@ -159,7 +160,7 @@ module tvr_transient
   // after an action still meets the rule that started it. So each rule arms only after its own
   // samples have stayed inside half its level, without meeting it, for SETTLE_CYCLES. Every
   // action disarms both rules and restarts both counts.
-  assign live = (i_rail_state == RAIL_RUN) && !i_fault;
+  assign live = (i_rail_state == RAIL_RUN) && !i_fault && !i_ramping;
   assign acting = overlap_r || blank_r;
   assign detect = i_err_valid && i_en && live && !acting;
   assign up_inside = !up_hit && ((err_wide <<< 1) < up_level);

@@ -339,10 +339,12 @@ enables of a phase are never high together.
 Overrides enter at the output register in this priority order:
 
 #. Fault: both switches off on every phase.
+#. Transient blank with braking (``TR_CTRL.BRAKE`` set): both switches off on
+   every phase.
 #. Cycle-by-cycle OCP of phase ``k``: high side off, low side on after
    ``DT_FALL``.
-#. Transient blank: high side off on every phase, low side on after
-   ``DT_FALL``.
+#. Transient blank without braking: high side off on every phase, low side on
+   after ``DT_FALL``.
 #. Transient overlap: low side off, high side on after ``DT_RISE``, on every
    phase in the overlap mask.
 #. The schedule.
@@ -351,8 +353,11 @@ An override turn-off happens at the output register edge with the tap code the
 line already holds. The interlock records it as the next edge, fine 0, which is
 never earlier than the real pin time. When an override that turned the high
 side off ends, the high side stays off until the phase's next scheduled leading
-edge, so a release never produces a runt pulse. When an overlap ends, the phase
-follows the schedule again. A phase that is not active, and every phase while
+edge, so a release never produces a runt pulse. A phase that a braking blank
+tri-stated likewise stays tri-stated until its next scheduled leading edge,
+unless an overlap turns its high side on first, and a positive inductor
+current keeps falling through the low-side body diode until it reaches zero. When an overlap ends, the phase follows the schedule
+again. A phase that is not active, and every phase while
 the rail is not switching, is tri-stated.
 
 A dropped phase is parked from the low-side turn-off that ends its last pulse
@@ -774,6 +779,34 @@ never takes, until the action ends, and on exit the loop resumes from the held
 state. Taking the detecting sample would leave the step in the history and kick
 the duty at the first sample after the hold.
 
+Body braking
+~~~~~~~~~~~~
+
+With ``TR_CTRL.BRAKE`` set (the reset value), a release turns both switches of
+every phase off for the blank instead of leaving the low sides on. Each phase
+then stays tri-stated until its next scheduled leading edge (see Output stage),
+so the braking lasts ``TR_BLANK_WIDTH`` cycles plus up to one period for each
+phase, and no runt pulse follows. The bit is taken when the release is
+detected, so a ``TR_CTRL`` write during a blank applies from the next one. A
+step-up is not affected by the bit.
+
+With the low side on, a positive inductor current falls at ``Vout / L``, about
+5.3 A/us at 0.8 V and 150 nH. Through the low-side body diode it falls at
+``(Vout + Vdiode) / L``, about 10 A/us with a 0.7 V diode, and it stops at zero
+as in diode emulation, so a long blank cannot drive a phase into reverse
+current. A full-load release of 25 A per phase in 2 us (12.5 A/us) still
+outruns both rates, so the overshoot is set by how early the release is
+detected and by the output capacitance.
+
+The handback to the loop is the same with and without braking. The
+compensator holds its histories and its last duty from the detecting sample to
+the end of the blank, and resumes from them. The held duty is that of the load
+before the release. It is not adjusted after a braked release, because the duty
+that holds the output depends on the load only through the resistive drop
+(0.5 mOhm x 25 A = 12.5 mV per phase, about 0.1% of duty at 12 V), while the
+overshoot that the release leaves drives the duty down from the first sample
+after the hold.
+
 Arming
 ~~~~~~
 
@@ -786,10 +819,16 @@ inside half of its own level without meeting the rule:
 - the release rule counts a sample with ``2 * e[n] > -TR_DN_LVL`` that does
   not meet it.
 
-Both rules are disarmed and their counts restart outside run, during a fault
-and for the whole of every action. So the first arming in run waits for the
-soft-start tracking error (about 60 mV at ``SS_SLEW`` 100 with the reference
-compensators) to settle. After an action the samples that follow still meet
+Both rules are disarmed and their counts restart outside run, during a fault,
+while the setpoint ramps in run (``STATUS.RAMPING``, after a target write or
+a DVFS request) and for the whole of every action. So the first arming in run
+waits for the soft-start tracking error (about 60 mV at ``SS_SLEW`` 100 with
+the reference compensators) to settle, and a DVFS ramp arms again 1 us after
+its last code once its tracking error has settled. A ramp at the fastest
+``VID_SLEW`` (424, 212 mV/us) moves the error faster than any rate limit that
+still detects a load step, and its tracking error and the overshoot after it
+would pass for a step-up and a release. The load-line droop does not count as
+a ramp, because it follows the load itself. After an action the samples that follow still meet
 the rule that started it, because the compensator has not yet responded to
 the step. Acting on each of them would keep the compensator held until the
 step was over, and a second overlap while the output recovers from the first

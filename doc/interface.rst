@@ -850,7 +850,8 @@ Transient responder
      - 0
      - RW
      - 1
-     - bit 0 ``BRAKE``, both switches of a blanked phase off
+     - bit 0 ``BRAKE``, a release blank turns both switches of every phase
+       off, taken when the release is detected
 
 Telemetry
 ~~~~~~~~~
@@ -989,7 +990,8 @@ Requests that meet
        it arrives. A transition in flight keeps its code.
    * - Override release against the schedule
      - After fault, OCP or blank the high side stays off until the phase's next
-       scheduled leading edge. After an overlap the schedule resumes at once.
+       scheduled leading edge, and after a braking blank both switches stay
+       off until then. After an overlap the schedule resumes at once.
    * - ``IRQ_STATUS``, ``ISAT`` or ``CAL_ERR`` clear against a new event
      - The bit stays set.
    * - ``FAULT_CLR`` log clear against a new fault

@@ -67,10 +67,14 @@ module tvr_transient
   compare_t err_wide;
   compare_t rise;
   compare_t fall;
+  compare_t rise_last;
+  compare_t fall_last;
   compare_t up_level;
   compare_t up_slope;
   compare_t down_level;
   compare_t down_slope;
+  compare_t up_step;
+  compare_t down_step;
   logic     up_hit;
   logic     down_hit;
   logic     step_up;
@@ -143,17 +147,26 @@ module tvr_transient
   assign down_slope = compare_t'(dn_window_r[LIMIT_W-1:RATE_FRAC])
       + compare_t'(|dn_window_r[RATE_FRAC-1:0]);
 
+  // Over the last spacing alone the limit takes 1 mV more, because the ADC rounding of two
+  // samples weighs twice as much against the shorter window.
+  assign up_step = compare_t'(up_since_r[LIMIT_W-1:RATE_FRAC])
+      + compare_t'(|up_since_r[RATE_FRAC-1:0]) + compare_t'(1);
+  assign down_step = compare_t'(dn_since_r[LIMIT_W-1:RATE_FRAC])
+      + compare_t'(|dn_since_r[RATE_FRAC-1:0]) + compare_t'(1);
+
   // THRESHOLDS
   // A rise counts from the reference at the lowest, and a fall from it at the highest, so an
   // overshoot on its way back to the reference is never taken for a new step.
   assign err_wide = COMPARE_W'(i_err);
   assign rise = err_wide - ((err2_r < 0) ? '0 : COMPARE_W'(err2_r));
   assign fall = ((err2_r > 0) ? '0 : COMPARE_W'(err2_r)) - err_wide;
+  assign rise_last = err_wide - ((err1_r < 0) ? '0 : COMPARE_W'(err1_r));
+  assign fall_last = ((err1_r > 0) ? '0 : COMPARE_W'(err1_r)) - err_wide;
   assign up_level = $signed(COMPARE_W'(i_cfg.up_lvl));
   assign down_level = $signed(COMPARE_W'(i_cfg.dn_lvl));
 
-  assign up_hit = (err_wide >= up_level) || (rise >= up_slope);
-  assign down_hit = (err_wide <= -down_level) || (fall >= down_slope);
+  assign up_hit = (err_wide >= up_level) || (rise >= up_slope) || (rise_last >= up_step);
+  assign down_hit = (err_wide <= -down_level) || (fall >= down_slope) || (fall_last >= down_step);
 
   // ARMING
   // The soft-start ramp leaves a tracking error that would pass for a load step, and the error

@@ -73,6 +73,13 @@ function automatic bit [1:0] prot_tr_rules(input int i);
     up = up || e - ((base < 0) ? 0 : base) >= prot_slope_limit(prot_tr_up_slope, window);
     down = down || ((base > 0) ? 0 : base) - e >= prot_slope_limit(prot_tr_dn_slope, window);
   end
+  // over the last spacing alone the limit takes 1 mV more
+  if (i >= 1) begin
+    window = prot_capture_edge[i] - prot_capture_edge[i-1];
+    base = prot_err_hist[i-1];
+    up = up || e - ((base < 0) ? 0 : base) >= prot_slope_limit(prot_tr_up_slope, window) + 1;
+    down = down || ((base > 0) ? 0 : base) - e >= prot_slope_limit(prot_tr_dn_slope, window) + 1;
+  end
   return {down, up};
 endfunction
 

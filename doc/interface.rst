@@ -514,8 +514,8 @@ refused.
 Balancer settings
 ^^^^^^^^^^^^^^^^^
 
-The reset values of the balancer gains and of the transient-responder widths
-are safe starting points, not tuned values. A trim of one LSB (1/16 fs,
+The reset values of the balancer gains are safe starting points, not tuned
+values. The transient-responder widths reset to the values below. A trim of one LSB (1/16 fs,
 4.6 ps) moves a phase current by ``Vin * 4.6 ps / L`` per master period, about
 0.37 mA at 12 V and 150 nH, so the gains scale with ``L / Vin``. For a stage of
 12 V, 150 nH and 0.5 mOhm per phase (with +/-10% spread) at 1 MHz and
@@ -538,13 +538,18 @@ are safe starting points, not tuned values. A trim of one LSB (1/16 fs,
    * - ``BAL_TRIM_MAX``
      - 1024
      - reset value, enough for the DCR spread at full load
-   * - ``TR_OVL_WIDTH``, ``TR_BLANK_WIDTH``
+   * - ``TR_OVL_WIDTH``
      - 48
      - an overlap of 128 cycles adds about 22 A to every phase, close to
        the whole full-load step on 12 phases (300 A). After a smaller step
        the output then overshoots and a blank follows. Each action also moves the phase
        currents apart by up to 22 A, depending on where each phase is in its
        period
+   * - ``TR_BLANK_WIDTH``
+     - 425
+     - with ``TR_CTRL.BRAKE`` set, the reset value. A braked phase loses
+       about 10 A per us and stops at zero, so the blank ends near the new
+       load after a 10 A per phase release. Without braking we program 48
 
 Compensator
 ~~~~~~~~~~~
@@ -813,37 +818,37 @@ Transient responder
      - ``TR_UP_LVL``
      - 6:0
      - RW
-     - 60
+     - 64
      - step-up error level, mV
    * - 0x244
      - ``TR_UP_SLOPE``
      - 7:0
      - RW
-     - 96
-     - step-up rate of rise over two samples, mV/us
+     - 40
+     - step-up rate of rise over one and over two sample spacings, mV/us
    * - 0x248
      - ``TR_DN_LVL``
      - 6:0
      - RW
-     - 60
+     - 64
      - release error level, mV
    * - 0x24C
      - ``TR_DN_SLOPE``
      - 7:0
      - RW
-     - 96
-     - release rate of fall over two samples, mV/us
+     - 40
+     - release rate of fall over one and over two sample spacings, mV/us
    * - 0x250
      - ``TR_OVL_WIDTH``
      - 11:0
      - RW
-     - 128
+     - 48
      - overlap width, cycles (0 acts as 1)
    * - 0x254
      - ``TR_BLANK_WIDTH``
      - 11:0
      - RW
-     - 128
+     - 425
      - blank width, cycles (0 acts as 1)
    * - 0x258
      - ``TR_CTRL``

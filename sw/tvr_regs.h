@@ -246,12 +246,12 @@
 #define TVR_HICCUP_CFG_RESET           0x3019Fu  /* 415 x 1024 cycles, 3 retries */
 #define TVR_PG_WIN_RESET               50u
 #define TVR_UVP_ARM_RESET              42u  /* 42 x 1024 cycles, 101 us */
-#define TVR_TR_UP_LVL_RESET            60u
-#define TVR_TR_UP_SLOPE_RESET          96u  /* mV/us */
-#define TVR_TR_DN_LVL_RESET            60u
-#define TVR_TR_DN_SLOPE_RESET          96u  /* mV/us */
-#define TVR_TR_OVL_WIDTH_RESET         128u
-#define TVR_TR_BLANK_WIDTH_RESET       128u
+#define TVR_TR_UP_LVL_RESET            64u
+#define TVR_TR_UP_SLOPE_RESET          40u  /* mV/us */
+#define TVR_TR_DN_LVL_RESET            64u
+#define TVR_TR_DN_SLOPE_RESET          40u  /* mV/us */
+#define TVR_TR_OVL_WIDTH_RESET         48u
+#define TVR_TR_BLANK_WIDTH_RESET       425u
 #define TVR_TR_CTRL_RESET              1u  /* braking on */
 #define TVR_TELEM_CFG_RESET            4u
 #define TVR_CAL_INTERVAL_RESET         256u

@@ -740,22 +740,29 @@ Transient responder
 -------------------
 
 The responder judges every captured sample ``e[n]`` by its level and by its
-rise over the last two sample spacings. The rise limits are rates, so a step is
-judged by how fast the output moves and not by how many samples the DPWM gives
-at the present phase count and period. With ``t[n]`` the number of cycles from
-the capture edge of ``e[n-2]`` to that of ``e[n]`` and a rate ``R`` in mV/us,
-the limit over the window is
+rise over the last sample spacing and over the last two. The rise limits are
+rates, so a step is judged by how fast the output moves and not by how many
+samples the DPWM gives at the present phase count and period. With ``t1[n]``
+and ``t2[n]`` the number of cycles from the capture edge of ``e[n-1]`` and of
+``e[n-2]`` to that of ``e[n]``, and a rate ``R`` in mV/us, the limits are
 
 .. code-block:: text
 
    limit(R, t) = ceil(min(R * 154 * t, 2^24) / 2^16)      mV, 154 / 2^16 = 1 / 425.6
 
-   rise[n] = e[n] - max(e[n-2], 0)
-   fall[n] = min(e[n-2], 0) - e[n]
+   rise1[n] = e[n] - max(e[n-1], 0)       fall1[n] = min(e[n-1], 0) - e[n]
+   rise2[n] = e[n] - max(e[n-2], 0)       fall2[n] = min(e[n-2], 0) - e[n]
 
-- step-up if ``e[n] >= TR_UP_LVL`` or ``rise[n] >= limit(TR_UP_SLOPE, t[n])``;
-- release if ``e[n] <= -TR_DN_LVL`` or ``fall[n] >= limit(TR_DN_SLOPE, t[n])``,
-  and the sample does not meet the step-up rule.
+- step-up if ``e[n] >= TR_UP_LVL``, or ``rise1[n] >= limit(TR_UP_SLOPE, t1[n]) + 1``,
+  or ``rise2[n] >= limit(TR_UP_SLOPE, t2[n])``;
+- release if ``e[n] <= -TR_DN_LVL``, or ``fall1[n] >= limit(TR_DN_SLOPE, t1[n]) + 1``,
+  or ``fall2[n] >= limit(TR_DN_SLOPE, t2[n])``, and the sample does not meet
+  the step-up rule.
+
+The last spacing alone catches a step that starts between two captures at
+the second capture after it, which two spacings do not on twelve phases. Its
+limit takes 1 mV more than the rate gives, because the 1 mV rounding of the
+error ADC weighs twice as much against half the window.
 
 A rise counts from the reference at the lowest, so an overshoot on its way
 back to the reference is never taken for a load step, and a fall likewise.
@@ -764,12 +771,13 @@ put a second overlap on an error of -11 mV on its way back from -51 mV, and
 the output reached OVP.
 
 Each limit is an accumulator that adds ``R * 154`` per cycle from the capture
-two samples back and saturates at 256 mV, so the decision needs no multiplier
-or divider after the sample and follows every spacing, including a count or
-period change and a skipped strobe. A rate register write takes effect in the
-next cycle and counts for the cycles after it. At 1 MHz the window is about 71
-cycles on twelve phases and 213 on four, so the reset rate of 96 mV/us asks
-for a rise of 16 mV and 49 mV.
+one or two samples back and saturates at 256 mV, so the decision needs no
+multiplier or divider after the sample and follows every spacing, including a
+count or period change and a skipped strobe. A rate register write takes
+effect in the next cycle and counts for the cycles after it. At 1 MHz one
+spacing is about 35 cycles on twelve phases and 106 on four, so the reset rate
+of 40 mV/us asks for a rise of 5 mV and 11 mV over one spacing, and of 7 mV
+and 21 mV over two.
 
 A step-up asserts the overlap on every active phase (every built phase in auto
 mode) for ``TR_OVL_WIDTH`` cycles. A release blanks every high side for
@@ -841,7 +849,8 @@ disarmed goes to the compensator as usual.
 
 With the reset settings a load step must give at most 2 actions, the first one
 on the first sample that meets a rule. ``prot_tr_chatter`` checks this on both
-builds on a full-load step in 2 us and on two half-load steps 10 us apart.
+builds on a full-load step and release in 2 us and on two half-load steps
+10 us apart.
 
 Reset settings
 ~~~~~~~~~~~~~~
@@ -859,23 +868,39 @@ same error waveform on both builds.
      - Reset
      - Reason
    * - ``TR_UP_SLOPE``, ``TR_DN_SLOPE``
-     - 96 mV/us
-     - The 10 A per phase step of ``prot_load_step`` in 0.47 us drives the
-       error at 6 mOhm x 21 A/us = 128 mV/us through the ESR alone, a third
-       above the limit before the capacitor adds its share. A soft start at
-       ``SS_SLEW`` 100 moves the output at 50 mV/us, half the limit, so its
-       overshoot after the ramp does not pass for a release. The error ADC
-       rounds to 1 mV, so a steady output moves a two-sample difference by
-       about 1 mV against the 16 mV the limit asks for on twelve phases
+     - 40 mV/us
+     - A 60 A step in 0.47 us is 5 A per phase on twelve phases and drives
+       the error at 6 mOhm x 10.6 A/us = 64 mV/us through the ESR alone. The
+       rate must catch it within two captures there, over the last spacing
+       of 35 cycles. A full-load release in 2 us (75 mV/us through the ESR)
+       must be caught as early, because every 0.1 us of delay leaves 1.25 A
+       per phase more to remove. Lower rates take the settling
+       after a soft start into a charged output, and the drop from eight
+       phases to one at 60 A, for load steps
    * - ``TR_UP_LVL``, ``TR_DN_LVL``
-     - 60 mV
-     - The level backs the rate up for a step too slow for it. At 60 mV it
-       equals the ESR step of ``prot_load_step``, 7.5% of a 0.8 V rail and
-       below the 100 mV of OVP. The arming band of 30 mV lies well outside
-       the steady-state error of a few mV
-   * - ``TR_OVL_WIDTH``, ``TR_BLANK_WIDTH``
-     - 128 cycles
-     - a safe start, see the recommended values in :doc:`interface`
+     - 64 mV
+     - The level backs the rate up for a step too slow for it. It lies
+       above the error that the loop leaves while it settles after a soft
+       start at ``SS_SLEW`` 100, and 36 mV below OVP. The arming band of 32 mV lies
+       well outside the steady-state error of a few mV
+   * - ``TR_OVL_WIDTH``
+     - 48 cycles
+     - An overlap of 48 cycles adds about 8 A to every phase, less than any
+       step it is meant for, so a false step-up cannot reach OVP
+   * - ``TR_BLANK_WIDTH``
+     - 425 cycles
+     - With braking each phase then loses about 10 A in the blank and more
+       until its next leading edge, and stops at zero. A 10 A per phase
+       release then ends with the phase currents near the new load
+
+The reset values must hold on both builds with the reference compensators.
+There must be no action through a soft start at ``SS_SLEW`` 4 or 100 from
+0 V at 1 to 30 A per phase, a soft start into an output charged to 0.5 V,
+``VID_SLEW`` 424 ramps between 600, 800 and 1000 mV at 5 and 25 A per phase,
+a change between every pair of phase counts at 5 A per phase with at most
+30 A on each active phase, and a ``COEF_SEL`` switch between two stable
+banks. A 60 A step in 200 cycles and its release must each start an action
+at the first or second capture after the load starts to move.
 
 Protection
 ----------

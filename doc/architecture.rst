@@ -884,9 +884,13 @@ same error waveform on both builds.
        start at ``SS_SLEW`` 100, and 36 mV below OVP. The arming band of 32 mV lies
        well outside the steady-state error of a few mV
    * - ``TR_OVL_WIDTH``
-     - 48 cycles
-     - An overlap of 48 cycles adds about 8 A to every phase, less than any
-       step it is meant for, so a false step-up cannot reach OVP
+     - 96 cycles
+     - An overlap of 96 cycles adds about 17 A to every phase. At the reset
+       rates a full-load step in 2 us is caught in its first 0.25 us, and a
+       second overlap can follow about 1.5 us later. In ``prot_tr_chatter``
+       on the small build, with the width written before the rail starts,
+       96 cycles passed, while 48 cycles let the full-load step reach UVP
+       and 128 cycles let it reach OVP
    * - ``TR_BLANK_WIDTH``
      - 425 cycles
      - With braking each phase then loses about 10 A in the blank and more

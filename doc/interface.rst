@@ -515,7 +515,7 @@ Balancer settings
 ^^^^^^^^^^^^^^^^^
 
 The reset values of the balancer gains are safe starting points, not tuned
-values. The transient-responder widths reset to the values below. A trim of one LSB (1/16 fs,
+values. The transient-responder blank width resets to the value below. A trim of one LSB (1/16 fs,
 4.6 ps) moves a phase current by ``Vin * 4.6 ps / L`` per master period, about
 0.37 mA at 12 V and 150 nH, so the gains scale with ``L / Vin``. For a stage of
 12 V, 150 nH and 0.5 mOhm per phase (with +/-10% spread) at 1 MHz and
@@ -842,7 +842,7 @@ Transient responder
      - ``TR_OVL_WIDTH``
      - 11:0
      - RW
-     - 48
+     - 96
      - overlap width, cycles (0 acts as 1)
    * - 0x254
      - ``TR_BLANK_WIDTH``

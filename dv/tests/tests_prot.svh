@@ -1228,21 +1228,132 @@ task automatic prot_load_step(input bit tr_on, input real low_amps, input real h
     tb_error($sformatf("output not back within 10 mV 60 us after the release (TR %0d)", tr_on));
 endtask
 
-task automatic test_prot_load_step();
+// Full-load release, 30 to 5 A per phase in 2 us (850 cycles), from a settled full load. The
+// step-up runs with the responder on, because without it the dip reaches UVP. Without braking
+// OVP is masked for the release, so the overshoot is measured past its level; with braking
+// every protection is as at reset and the error must stay above the OVP level.
+task automatic prot_full_release(input bit tr_on, input bit brake, input int blank_width,
+                                 output real rise_mv, output real recovery_us);
+  real v_before;
+  real v_max;
+  real il_start;
+  real il_end;
+  int  err_low;
+  int  step_edge;
+  int  last_out;
+  int  blank_start;
+  int  blank_end;
+  int  actions_before;
   bit  ok;
+  wr("TR_BLANK_WIDTH", blank_width);
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (1 << CTRL_TR_EN));
+  load_ramp(30.0 * NUM_PHASES, 850);
+  prot_settle(60.0);
+  wr("PROT_EN", brake ? PROT_EN_RESET : PROT_EN_RESET & ~(32'h1 << PROT_OVP));
+  wr("TR_CTRL", brake);
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (tr_on << CTRL_TR_EN));
+  if (fault !== 1'b0) begin
+    tb_error($sformatf("full-load release (TR %0d, braking %0d): fault at the step-up", tr_on, brake
+             ));
+    wr("FAULT_CLR", 3);
+    wait_rail(RAIL_RUN, 200_000, ok);
+    prot_settle(20.0);
+  end
+  v_before = 0.0;
+  for (int i = 0; i < 2000; i++) begin
+    @(negedge clk);
+    v_before += vout;
+  end
+  v_before /= 2000.0;
+
+  v_max = -1.0e9;
+  err_low = 0;
+  blank_start = -1;
+  blank_end = -1;
+  il_start = 0.0;
+  il_end = 0.0;
+  actions_before = prot_action_edge.size();
+  step_edge = int'(cycle);
+  last_out = step_edge;
+  load_ramp(5.0 * NUM_PHASES, 850);
+  for (int i = 0; i < 60 * 425; i++) begin
+    @(negedge clk);
+    if (vout > v_max) v_max = vout;
+    if (vout < v_before - 0.010 || vout > v_before + 0.010) last_out = int'(cycle);
+    if (eadc_valid === 1'b1 && int'($signed(eadc_data)) < err_low)
+      err_low = int'($signed(eadc_data));
+    if (blank_start < 0 && dut.u_transient.o_blank === 1'b1) begin
+      blank_start = int'(cycle);
+      il_start = il[0];
+    end else if (blank_start >= 0 && blank_end < 0 && dut.u_transient.o_blank === 1'b0) begin
+      blank_end = int'(cycle);
+      il_end = il[0];
+    end
+  end
+  rise_mv = (v_max - v_before) * 1000.0;
+  recovery_us = real'(last_out - step_edge) / 425.0;
+  tb_info($sformatf(
+          "prot: full-load release %.0f to %.0f A in 2 us, responder %s, braking %s: overshoot %.1f mV, lowest error sample %0d mV, back within 10 mV after %.2f us, %0d actions",
+          30.0 * NUM_PHASES,
+          5.0 * NUM_PHASES,
+          tr_on ? "on" : "off",
+          brake ? "on" : "off",
+          rise_mv,
+          err_low,
+          recovery_us,
+          prot_action_edge.size() - actions_before
+          ));
+  if (blank_end > blank_start && blank_start >= 0)
+    tb_info($sformatf(
+            "prot:   blank from %.2f us for %0d cycles, phase 0 current %.2f to %.2f A (%.2f A/us)",
+            real'(blank_start - step_edge) / 425.0,
+            blank_end - blank_start,
+            il_start,
+            il_end,
+            (il_end - il_start) * 425.0 / real'(blank_end - blank_start)
+            ));
+  if (recovery_us >= 59.0)
+    tb_error($sformatf(
+             "full-load release (TR %0d, braking %0d): output not back within 10 mV after 60 us",
+             tr_on,
+             brake
+             ));
+  if (brake) begin
+    if (err_low <= -int'(OVP_CFG_RESET[6:0]) || fault !== 1'b0)
+      tb_error($sformatf(
+               "full-load release with braking: error sample %0d mV against the OVP level of -%0d mV (fault %0b)",
+               err_low,
+               int'(OVP_CFG_RESET[6:0]),
+               fault
+               ));
+  end else if (fault !== 1'b0) begin
+    tb_error($sformatf("full-load release (TR %0d, braking off): fault with OVP masked", tr_on));
+  end
+  if (fault !== 1'b0) begin
+    wr("FAULT_CLR", 3);
+    wait_rail(RAIL_RUN, 200_000, ok);
+    prot_settle(20.0);
+  end
+  wr("PROT_EN", PROT_EN_RESET);
+endtask
+
+task automatic test_prot_load_step();
+  bit ok;
   real dip_off;
   real rise_off;
   real dip_on;
   real rise_on;
-  int  overlap_longest;
-  int  release_count;
-  int  ovl_width;
-  int  blank_width;
-  bit  retriggered;
-  int  actions_before;
+  int overlap_longest;
+  int release_count;
+  int ovl_width;
+  int blank_width;
+  bit retriggered;
+  int actions_before;
+  real full_rise[3];
+  real full_back[3];
   retriggered = 0;
   ovl_width   = 48;
-  blank_width = 48;
+  blank_width = 425;
   prot_bring_up(0, 100, 5.0, 300_000, ok);
   if (!ok) return;
   prot_settle(20.0);
@@ -1307,6 +1418,20 @@ task automatic test_prot_load_step();
           dip_on,
           rise_off,
           rise_on
+          ));
+
+  // full-load release in 2 us
+  prot_full_release(0, 0, blank_width, full_rise[0], full_back[0]);
+  prot_full_release(1, 0, blank_width, full_rise[1], full_back[1]);
+  prot_full_release(1, 1, blank_width, full_rise[2], full_back[2]);
+  tb_info($sformatf(
+          "prot: full-load release overshoot %.1f mV with the responder off, %.1f mV on without braking, %.1f mV with braking; back within 10 mV after %.2f, %.2f and %.2f us",
+          full_rise[0],
+          full_rise[1],
+          full_rise[2],
+          full_back[0],
+          full_back[1],
+          full_back[2]
           ));
 endtask
 
@@ -1557,11 +1682,9 @@ task automatic prot_tr_watch(input real amps, input int ramp_cycles, input real 
     tb_error($sformatf("%s: output not back within 10 mV after 60 us", what));
 endtask
 
-// A full-load step with the reset responder settings, a slow return to light load, then two
-// half-load steps 10 us apart, each of which must be acted on at its first capture that
-// meets a rule. A full-load release in 2 us is left out. With every high side off the
-// inductor currents fall at about 40% of that rate, so the output passes OVP whatever the
-// responder does.
+// A full-load step and its release in 2 us with the reset responder settings, braking
+// included, the step again with a slow return to light load, then two half-load steps 10 us
+// apart. Every fast step and release must be acted on at its first capture that meets a rule.
 task automatic test_prot_tr_chatter();
   bit  ok;
   real v_ref;
@@ -1577,6 +1700,8 @@ task automatic test_prot_tr_chatter();
   prot_mon_clear();
 
   prot_tr_watch(30.0, 850, v_ref, 100.0, 1, 1, "full-load step in 2 us");
+  prot_tr_watch(5.0, 850, v_ref, 100.0, 1, 1, "full-load release in 2 us");
+  prot_tr_watch(30.0, 850, v_ref, 100.0, 1, 1, "second full-load step in 2 us");
   prot_tr_watch(5.0, 40 * 425, v_ref, 100.0, 0, 1, "return to light load in 40 us");
   prot_tr_watch(17.5, 200, v_ref, 10.0, 1, 0, "half-load step");
   prot_tr_watch(30.0, 200, v_ref, 100.0, 1, 1, "second half-load step 10 us later");

@@ -566,8 +566,8 @@ block does the following, and the reference model does the same:
 Balancer settings
 ^^^^^^^^^^^^^^^^^
 
-The reset values of the balancer gains and of the transient-responder widths
-are safe starting points, not tuned values. A trim of one LSB (1/16 fs,
+The reset values of the balancer gains are safe starting points, not tuned
+values. The transient-responder blank width resets to the value below. A trim of one LSB (1/16 fs,
 4.6 ps) moves a phase current by ``Vin * 4.6 ps / L`` per master period, about
 0.37 mA at 12 V and 150 nH, so the gains scale with ``L / Vin``. For a stage of
 12 V, 150 nH and 0.5 mOhm per phase (with +/-10% spread) at 1 MHz and
@@ -590,13 +590,18 @@ are safe starting points, not tuned values. A trim of one LSB (1/16 fs,
    * - ``BAL_TRIM_MAX``
      - 1024
      - reset value, enough for the DCR spread at full load
-   * - ``TR_OVL_WIDTH``, ``TR_BLANK_WIDTH``
+   * - ``TR_OVL_WIDTH``
      - 48
      - an overlap of 128 cycles adds about 22 A to every phase, close to
        the whole full-load step on 12 phases (300 A). After a smaller step
        the output then overshoots and a blank follows. Each action also moves the phase
        currents apart by up to 22 A, depending on where each phase is in its
        period
+   * - ``TR_BLANK_WIDTH``
+     - 425
+     - with ``TR_CTRL.BRAKE`` set, the reset value. A braked phase loses
+       about 10 A per us and stops at zero, so the blank ends near the new
+       load after a 10 A per phase release. Without braking we program 48
 
 Compensator
 ~~~~~~~~~~~
@@ -865,44 +870,45 @@ Transient responder
      - ``TR_UP_LVL``
      - 6:0
      - RW
-     - 60
+     - 64
      - step-up error level, mV
    * - 0x244
      - ``TR_UP_SLOPE``
      - 7:0
      - RW
-     - 96
-     - step-up rate of rise over two samples, mV/us
+     - 40
+     - step-up rate of rise over one and over two sample spacings, mV/us
    * - 0x248
      - ``TR_DN_LVL``
      - 6:0
      - RW
-     - 60
+     - 64
      - release error level, mV
    * - 0x24C
      - ``TR_DN_SLOPE``
      - 7:0
      - RW
-     - 96
-     - release rate of fall over two samples, mV/us
+     - 40
+     - release rate of fall over one and over two sample spacings, mV/us
    * - 0x250
      - ``TR_OVL_WIDTH``
      - 11:0
      - RW
-     - 128
+     - 96
      - overlap width, cycles (0 acts as 1)
    * - 0x254
      - ``TR_BLANK_WIDTH``
      - 11:0
      - RW
-     - 128
+     - 425
      - blank width, cycles (0 acts as 1)
    * - 0x258
      - ``TR_CTRL``
      - 0
      - RW
      - 1
-     - bit 0 ``BRAKE``, both switches of a blanked phase off
+     - bit 0 ``BRAKE``, a release blank turns both switches of every phase
+       off, taken when the release is detected
 
 Telemetry
 ~~~~~~~~~
@@ -1041,7 +1047,8 @@ Requests that meet
        it arrives. A transition in flight keeps its code.
    * - Override release against the schedule
      - After fault, OCP or blank the high side stays off until the phase's next
-       scheduled leading edge. After an overlap the schedule resumes at once.
+       scheduled leading edge, and after a braking blank both switches stay
+       off until then. After an overlap the schedule resumes at once.
    * - ``IRQ_STATUS``, ``ISAT`` or ``CAL_ERR`` clear against a new event
      - The bit stays set.
    * - ``FAULT_CLR`` log clear against a new fault

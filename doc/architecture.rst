@@ -852,8 +852,8 @@ Protection
        start after pre-bias
      - error capture edge
    * - UVP
-     - ``e >= UVP_THR`` on ``UVP_DEB`` consecutive samples, in run from the
-       first sample within ``+/-PG_WIN``
+     - ``e >= UVP_THR`` on ``UVP_DEB`` consecutive samples, in run once armed
+       (see below)
      - error capture edge
    * - Average OCP
      - ``itotal > AOCP_THR`` for ``AOCP_DEB`` consecutive cycles, in soft
@@ -866,11 +866,30 @@ Protection
      - ``OCP_CNT`` consecutive periods truncated on one phase
      - output register edge of the truncation that completes the count
 
-A debounce count of 0 acts as 1. UVP waits in run for the first sample within
-``+/-PG_WIN``, because a restart from a zero compensator history can leave the
-output below the window for some samples after the ramp lands. Counted from the qualifying edge as edge 1,
+A debounce count of 0 acts as 1. Counted from the qualifying edge as edge 1,
 every gate enable is low after at most 4 edges. The fault latch is set directly
 from the qualified condition and the fault log is captured in parallel.
+
+UVP is masked for the whole soft start and arms in run at whichever comes
+first:
+
+- the first sample within ``+/-PG_WIN``, after which every later sample is
+  judged;
+- the end of the arming time. Counted from the edge at which the rail enters
+  run as edge 0, every sample captured after edge ``1024 * UVP_ARM`` is judged.
+
+With ``UVP_ARM`` at 0, UVP judges every sample captured after the run entry
+edge. The arming time restarts at every entry to run, so a restart after a
+hiccup has its own. Once armed, UVP stays armed until the rail leaves run, and
+a write to ``UVP_ARM`` changes only an arming time still running. The debounce
+count starts with the first judged sample. A UVP found this way is logged as
+any other (source 2, with its cycle count).
+
+The window rule lets a normal start arm at once while the output recovers
+from the soft-start tracking error for some samples after the ramp lands. The
+arming time covers an output that never reaches the window, such as a rail
+held low by an overload after the soft start, which would otherwise be left to
+OCP alone.
 
 Cycle-by-cycle OCP passes the comparator flag through two synchronizer flops to
 the output register, so the high side is off after at most 3 edges counted from

@@ -794,7 +794,9 @@ Protection
      - 11:0
      - RW
      - 42
-     - UVP arming time after the rail enters run, units of 1024 cycles
+     - UVP arming time after each entry to run, units of 1024 cycles. UVP arms
+       at the end of it or at the first sample within ``PG_WIN``, whichever
+       comes first. 0 arms UVP at the run entry
 
 Transient responder
 ~~~~~~~~~~~~~~~~~~~

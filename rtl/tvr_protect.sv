@@ -34,6 +34,8 @@ module tvr_protect
   localparam int unsigned HICCUP_UNIT_W = 10;  // 1024 cycles per HICCUP_TIME step
   localparam int unsigned HICCUP_W = 16 + HICCUP_UNIT_W;
   localparam int unsigned COOL_W = TEMP_W + 2;  // signed OTP_THR - OTP_HYST
+  localparam int unsigned ARM_UNIT_W = 10;  // 1024 cycles per UVP_ARM step
+  localparam int unsigned ARM_W = $bits(i_cfg.uvp_arm) + ARM_UNIT_W;
 
   typedef logic [DEB_W-1:0] deb_t;
 
@@ -83,6 +85,8 @@ module tvr_protect
   logic                                     pgood_r;
   logic                                     uvp_armed_r;
   logic                                     uvp_armed_nxt;
+  logic        [     ARM_W-1:0]             arm_cnt_r;
+  logic        [     ARM_W-1:0]             arm_cnt_nxt;
 
   // qualification
   logic                                     ovp_active;
@@ -114,6 +118,9 @@ module tvr_protect
   ph_idx_t                                  ocp_first;
   ph_idx_t                                  otp_first;
   logic                                     in_window;
+  logic                                     in_run;
+  logic                                     arm_time_done;
+  logic                                     uvp_armed;
 
   /* verilator lint_off UNUSEDSIGNAL */  // OCP count uses the DPWM truncation events
   ph_mask_t                                 ocp_sync_unused;
@@ -121,9 +128,10 @@ module tvr_protect
   assign ocp_sync_unused = i_ocp_sync;
 
   // ENABLES BY RAIL STATE
+  assign in_run = i_rail_state == RAIL_RUN;
   assign ovp_active = i_en && i_cfg.ovp_en
       && ((i_rail_state == RAIL_RUN) || ((i_rail_state == RAIL_SOFT) && !i_pre_bias));
-  assign uvp_active = i_en && i_cfg.uvp_en && (i_rail_state == RAIL_RUN) && uvp_armed_r;
+  assign uvp_active = i_en && i_cfg.uvp_en && in_run && uvp_armed;
   assign aocp_active = i_en && i_cfg.aocp_en
       && ((i_rail_state == RAIL_SOFT) || (i_rail_state == RAIL_RUN));
   assign otp_active = i_en && i_cfg.otp_en;
@@ -334,9 +342,22 @@ module tvr_protect
   ));
 
   // UVP ARMING
-  // A restart from a zero compensator history can leave the output below the window for some
-  // samples after the ramp lands, so UVP waits in run for the first sample inside +/-PG_WIN.
-  assign uvp_armed_nxt = (i_rail_state == RAIL_RUN) && (uvp_armed_r || (i_err_valid && in_window));
+  // UVP arms at the first sample inside +/-PG_WIN, or once the rail has been in run for
+  // UVP_ARM * 1024 cycles, whichever comes first. The count restarts at every entry to run, so
+  // an output held low by an overload after a soft start or a hiccup restart still trips UVP.
+  assign arm_time_done = arm_cnt_r[ARM_W-1:ARM_UNIT_W] >= i_cfg.uvp_arm;
+  assign uvp_armed = uvp_armed_r || arm_time_done;
+  assign uvp_armed_nxt = in_run && (uvp_armed || (i_err_valid && in_window));
+
+  always_comb begin
+    if (!in_run) begin
+      arm_cnt_nxt = '0;
+    end else if (arm_time_done) begin
+      arm_cnt_nxt = arm_cnt_r;
+    end else begin
+      arm_cnt_nxt = arm_cnt_r + 1'b1;
+    end
+  end
 
   // REGISTERS
   always_ff @(posedge i_clk) begin
@@ -360,6 +381,7 @@ module tvr_protect
       err_last_r    <= '0;
       pgood_r       <= 1'b0;
       uvp_armed_r   <= 1'b0;
+      arm_cnt_r     <= '0;
     end else begin
       ovp_cnt_r  <= ovp_cnt_nxt;
       uvp_cnt_r  <= uvp_cnt_nxt;
@@ -385,6 +407,7 @@ module tvr_protect
       cycle_r     <= cycle_r + 1'b1;
       err_last_r  <= err_last_nxt;
       uvp_armed_r <= uvp_armed_nxt;
+      arm_cnt_r   <= arm_cnt_nxt;
       pgood_r     <= (i_rail_state == RAIL_RUN) && !fault_nxt && in_window;
     end
   end
@@ -409,7 +432,7 @@ module tvr_protect
 
   a_uvp_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      uvp_hit |-> i_cfg.uvp_en && (i_rail_state == RAIL_RUN) && uvp_armed_r);
+      uvp_hit |-> i_cfg.uvp_en && (i_rail_state == RAIL_RUN) && uvp_armed);
 
   a_uvp_armed_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -451,6 +474,25 @@ module tvr_protect
 
   a_no_hiccup_when_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) locked_r |-> !clr_hiccup);
+
+  // UVP arming: the count restarts at each run entry, and the arming time alone arms UVP.
+  a_uvp_arm_count_restarts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rail_state != RAIL_RUN) |=> (arm_cnt_r == '0));
+
+  a_uvp_armed_by_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rail_state == RAIL_RUN) && (arm_cnt_r >= {i_cfg.uvp_arm, {ARM_UNIT_W{1'b0}}})
+      |-> uvp_armed);
+
+  a_uvp_armed_by_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rail_state == RAIL_RUN) && i_err_valid && in_window
+      ##1 (i_rail_state == RAIL_RUN) |-> uvp_armed);
+
+  a_uvp_unarmed_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !uvp_armed_r && (arm_cnt_r < {i_cfg.uvp_arm, {ARM_UNIT_W{1'b0}}}) |-> !uvp_active);
 `endif
 
 endmodule

@@ -873,23 +873,24 @@ from the qualified condition and the fault log is captured in parallel.
 UVP is masked for the whole soft start and arms in run at whichever comes
 first:
 
-- the first sample within ``+/-PG_WIN``, after which every later sample is
-  judged;
+- the first sample captured in run within ``+/-PG_WIN``, after which every
+  later sample is judged;
 - the end of the arming time. Counted from the edge at which the rail enters
   run as edge 0, every sample captured after edge ``1024 * UVP_ARM`` is judged.
 
 With ``UVP_ARM`` at 0, UVP judges every sample captured after the run entry
 edge. The arming time restarts at every entry to run, so a restart after a
 hiccup has its own. Once armed, UVP stays armed until the rail leaves run, and
-a write to ``UVP_ARM`` changes only an arming time still running. The debounce
-count starts with the first judged sample. A UVP found this way is logged as
-any other (source 2, with its cycle count).
+a write to ``UVP_ARM`` changes only an arming time still running. Arming does
+not depend on ``PROT_EN``, so UVP enabled in run after the arming has ended
+judges the next sample. The debounce count starts with the first judged
+sample, and a UVP is logged as any other (source 2 and its cycle count).
 
-The window rule lets a normal start arm at once while the output recovers
-from the soft-start tracking error for some samples after the ramp lands. The
-arming time covers an output that never reaches the window, such as a rail
-held low by an overload after the soft start, which would otherwise be left to
-OCP alone.
+The window rule keeps UVP off while the output recovers from the soft-start
+tracking error in the first samples after the ramp lands, and arms it as soon
+as the output has arrived. The arming time covers an output that never
+arrives, such as a rail held low by an overload after the soft start, which
+would otherwise be left to OCP alone.
 
 Cycle-by-cycle OCP passes the comparator flag through two synchronizer flops to
 the output register, so the high side is off after at most 3 edges counted from

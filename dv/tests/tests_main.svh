@@ -1147,6 +1147,165 @@ task automatic test_main_ol_handover();
   regulation_check(800.0, 10.0, 5 * OL_PERIOD, "open loop after the handover");
 endtask
 
+// SETTLING AFTER SOFT START
+// The output against the reference from RAMP_DONE on, after a soft start from 0 V at the
+// SS_SLEW of main_ol_handover. Until the loop has absorbed the end of the charging current
+// the figures are printed only. From SS_SETTLED on the output must hold the regulation band.
+localparam int SS_WATCH = 60 * 425;
+localparam int SS_SETTLED = 40 * 425;
+
+task automatic ss_settle_run(input real per_phase);
+  bit  ok;
+  real below_mv;
+  real above_mv;
+  real late_low_mv;
+  real late_high_mv;
+  real sag_mv;
+  real dev_mv;
+  int  below_at;
+  int  above_at;
+  int  sag_at;
+  int  done_edge;
+  apply_reset(10);
+  plant_precharge(0.0);
+  load_set(per_phase * NUM_PHASES);
+  below_mv = 0.0;
+  above_mv = 0.0;
+  late_low_mv = 0.0;
+  late_high_mv = 0.0;
+  sag_mv = 0.0;
+  below_at = 0;
+  above_at = 0;
+  sag_at = 0;
+  done_edge = -1;
+  fork
+    bring_up(100, 400_000, ok);
+    begin
+      @(posedge clk iff dut.ramp_done_evt === 1'b1);
+      done_edge = int'(cycle);
+      for (int i = 0; i < SS_WATCH; i++) begin
+        @(posedge clk);
+        dev_mv = vout * 1000.0 - real'(ref_code) * 0.5;
+        if (dev_mv < below_mv) begin
+          below_mv = dev_mv;
+          below_at = i;
+        end
+        if (dev_mv > above_mv) begin
+          above_mv = dev_mv;
+          above_at = i;
+          sag_mv   = 0.0;
+        end
+        if (dev_mv < sag_mv) begin
+          sag_mv = dev_mv;
+          sag_at = i;
+        end
+        if (i >= SS_SETTLED && dev_mv < late_low_mv) late_low_mv = dev_mv;
+        if (i >= SS_SETTLED && dev_mv > late_high_mv) late_high_mv = dev_mv;
+      end
+    end
+  join
+  if (!ok || done_edge < 0) return;
+  tb_info($sformatf(
+          "settling at %.1f A per phase: from RAMP_DONE, lowest %.2f mV at %.2f us, highest +%.2f mV at %.2f us, lowest after the highest %.2f mV at %.2f us, from %0d us on %.2f..+%.2f mV",
+          per_phase,
+          below_mv,
+          real'(below_at) / 425.0,
+          above_mv,
+          real'(above_at) / 425.0,
+          sag_mv,
+          real'(sag_at) / 425.0,
+          SS_SETTLED / 425,
+          late_low_mv,
+          late_high_mv
+          ));
+  if (late_low_mv < -10.0 || late_high_mv > 10.0)
+    tb_error($sformatf(
+             "%.1f A per phase: output %.2f..+%.2f mV off the reference %0d us after RAMP_DONE",
+             per_phase,
+             late_low_mv,
+             late_high_mv,
+             SS_SETTLED / 425
+             ));
+endtask
+
+task automatic test_main_ss_settle();
+  ss_settle_run(3.0);
+  ss_settle_run(1.5);
+endtask
+
+// SOFT STARTS AGAINST THE UVP ARMING TIME
+// Starts at the period limits, on one phase and on every phase, from 0 V and from a 0.6 V
+// prebias, at the reset SS_SLEW with the reset protection settings. None may fault. Each start
+// prints when the first error sample inside PG_WIN came and when UVP armed, both counted from
+// the run entry, and the highest error from the end of the arming time on.
+localparam int SS_MATRIX_WATCH = 150 * 425;
+
+task automatic ss_matrix_run(input int period, input int phases, input real prebias);
+  bit ok;
+  int run_edge;
+  int window_edge;
+  int armed_edge;
+  int arm_end;
+  int late_error;
+  logic [31:0] data;
+  apply_reset(10);
+  plant_precharge(prebias);
+  load_set(3.0 * phases);
+  wr("PERIOD", period);
+  wr("PHASE_CNT", phases);
+  wait_cycles(3 * period / 32 + 64);
+  arm_end = int'(UVP_ARM_RESET) * 1024;
+  run_edge = -1;
+  window_edge = -1;
+  armed_edge = -1;
+  late_error = -128;
+  fork
+    bring_up(int'(SS_SLEW_RESET), 1_500_000, ok);
+    begin
+      @(posedge clk iff dut.rail_state == RAIL_RUN);
+      run_edge = int'(cycle);
+      for (int i = 0; i < SS_MATRIX_WATCH; i++) begin
+        @(posedge clk);
+        if (eadc_valid === 1'b1) begin
+          if (window_edge < 0 && int'(eadc_data) <= int'(PG_WIN_RESET)
+              && int'(eadc_data) >= -int'(PG_WIN_RESET))
+            window_edge = int'(cycle) - run_edge;
+          if (i > arm_end && int'(eadc_data) > late_error) late_error = int'(eadc_data);
+        end
+        if (armed_edge < 0 && dut.u_protect.uvp_armed === 1'b1) armed_edge = int'(cycle) - run_edge;
+      end
+    end
+  join
+  rd("STATUS", data);
+  tb_info($sformatf(
+          "start at PERIOD %0d on %0d phases from %.2f V: first sample in the window %0d cycles into run, UVP armed at %0d, highest error %0d mV after %0d cycles",
+          period,
+          phases,
+          prebias,
+          window_edge,
+          armed_edge,
+          late_error,
+          arm_end
+          ));
+  if (!ok) return;
+  if (data[STATUS_FAULT])
+    tb_error($sformatf(
+             "fault after a start at PERIOD %0d on %0d phases from %.2f V", period, phases, prebias
+             ));
+endtask
+
+task automatic test_main_ss_matrix();
+  int periods[2] = '{6800, 54400};
+  int counts [2];
+  counts = '{1, NUM_PHASES};
+  foreach (periods[p])
+    foreach (counts[n]) begin
+      ss_matrix_run(periods[p], counts[n], 0.0);
+      ss_matrix_run(periods[p], counts[n], 0.6);
+    end
+endtask
+
+
 // DISPATCH
 task automatic run_main_test(input string name, output bit found);
   found = 1;
@@ -1166,6 +1325,8 @@ task automatic run_main_test(input string name, output bit found);
     "main_prebias_search": test_main_prebias_search();
     "main_pgood_window": test_main_pgood_window();
     "main_ol_handover": test_main_ol_handover();
+    "main_ss_settle": test_main_ss_settle();
+    "main_ss_matrix": test_main_ss_matrix();
     default: found = 0;
   endcase
 endtask

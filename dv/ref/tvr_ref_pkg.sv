@@ -69,6 +69,12 @@ package tvr_ref_pkg;
     longint ton_on;  // dual edge: on-time of the turn-on decision
   } ref_pulse_t;
 
+  // Active configuration from a commit edge on
+  typedef struct {
+    longint   edge_index;
+    ref_cfg_t cfg;
+  } ref_cfg_mark_t;
+
   // Outcome of one pulse's high-side turn-on decision.
   typedef struct {
     int phase;
@@ -104,6 +110,13 @@ package tvr_ref_pkg;
   longint chk_on_count[NUM_PHASES];
   // low-side turn-offs of diode emulation, pin times in cycles
   real chk_de_trips[NUM_PHASES][$];
+  // switch intervals, checked in every test
+  longint gate_spans;  // on and off intervals judged
+  longint gate_spans_plain;  // of them, judged against the schedule bounds
+  longint gate_short;  // intervals shorter than allowed
+  longint gate_dead_checks;
+  real gate_min_plain[2][2];  // shortest schedule interval, cycles, [hs][on]
+  real gate_min_any[2][2];  // shortest interval of any kind
 
   function automatic longint recip(int n);
     return longint'(recip_of(ph_cnt_t'(n)));
@@ -127,6 +140,27 @@ package tvr_ref_pkg;
     int ss_slew;
     int boot_vid;
     int vid_max;
+    bit auto_ph;
+
+    // ACTIVE CONFIGURATION HISTORY
+    ref_cfg_mark_t cfg_marks[$];
+
+    // TRANSIENT RESPONDER SETTINGS AND CANDIDATE ACTIONS
+    // Samples that meet the step-up or release rule, with the arming left out, so every
+    // action that the responder can start follows one of them.
+    int tr_up_lvl;
+    int tr_up_slope;
+    int tr_dn_lvl;
+    int tr_dn_slope;
+    int tr_ovl_width;
+    int tr_blank_width;
+    bit brake;
+    bit tr_en;
+    longint tr_en_off;  // edge of the newest TR_EN clear
+    longint tr_hits[$];  // samples that meet a rule, enabled or not
+    int tr_values[$];
+    longint tr_edges[$];
+    longint tr_marks[$];  // capture edges of samples that meet a rule
 
     // TIME BASE
     longint n;
@@ -164,6 +198,7 @@ package tvr_ref_pkg;
     bit log_decisions;
     ref_decision_t decisions[$];  // turn-on decisions while log_decisions is set
     ref_pulse_t tails[$];  // dropped phases waiting for the low-side turn-off at S + 16P
+    int unsigned tails_left_out;  // last low-side pulses of dropped phases left out
 
     // SETPOINT
     bit sp_valid;
@@ -204,6 +239,22 @@ package tvr_ref_pkg;
       ss_slew = int'(SS_SLEW_RESET);
       boot_vid = int'(BOOT_VID_RESET);
       vid_max = int'(VID_MAX_RESET);
+      auto_ph = CTRL_RESET[CTRL_AUTO_PH];
+      cfg_marks.delete();
+      note_cfg(0);
+      tr_up_lvl = int'(TR_UP_LVL_RESET);
+      tr_up_slope = int'(TR_UP_SLOPE_RESET);
+      tr_dn_lvl = int'(TR_DN_LVL_RESET);
+      tr_dn_slope = int'(TR_DN_SLOPE_RESET);
+      tr_ovl_width = int'(TR_OVL_WIDTH_RESET);
+      tr_blank_width = int'(TR_BLANK_WIDTH_RESET);
+      brake = TR_CTRL_RESET[TR_CTRL_BRAKE];
+      tr_en = CTRL_RESET[CTRL_TR_EN];
+      tr_en_off = -1000;
+      tr_hits.delete();
+      tr_values.delete();
+      tr_edges.delete();
+      tr_marks.delete();
       n = -1;
       index = 0;
       table_write = -1000;
@@ -228,8 +279,9 @@ package tvr_ref_pkg;
       log_decisions  = 0;
       decisions.delete();
       tails.delete();
+      tails_left_out = 0;
       sp_valid = 0;
-      sp_soft  = 0;
+      sp_soft = 0;
       sp_done.delete();
       sp_done_next   = -1;
       dvfs_conflicts = 0;
@@ -384,7 +436,6 @@ package tvr_ref_pkg;
     // COMMIT RULE, trailing-edge mode
     function void decide(longint c);
       int i = 0;
-      decide_tails(c);
       while (i < pending.size()) begin
         ref_pulse_t p = pending[i];
         longint ton;
@@ -441,7 +492,8 @@ package tvr_ref_pkg;
             clamped_to_lead++;
           end
           push_event(p, 1, 0, h, 0);
-          push_event(p, 0, 1, h + 16 * p.cfg.dt_fall, 16 * p.cfg.dt_fall);
+          if (!tail_runt(p, h + 16 * p.cfg.dt_fall))
+            push_event(p, 0, 1, h + 16 * p.cfg.dt_fall, 16 * p.cfg.dt_fall);
           pending.delete(i);
         end else if ((e >>> 9) <= c + LEAD) begin
           pending.delete(i);
@@ -449,6 +501,8 @@ package tvr_ref_pkg;
           i++;
         end
       end
+      // after the turn-offs, which can leave a tail out
+      decide_tails(c);
     endfunction
 
     // Dual edge: the low-side turn-off and the high-side turn-on DT_RISE after it are one
@@ -511,8 +565,50 @@ package tvr_ref_pkg;
         clamped_to_lead++;
       end
       push_event(p, 1, 0, e, 0);
-      push_event(p, 0, 1, e + 16 * p.cfg.dt_fall, 16 * p.cfg.dt_fall);
+      if (!tail_runt(p, e + 16 * p.cfg.dt_fall))
+        push_event(p, 0, 1, e + 16 * p.cfg.dt_fall, 16 * p.cfg.dt_fall);
       return 1;
+    endfunction
+
+    function bit cfg_same(ref_cfg_t a, ref_cfg_t b);
+      return a.period == b.period && a.phase_cnt == b.phase_cnt && a.dual_edge == b.dual_edge &&
+             a.dither == b.dither && a.diode_emu == b.diode_emu && a.dt_rise == b.dt_rise &&
+             a.dt_fall == b.dt_fall && a.ton_min == b.ton_min && a.toff_min == b.toff_min &&
+             a.loadline == b.loadline;
+    endfunction
+
+    // The history goes back far enough for the longest pulse in flight.
+    function void note_cfg(longint c);
+      ref_cfg_mark_t mark;
+      mark.edge_index = c;
+      mark.cfg = active;
+      cfg_marks.push_back(mark);
+      while (cfg_marks.size() > 2 && cfg_marks[1].edge_index < c - 4 * longint'(PERIOD_MAX) / 32)
+      void'(cfg_marks.pop_front());
+    endfunction
+
+    // Clock edge at which a turn-on changes its enable: the next one when its rounded-up tap
+    // code is 64. The line scale is that of a calibrated line.
+    function longint on_change_edge(int k, longint t);
+      longint scale = longint'($floor(64.0 * tvr_tb_pkg::dl_tpc[k]));
+      longint fine = t & 511;
+      longint tap = (fine * scale + (64'sd1 <<< 15) - 1) >>> 15;
+      return (t >>> 9) + (tap >= 64 ? 1 : 0);
+    endfunction
+
+    // The last low-side pulse of a dropped phase is left out, with the turn-off at S + 16P that
+    // ends it, when its turn-on changes the enable at, after or one edge before that turn-off.
+    // The phase is then tri-stated from the high-side turn-off.
+    function bit tail_runt(ref_pulse_t p, longint ls_on);
+      foreach (tails[i]) begin
+        if (tails[i].phase == p.phase && tails[i].index == p.index) begin
+          if (on_change_edge(p.phase, ls_on) < ((p.start + 16 * p.cfg.period) >>> 9) - 1) return 0;
+          tails.delete(i);
+          tails_left_out++;
+          return 1;
+        end
+      end
+      return 0;
     endfunction
 
     function void commit(longint c);
@@ -527,7 +623,10 @@ package tvr_ref_pkg;
       if (hold || busy) begin
         skipped++;
       end else begin
-        active = shadow;
+        if (!cfg_same(active, shadow)) begin
+          active = shadow;
+          note_cfg(c);
+        end
         commits++;
         commit_edges.push_back(c);
       end
@@ -544,6 +643,12 @@ package tvr_ref_pkg;
           en = data[CTRL_EN];
           hold = data[CTRL_HOLD];
           open_loop = data[CTRL_OPEN_LOOP];
+          auto_ph = data[CTRL_AUTO_PH];
+          // a sample just before the enable may still start an action
+          if (data[CTRL_TR_EN] && !tr_en)
+            foreach (tr_hits[i]) if (tr_hits[i] >= c - 4) tr_marks.push_back(tr_hits[i]);
+          if (!data[CTRL_TR_EN] && tr_en) tr_en_off = c;
+          tr_en = data[CTRL_TR_EN];
         end
         ADDR_PERIOD: begin
           shadow.period = longint'(data[15:0]);
@@ -568,6 +673,13 @@ package tvr_ref_pkg;
         ADDR_SS_SLEW: ss_slew = int'(data[8:0]);
         ADDR_BOOT_VID: boot_vid = int'(data[11:0]);
         ADDR_VID_MAX: vid_max = int'(data[11:0]);
+        ADDR_TR_UP_LVL: tr_up_lvl = int'(data[6:0]);
+        ADDR_TR_UP_SLOPE: tr_up_slope = int'(data[7:0]);
+        ADDR_TR_DN_LVL: tr_dn_lvl = int'(data[6:0]);
+        ADDR_TR_DN_SLOPE: tr_dn_slope = int'(data[7:0]);
+        ADDR_TR_OVL_WIDTH: tr_ovl_width = int'(data[11:0]);
+        ADDR_TR_BLANK_WIDTH: tr_blank_width = int'(data[11:0]);
+        ADDR_TR_CTRL: brake = data[TR_CTRL_BRAKE];
         default: ;
       endcase
     endfunction
@@ -631,6 +743,38 @@ package tvr_ref_pkg;
       return r_after[int'(c%HIST_DEPTH)];
     endfunction
 
+    // TRANSIENT RULES
+    function longint tr_limit(int rate, longint span);
+      longint raw = longint'(rate) * 154 * span;
+      if (raw > (64'sd1 <<< 24)) raw = 64'sd1 <<< 24;
+      return (raw + (64'sd1 <<< 16) - 1) >>> 16;
+    endfunction
+
+    // A missing older sample counts as 0 taken one edge back, which meets the rule at least
+    // as often as the real history would.
+    function void tr_step(longint c, int value);
+      int older = 0;
+      longint span = 1;
+      bit hit;
+      if (tr_values.size() >= 2) begin
+        older = tr_values[$-1];
+        span  = c - tr_edges[$-1];
+      end
+      hit = value >= tr_up_lvl || value <= -tr_dn_lvl ||
+            longint'(value - (older > 0 ? older : 0)) >= tr_limit(tr_up_slope, span) ||
+          longint'((older < 0 ? older : 0) - value) >= tr_limit(tr_dn_slope, span);
+      if (hit && (tr_en || tr_en_off >= c - 4)) tr_marks.push_back(c);
+      if (hit) tr_hits.push_back(c);
+      while (tr_hits.size() > 0 && tr_hits[0] < c - 8) void'(tr_hits.pop_front());
+      tr_values.push_back(value);
+      tr_edges.push_back(c);
+      while (tr_values.size() > 3) begin
+        void'(tr_values.pop_front());
+        void'(tr_edges.pop_front());
+      end
+      while (tr_marks.size() > 0 && tr_marks[0] < c - 20000) void'(tr_marks.pop_front());
+    endfunction
+
     // ONE CLOCK EDGE
     function void step(ref_sample_t s);
       n++;
@@ -649,6 +793,7 @@ package tvr_ref_pkg;
 
       if (s.apb_write) write(n, s.addr, s.wdata);
       if (s.eadc_valid) begin
+        tr_step(n, int'(s.eadc_data));
         capture_edges.push_back(n);
         capture_values.push_back(int'(s.eadc_data));
       end

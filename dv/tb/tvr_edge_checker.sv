@@ -1,5 +1,6 @@
 module tvr_edge_checker
   import tvr_pkg::*;
+  import tvr_reg_pkg::*;
   import tvr_ref_pkg::*;
 (
     input logic clk,
@@ -34,6 +35,46 @@ module tvr_edge_checker
   bit de_mode[NUM_PHASES];  // the newest high-side turn-off was in diode emulation
   bit de_tripped[NUM_PHASES];  // the low side is off early, so the next leading edge has none
   bit was_armed;
+
+  // SWITCH INTERVAL STATE
+  // Intervals are judged once the exception windows around them are known: a fault drops the
+  // gates up to 4 edges after it qualifies, and the low side of an override comes on up to
+  // DT_FALL after the high side went off.
+  localparam real FLOOR = 1.0;  // two transitions of one output are at least one clock apart
+  localparam longint JUDGE_LAG = 32;
+  localparam longint PAD = 24;
+  localparam longint REACH = 4 * longint'(PERIOD_MAX) / 32;
+
+  typedef struct {
+    int  phase;
+    bit  hs;
+    bit  on;
+    real t_from;
+    real t_to;
+  } span_t;
+
+  typedef struct {
+    longint from;
+    longint to;
+  } window_t;
+
+  span_t spans[$];
+  real sw_time[NUM_PHASES][2];  // newest transition per switch, [phase][hs]
+  bit sw_level[NUM_PHASES][2];
+  bit sw_seen[NUM_PHASES][2];
+  real sw_off[NUM_PHASES][2];  // newest turn-off per switch
+  bit sw_off_seen[NUM_PHASES][2];
+  bit line_trusted[NUM_PHASES];
+  window_t ocp_win[NUM_PHASES][$];
+  window_t stop_win[$];  // fault, and the rail enabled or disabled
+  window_t start_win[$];  // soft start, with diode emulation forced
+  window_t action_win[$];  // possible transient overlap or blank
+  window_t auto_win[$];  // automatic phase count
+  bit start_open;
+  bit fault_q;
+  bit en_q;
+  longint mark_last;
+  bit [NUM_PHASES-1:0] ocp_seen;
 
   function automatic void fail(string msg);
     if (chk_errors == 0) chk_first_error = msg;
@@ -113,6 +154,8 @@ module tvr_edge_checker
     real error;
     real dither_slack;
     bit matched = 0;
+
+    if (line_trusted[k]) take_span(p);
 
     // interlock at the pins
     if (p.level && p.hs && ls_pin[k])
@@ -291,6 +334,258 @@ module tvr_edge_checker
     end
   endfunction
 
+
+  // SWITCH INTERVALS
+  function automatic void widen(ref window_t list[$], input longint from, input longint to);
+    window_t w;
+    if (list.size() > 0 && list[$].to >= from - 1) begin
+      if (to > list[$].to) list[$].to = to;
+      return;
+    end
+    w.from = from;
+    w.to   = to;
+    list.push_back(w);
+  endfunction
+
+  function automatic void prune(ref window_t list[$], input longint oldest);
+    while (list.size() > 0 && list[0].to < oldest) void'(list.pop_front());
+  endfunction
+
+  function automatic bit meets(ref window_t list[$], input real t_from, input real t_to);
+    foreach (list[i]) if (real'(list[i].from) <= t_to && real'(list[i].to) >= t_from) return 1;
+    return 0;
+  endfunction
+
+  // Settings of every pulse that can own an edge between t_from and t_to: the active copies
+  // of the model from one reach before t_from. A commit that the design takes one period later
+  // than the model keeps the older copy in that reach, so the bounds hold for it too.
+  function automatic void cfg_range(real t_from, real t_to, output ref_cfg_t lo,
+                                    output ref_cfg_t hi, output bit moved);
+    int last = model.cfg_marks.size() - 1;
+    bit first = 1;
+    moved = 0;
+    lo = model.active;
+    hi = model.active;
+    for (int i = last; i >= 0; i--) begin
+      ref_cfg_t c = model.cfg_marks[i].cfg;
+      longint   ends = (i == last) ? 64'sh7fff_ffff_ffff : model.cfg_marks[i+1].edge_index;
+      if (real'(model.cfg_marks[i].edge_index) > t_to) continue;
+      if (real'(ends) < t_from - real'(REACH)) break;
+      if (first) begin
+        lo = c;
+        hi = c;
+        first = 0;
+      end
+      if (c.period != lo.period || c.phase_cnt != lo.phase_cnt) moved = 1;
+      if (c.period < lo.period) lo.period = c.period;
+      if (c.period > hi.period) hi.period = c.period;
+      if (c.dt_rise < lo.dt_rise) lo.dt_rise = c.dt_rise;
+      if (c.dt_rise > hi.dt_rise) hi.dt_rise = c.dt_rise;
+      if (c.dt_fall < lo.dt_fall) lo.dt_fall = c.dt_fall;
+      if (c.dt_fall > hi.dt_fall) hi.dt_fall = c.dt_fall;
+      if (c.ton_min < lo.ton_min) lo.ton_min = c.ton_min;
+      if (c.toff_min < lo.toff_min) lo.toff_min = c.toff_min;
+      if (c.toff_min > hi.toff_min) hi.toff_min = c.toff_min;
+      hi.dual_edge |= c.dual_edge;
+      hi.diode_emu |= c.diode_emu;
+      hi.dither |= c.dither;
+      lo.dual_edge &= c.dual_edge;
+    end
+  endfunction
+
+  function automatic void short_span(span_t s, real bound, string rule);
+    gate_short++;
+    tvr_tb_pkg::tb_error($sformatf(
+                         "switch interval: phase %0d %s %s for %.4f cycles from %.4f, %s allows %.4f",
+                         s.phase,
+                         s.hs ? "HS" : "LS",
+                         s.on ? "on" : "off",
+                         s.t_to - s.t_from,
+                         s.t_from,
+                         rule,
+                         bound
+                         ));
+  endfunction
+
+  // Lower bound of one interval in cycles, from the settings and the events in force. Two
+  // changes of one enable are at least one clock apart, less one tap at the pins, whatever
+  // caused them. Away from overrides the bounds of the schedule hold as well.
+  function automatic void judge_span(span_t s);
+    ref_cfg_t lo;
+    ref_cfg_t hi;
+    bit moved;
+    bit override;
+    bit diode;
+    real length = s.t_to - s.t_from;
+    real slack;
+    real floor_len;
+    real bound;
+    real on_min;
+    string rule;
+    int k = s.phase;
+
+    if (!line_trusted[k]) return;
+    gate_spans++;
+    if (length < gate_min_any[s.hs][s.on]) gate_min_any[s.hs][s.on] = length;
+    floor_len = FLOOR - 1.0 / tvr_tb_pkg::dl_tpc[k];
+    if (length < floor_len - 2.0 * scale_eps(k) - 1.0e-9)
+      short_span(s, floor_len, "one clock less one tap");
+
+    cfg_range(s.t_from, s.t_to, lo, hi, moved);
+    override = meets(ocp_win[k], s.t_from, s.t_to) || meets(stop_win, s.t_from, s.t_to) ||
+        meets(action_win, s.t_from, s.t_to);
+    if (override) return;
+    diode = hi.diode_emu || meets(start_win, s.t_from, s.t_to);
+    // the automatic count, and soft start, which holds every phase until run
+    moved |= meets(
+        auto_win, s.t_from - real'(REACH), s.t_to
+    ) || meets(
+        start_win, s.t_from - real'(REACH), s.t_to
+    );
+    gate_spans_plain++;
+
+    // Each edge rounds by up to one tap, a dithered one by one more, and the scale by the
+    // calibration error.
+    slack  = (hi.dither ? 4.0 : 2.0) / tvr_tb_pkg::dl_tpc[k] + 2.0 * scale_eps(k) + 1.0e-9;
+
+    // In dual-edge mode a shorter period or an earlier offset cuts the turn-off to its bound.
+    on_min = real'(lo.ton_min) / 32.0;
+    if (moved && hi.dual_edge) on_min = floor_len;
+
+    if (s.hs && s.on) begin
+      bound = on_min;
+      rule  = "TON_MIN";
+    end else if (s.hs) begin
+      bound = real'(lo.toff_min - hi.dt_rise + lo.dt_rise) / 32.0;
+      rule  = "TOFF_MIN";
+    end else if (s.on) begin
+      bound = real'(lo.toff_min - hi.dt_rise - hi.dt_fall) / 32.0;
+      rule  = "TOFF_MIN - DT_RISE - DT_FALL";
+      // the last pulse of a dropped phase in dual-edge mode ends at S + 16*P
+      if (moved && hi.dual_edge && real'(lo.toff_min - 2 * hi.dt_fall) / 64.0 < bound) begin
+        bound = real'(lo.toff_min - 2 * hi.dt_fall) / 64.0;
+        rule  = "TOFF_MIN/2 - DT_FALL";
+      end
+      if (diode) begin
+        bound = floor_len;
+        rule  = "diode emulation";
+      end
+    end else begin
+      bound = real'(lo.dt_rise + lo.dt_fall) / 32.0 + on_min;
+      rule  = "DT_RISE + TON_MIN + DT_FALL";
+    end
+    // a scheduled interval under two change edges is left out or held, never made shorter
+    if (bound < floor_len + slack) bound = floor_len + slack;
+    if (length < gate_min_plain[s.hs][s.on]) gate_min_plain[s.hs][s.on] = length;
+    if (length < bound - slack) short_span(s, bound, rule);
+  endfunction
+
+  // Every pin transition, armed or not: close the interval it ends and check the dead time
+  // against the other switch's newest turn-off.
+  function automatic void take_span(tvr_tb_pkg::pin_edge_t p);
+    int k = p.phase;
+    span_t s;
+    ref_cfg_t lo;
+    ref_cfg_t hi;
+    bit moved;
+    real dead;
+    if (sw_seen[k][p.hs] && sw_level[k][p.hs] != p.level) begin
+      s.phase = k;
+      s.hs = p.hs;
+      s.on = sw_level[k][p.hs];
+      s.t_from = sw_time[k][p.hs];
+      s.t_to = p.t_cyc;
+      spans.push_back(s);
+    end
+    if (p.level && sw_off_seen[k][!p.hs] && line_trusted[k]) begin
+      cfg_range(p.t_cyc, p.t_cyc, lo, hi, moved);
+      dead = real'(p.hs ? lo.dt_rise : lo.dt_fall) / 32.0;
+      gate_dead_checks++;
+      if (p.t_cyc - sw_off[k][!p.hs] < dead - scale_eps(k) - 1.0e-9)
+        tvr_tb_pkg::tb_error($sformatf(
+                             "dead time: phase %0d %s on at %.4f, %.4f cycles after the %s turned off, %s is %.4f",
+                             k,
+                             p.hs ? "HS" : "LS",
+                             p.t_cyc,
+                             p.t_cyc - sw_off[k][!p.hs],
+                             p.hs ? "LS" : "HS",
+                             p.hs ? "DT_RISE" : "DT_FALL",
+                             dead
+                             ));
+    end
+    if (!p.level) begin
+      sw_off[k][p.hs] = p.t_cyc;
+      sw_off_seen[k][p.hs] = 1;
+    end
+    sw_time[k][p.hs]  = p.t_cyc;
+    sw_level[k][p.hs] = p.level;
+    sw_seen[k][p.hs]  = 1;
+  endfunction
+
+  function automatic void judge_spans(real horizon);
+    while (spans.size() > 0 && spans[0].t_to < horizon - real'(JUDGE_LAG))
+    judge_span(spans.pop_front());
+  endfunction
+
+  function automatic void clear_spans();
+    spans.delete();
+    stop_win.delete();
+    start_win.delete();
+    action_win.delete();
+    auto_win.delete();
+    start_open = 0;
+    fault_q = 0;
+    en_q = 0;
+    mark_last = -1;
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      ocp_win[k].delete();
+      line_trusted[k] = 1;
+      for (int hs = 0; hs < 2; hs++) begin
+        sw_seen[k][hs] = 0;
+        sw_off_seen[k][hs] = 0;
+      end
+    end
+  endfunction
+
+  // Events of the edge just taken, from the stimulus and the top-level outputs.
+  function automatic void note_events(longint c);
+    bit fault_now = tvr_tb_top.fault === 1'b1;
+    bit en_now = model.en;
+    longint width;
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      if (ocp_seen[k] || tvr_tb_top.ocp_flag[k] !== 1'b0) widen(ocp_win[k], c - 2, c + 3 + PAD);
+      if (tvr_tb_pkg::dl_meas_override[k] != -1) line_trusted[k] = 0;
+    end
+    if (fault_now || fault_now != fault_q || en_now != en_q) widen(stop_win, c - 8, c + PAD);
+    // soft start follows an enable and a fault, and ends in run before power good
+    if ((en_now && !en_q) || (!fault_now && fault_q)) start_open = 1;
+    if (tvr_tb_top.pgood === 1'b1 || !en_now) start_open = 0;
+    if (tvr_tb_top.psel === 1'b1 && tvr_tb_top.penable === 1'b1 && tvr_tb_top.pready === 1'b1 &&
+        tvr_tb_top.pwrite === 1'b0 && tvr_tb_top.paddr === ADDR_STATUS &&
+        tvr_tb_top.prdata[2:0] === 3'(RAIL_RUN))
+      start_open = 0;
+    if (start_open) widen(start_win, c - 8, c + PAD);
+    if (model.auto_ph) widen(auto_win, c - 8, c + PAD);
+    width = longint'(model.tr_ovl_width > model.tr_blank_width ?
+                     model.tr_ovl_width : model.tr_blank_width);
+    if (width == 0) width = 1;
+    begin
+      int first = model.tr_marks.size();
+      while (first > 0 && model.tr_marks[first-1] > mark_last) first--;
+      for (int i = first; i < model.tr_marks.size(); i++)
+      widen(action_win, model.tr_marks[i] - 2, model.tr_marks[i] + 4 + width + PAD);
+    end
+    if (model.tr_marks.size() > 0) mark_last = model.tr_marks[$];
+    ocp_seen = '0;
+    fault_q = fault_now;
+    en_q = en_now;
+    for (int k = 0; k < NUM_PHASES; k++) prune(ocp_win[k], c - 4 * REACH);
+    prune(stop_win, c - 4 * REACH);
+    prune(start_win, c - 4 * REACH);
+    prune(action_win, c - 4 * REACH);
+    prune(auto_win, c - 4 * REACH);
+  endfunction
+
   // MAIN LOOP
   ref_event_t stash[$];
 
@@ -307,6 +602,7 @@ module tvr_edge_checker
     if (!rst_n) begin
       was_armed = 0;
       clear_state();
+      clear_spans();
       stash.delete();
       tvr_tb_pkg::pin_edges.delete();
       for (int k = 0; k < NUM_PHASES; k++) begin
@@ -322,6 +618,8 @@ module tvr_edge_checker
       end
       drain_pins(horizon, 0);
       stash = stash.find(item) with (item.start >= ref_cycle * UNITS_PER_CYCLE);
+      note_events(ref_cycle);
+      judge_spans(horizon);
     end else begin
       if (!was_armed) begin
         clear_state();
@@ -332,8 +630,13 @@ module tvr_edge_checker
       while (stash.size() > 0) take_event(stash.pop_front());
       drain_pins(horizon, 1);
       sweep(horizon - 1.0);
+      note_events(ref_cycle);
+      judge_spans(horizon);
     end
   end
+
+  // The comparator flag is asynchronous, so a pulse between two edges counts as well.
+  always @(tvr_tb_top.ocp_flag) ocp_seen |= tvr_tb_top.ocp_flag;
 
   initial begin
     chk_armed = 0;
@@ -353,6 +656,17 @@ module tvr_edge_checker
     end
     chk_dead_checks = 0;
     chk_first_error = "";
+    gate_spans = 0;
+    gate_spans_plain = 0;
+    gate_short = 0;
+    gate_dead_checks = 0;
+    for (int hs = 0; hs < 2; hs++)
+    for (int on = 0; on < 2; on++) begin
+      gate_min_plain[hs][on] = 1.0e9;
+      gate_min_any[hs][on]   = 1.0e9;
+    end
+    ocp_seen = '0;
+    clear_spans();
     was_armed = 0;
     for (int k = 0; k < NUM_PHASES; k++) begin
       hs_pin[k] = 0;

@@ -46,11 +46,13 @@ module tvr_edge_checker
   localparam longint REACH = 4 * longint'(PERIOD_MAX) / 32;
 
   typedef struct {
-    int  phase;
-    bit  hs;
-    bit  on;
-    real t_from;
-    real t_to;
+    int     phase;
+    bit     hs;
+    bit     on;
+    real    t_from;
+    real    t_to;
+    longint edge_from;  // change edges of the enable
+    longint edge_to;
   } span_t;
 
   typedef struct {
@@ -60,6 +62,12 @@ module tvr_edge_checker
 
   span_t spans[$];
   real sw_time[NUM_PHASES][2];  // newest transition per switch, [phase][hs]
+  longint sw_edge[NUM_PHASES][2];  // its change edge
+  longint changes[NUM_PHASES][2][$];  // change edges of the enables, ahead of their pin edges
+  bit en_prev[NUM_PHASES][2];
+  int trace_phase;
+  longint trace_from;
+  longint trace_to;
   bit sw_level[NUM_PHASES][2];
   bit sw_seen[NUM_PHASES][2];
   real sw_off[NUM_PHASES][2];  // newest turn-off per switch
@@ -155,7 +163,7 @@ module tvr_edge_checker
     real dither_slack;
     bit matched = 0;
 
-    if (line_trusted[k]) take_span(p);
+    take_span(p);
 
     // interlock at the pins
     if (p.level && p.hs && ls_pin[k])
@@ -434,6 +442,22 @@ module tvr_edge_checker
     cfg_range(s.t_from, s.t_to, lo, hi, moved);
     override = meets(ocp_win[k], s.t_from, s.t_to) || meets(stop_win, s.t_from, s.t_to) ||
         meets(action_win, s.t_from, s.t_to);
+
+    // Only an immediate turn-off may follow a change at the next edge, and a turn-on never.
+    if (s.edge_from >= 0 && s.edge_to >= 0 && s.edge_to - s.edge_from < 2 && (!s.on || !override)) begin
+      gate_short++;
+      tvr_tb_pkg::tb_error($sformatf(
+                           "two-edge rule: phase %0d %s %s from edge %0d (pin %.4f) to edge %0d (pin %.4f)%s",
+                           k,
+                           s.hs ? "HS" : "LS",
+                           s.on ? "on" : "off",
+                           s.edge_from,
+                           s.t_from,
+                           s.edge_to,
+                           s.t_to,
+                           s.on ? " with no immediate turn-off in force" : ""
+                           ));
+    end
     if (override) return;
     diode = hi.diode_emu || meets(start_win, s.t_from, s.t_to);
     // the automatic count, and soft start, which holds every phase until run
@@ -475,7 +499,10 @@ module tvr_edge_checker
       rule  = "DT_RISE + TON_MIN + DT_FALL";
     end
     // a scheduled interval under two change edges is left out or held, never made shorter
-    if (bound < floor_len + slack) bound = floor_len + slack;
+    if (bound < floor_len + slack) begin
+      bound = floor_len + slack;
+      rule  = "two change edges";
+    end
     if (length < gate_min_plain[s.hs][s.on]) gate_min_plain[s.hs][s.on] = length;
     if (length < bound - slack) short_span(s, bound, rule);
   endfunction
@@ -489,13 +516,25 @@ module tvr_edge_checker
     ref_cfg_t hi;
     bit moved;
     real dead;
+    longint change = changes[k][p.hs].size() > 0 ? changes[k][p.hs].pop_front() : -1;
+    if (k == trace_phase && p.t_cyc >= real'(trace_from) && p.t_cyc <= real'(trace_to))
+      $display(
+          "gate trace: phase %0d %s %s at %.4f, change edge %0d",
+          k,
+          p.hs ? "HS" : "LS",
+          p.level ? "on" : "off",
+          p.t_cyc,
+          change
+      );
     if (sw_seen[k][p.hs] && sw_level[k][p.hs] != p.level) begin
       s.phase = k;
       s.hs = p.hs;
       s.on = sw_level[k][p.hs];
       s.t_from = sw_time[k][p.hs];
       s.t_to = p.t_cyc;
-      spans.push_back(s);
+      s.edge_from = sw_edge[k][p.hs];
+      s.edge_to = change;
+      if (line_trusted[k]) spans.push_back(s);
     end
     if (p.level && sw_off_seen[k][!p.hs] && line_trusted[k]) begin
       cfg_range(p.t_cyc, p.t_cyc, lo, hi, moved);
@@ -518,6 +557,7 @@ module tvr_edge_checker
       sw_off_seen[k][p.hs] = 1;
     end
     sw_time[k][p.hs]  = p.t_cyc;
+    sw_edge[k][p.hs]  = change;
     sw_level[k][p.hs] = p.level;
     sw_seen[k][p.hs]  = 1;
   endfunction
@@ -543,6 +583,7 @@ module tvr_edge_checker
       for (int hs = 0; hs < 2; hs++) begin
         sw_seen[k][hs] = 0;
         sw_off_seen[k][hs] = 0;
+        changes[k][hs].delete();
       end
     end
   endfunction
@@ -595,9 +636,24 @@ module tvr_edge_checker
     while (pins.size() > 0 && pins[0].t_cyc < horizon) take_pin(pins.pop_front(), armed);
   endfunction
 
+  // The enable seen at edge n was set at edge n - 1, as the delay-line models take it.
+  function automatic void note_changes();
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      bit level[2];
+      level[0] = tvr_tb_top.ls_en[k] === 1'b1;
+      level[1] = tvr_tb_top.hs_en[k] === 1'b1;
+      for (int hs = 0; hs < 2; hs++) begin
+        if (level[hs] != en_prev[k][hs] && tvr_tb_pkg::started && tvr_tb_pkg::cycle > 0)
+          changes[k][hs].push_back(longint'(tvr_tb_pkg::cycle) - 1);
+        en_prev[k][hs] = level[hs];
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     real horizon;
     horizon = real'(ref_cycle - SETTLE);
+    note_changes();
     while (events.size() > 0) stash.push_back(events.pop_front());
     if (!rst_n) begin
       was_armed = 0;
@@ -605,6 +661,7 @@ module tvr_edge_checker
       clear_spans();
       stash.delete();
       tvr_tb_pkg::pin_edges.delete();
+      pins.delete();
       for (int k = 0; k < NUM_PHASES; k++) begin
         hs_pin[k] = 0;
         ls_pin[k] = 0;
@@ -667,6 +724,13 @@ module tvr_edge_checker
     end
     ocp_seen = '0;
     clear_spans();
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      en_prev[k][0] = 0;
+      en_prev[k][1] = 0;
+    end
+    if (!$value$plusargs("GATE_TRACE=%d", trace_phase)) trace_phase = -1;
+    if (!$value$plusargs("GATE_TRACE_FROM=%d", trace_from)) trace_from = 0;
+    if (!$value$plusargs("GATE_TRACE_TO=%d", trace_to)) trace_to = 64'sh7fff_ffff;
     was_armed = 0;
     for (int k = 0; k < NUM_PHASES; k++) begin
       hs_pin[k] = 0;

@@ -82,6 +82,11 @@ task automatic gate_test_limits(input bit dual);
   int duties[3] = '{'hFFFF, 'h0000, 'h0800};
   int modes[3];
   int count = int'(NUM_PHASES);
+  int only_limit;
+  int only_mode;
+  // +GATE_LIMIT and +GATE_MODE pick one combination to reproduce a failure
+  if (!$value$plusargs("GATE_LIMIT=%d", only_limit)) only_limit = -1;
+  if (!$value$plusargs("GATE_MODE=%d", only_mode)) only_mode = -1;
   limits.push_back('{8, 8, 16, 0});
   limits.push_back('{8, 500, 508, 16});
   limits.push_back('{500, 8, 508, 64});
@@ -97,8 +102,19 @@ task automatic gate_test_limits(input bit dual);
   ref_start_open_loop(6800, count, 'h0800);
   if (ref_failed) return;
   foreach (modes[m]) begin
+    if (only_mode >= 0 && m != only_mode) continue;
     ref_wr(ADDR_PWM_MODE, modes[m]);
     foreach (limits[i]) begin
+      if (only_limit >= 0 && i != only_limit) continue;
+      tb_info($sformatf(
+              "gate: PWM_MODE %0d, PERIOD %0d, DT_RISE %0d, DT_FALL %0d, TOFF_MIN %0d, TON_MIN %0d",
+              modes[m],
+              (i % 2 == 0) ? 6800 : 13600,
+              limits[i].dt_rise,
+              limits[i].dt_fall,
+              limits[i].toff_min,
+              limits[i].ton_min
+              ));
       ref_wr(ADDR_PERIOD, (i % 2 == 0) ? 6800 : 13600);
       gate_timing(limits[i].dt_rise, limits[i].dt_fall, limits[i].toff_min, limits[i].ton_min);
       foreach (duties[d]) begin
@@ -113,7 +129,7 @@ task automatic gate_test_limits(input bit dual);
   end
   ref_cycles(2 * ref_period_cycles(13600));
   gate_report(dual ? "dual-edge limits" : "trailing-edge limits");
-  if (tvr_ref_pkg::gate_spans_plain < longint'(1000 * count))
+  if (only_limit < 0 && only_mode < 0 && tvr_ref_pkg::gate_spans_plain < longint'(1000 * count))
     tb_error($sformatf(
              "only %0d intervals judged against the schedule", tvr_ref_pkg::gate_spans_plain));
 endtask
@@ -183,6 +199,9 @@ task automatic gate_test_release();
     prot_settle(1.5);
   end
 
+  // back to closed loop, which restarts from the soft start without an overvoltage
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | ctrl_extra);
+  prot_settle(5.0);
   wr("HICCUP_CFG", (3 << 16) | 2);
   for (int i = 0; i < 4; i++) begin
     gate_wait_random(period_cycles);

@@ -429,6 +429,8 @@ module tvr_edge_checker
     real floor_len;
     real bound;
     real on_min;
+    real between_a;
+    real between_b;
     string rule;
     int k = s.phase;
 
@@ -476,19 +478,33 @@ module tvr_edge_checker
     on_min = real'(lo.ton_min) / 32.0;
     if (moved && hi.dual_edge) on_min = floor_len;
 
+    // Between two pulses: the earlier one turns its high side off at least A before the next
+    // start, and the later one has its leading edge at least B after it, in each mode present.
+    between_a = 1.0e9;
+    between_b = 1.0e9;
+    if (!lo.dual_edge) begin
+      between_a = real'(lo.toff_min - hi.dt_rise);
+      between_b = 0.0;
+    end
+    if (hi.dual_edge) begin
+      if (real'(lo.toff_min) / 2.0 < between_a) between_a = real'(lo.toff_min) / 2.0;
+      if (real'(lo.toff_min) / 2.0 - real'(hi.dt_rise) < between_b)
+        between_b = real'(lo.toff_min) / 2.0 - real'(hi.dt_rise);
+    end
+
     if (s.hs && s.on) begin
       bound = on_min;
       rule  = "TON_MIN";
     end else if (s.hs) begin
-      bound = real'(lo.toff_min - hi.dt_rise + lo.dt_rise) / 32.0;
-      rule  = "TOFF_MIN";
+      bound = (between_a + between_b + real'(lo.dt_rise)) / 32.0;
+      rule  = "A + B' + DT_RISE'";
     end else if (s.on) begin
-      bound = real'(lo.toff_min - hi.dt_rise - hi.dt_fall) / 32.0;
-      rule  = "TOFF_MIN - DT_RISE - DT_FALL";
-      // the last pulse of a dropped phase in dual-edge mode ends at S + 16*P
-      if (moved && hi.dual_edge && real'(lo.toff_min - 2 * hi.dt_fall) / 64.0 < bound) begin
-        bound = real'(lo.toff_min - 2 * hi.dt_fall) / 64.0;
-        rule  = "TOFF_MIN/2 - DT_FALL";
+      bound = (between_a + between_b - real'(hi.dt_fall)) / 32.0;
+      rule  = "A + B' - DT_FALL";
+      // the last pulse of a dropped phase ends at S + 16*P
+      if (moved && (between_a - real'(hi.dt_fall)) / 32.0 < bound) begin
+        bound = (between_a - real'(hi.dt_fall)) / 32.0;
+        rule  = "A - DT_FALL";
       end
       if (diode) begin
         bound = floor_len;

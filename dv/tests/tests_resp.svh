@@ -1,6 +1,765 @@
+// RESPONDER TEST STATE
+localparam int RESP_RING = 65536;  // edges of gate history kept
+localparam real RESP_FULL_LOAD = 25.0;  // A per phase
+localparam int RESP_LEAD_EDGES = int'(DT_RISE_RESET) / 32 + 3;  // LS off to HS on, at most
+
+// captures with the strobe edge of their sample
+int resp_pending_strobe[$];
+int resp_cap_edge[$];
+int resp_cap_strobe[$];
+int resp_cap_err[$];
+
+// compensator outputs
+int resp_duty_edge[$];
+int resp_duty_value[$];
+
+// gate history by edge
+ph_mask_t resp_hs_ring[RESP_RING];
+ph_mask_t resp_ls_ring[RESP_RING];
+
+// gate signatures of an action
+bit resp_sig_on;  // overlap signature
+bit resp_sync_on;  // braked-blank signature, synchronous run only
+ph_mask_t resp_hs_q;
+ph_mask_t resp_ls_q;
+int resp_hs_rise_last[NUM_PHASES];
+int resp_ls_fall_open[NUM_PHASES];  // LS turn-off still waiting for its HS turn-on
+int resp_unfollowed_last[NUM_PHASES];
+int resp_overlap_sig[$];
+int resp_blank_sig[$];
+int resp_rise_phase[$];  // every HS turn-on since the last plant clear
+int resp_rise_edge[$];
+
+// error statistics against the rules
+bit resp_stats_on;
+int resp_err_max;
+int resp_err_min;
+int resp_rise_margin;  // largest rise minus its limit
+int resp_fall_margin;
+
+// tri-state physics of the plant
+bit resp_phys_on;
+ph_mask_t resp_off_q1;
+ph_mask_t resp_off_q2;
+ph_mask_t resp_off_q3;
+real resp_il_q[NUM_PHASES];
+real resp_vout_q;
+int resp_phys_cycles;
+int resp_phys_zero;
+int resp_phys_held;
+int resp_phys_bad;
+real resp_phys_worst;
+real resp_phys_slope_sum;
+real resp_phys_expect_sum;
+
+// CAPTURE AND DUTY MONITOR
+always @(posedge clk) begin
+  if (!started) begin
+    resp_pending_strobe.delete();
+  end else begin
+    if (eadc_valid === 1'b1) begin
+      int strobe_edge;
+      int n;
+      strobe_edge = (resp_pending_strobe.size() > 0) ? resp_pending_strobe.pop_front() : -1;
+      resp_cap_edge.push_back(int'(cycle));
+      resp_cap_strobe.push_back(strobe_edge);
+      resp_cap_err.push_back(int'(eadc_data));
+      n = resp_cap_err.size();
+      if (resp_stats_on) begin
+        int e;
+        e = resp_cap_err[n-1];
+        if (e > resp_err_max) resp_err_max = e;
+        if (e < resp_err_min) resp_err_min = e;
+        if (n >= 3) begin
+          int base;
+          int window;
+          int rise;
+          int fall;
+          base   = resp_cap_err[n-3];
+          window = resp_cap_edge[n-1] - resp_cap_edge[n-3];
+          rise   = e - ((base < 0) ? 0 : base);
+          fall   = ((base > 0) ? 0 : base) - e;
+          if (rise - prot_slope_limit(prot_tr_up_slope, window) > resp_rise_margin)
+            resp_rise_margin = rise - prot_slope_limit(prot_tr_up_slope, window);
+          if (fall - prot_slope_limit(prot_tr_dn_slope, window) > resp_fall_margin)
+            resp_fall_margin = fall - prot_slope_limit(prot_tr_dn_slope, window);
+        end
+      end
+    end
+    if (eadc_strobe === 1'b1) resp_pending_strobe.push_back(int'(cycle));
+    if (dut.u_comp.o_duty_valid === 1'b1) begin
+      resp_duty_edge.push_back(int'(cycle));
+      resp_duty_value.push_back(int'(dut.u_comp.o_duty));
+    end
+  end
+end
+
+// GATE MONITOR
+always @(negedge clk) begin
+  int c;
+  c = int'(cycle);
+  if (started) begin
+    resp_hs_ring[c%RESP_RING] = hs_en;
+    resp_ls_ring[c%RESP_RING] = ls_en;
+    if (resp_phys_on)
+      for (int k = 0; k < NUM_PHASES; k++)
+      if (hs_en[k] && !resp_hs_q[k]) begin
+        resp_rise_phase.push_back(k);
+        resp_rise_edge.push_back(c);
+      end
+  end
+  if (started && resp_sig_on) begin
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      if (hs_en[k] && !resp_hs_q[k]) begin
+        for (int j = 0; j < NUM_PHASES; j++)
+        if (j != k && c - resp_hs_rise_last[j] <= 2) resp_overlap_sig.push_back(c);
+        resp_hs_rise_last[k] = c;
+        resp_ls_fall_open[k] = -1;
+      end
+      if (!ls_en[k] && resp_ls_q[k]) resp_ls_fall_open[k] = c;
+      if (resp_ls_fall_open[k] >= 0 && c - resp_ls_fall_open[k] > RESP_LEAD_EDGES) begin
+        if (resp_sync_on)
+          for (int j = 0; j < NUM_PHASES; j++)
+          if (j != k && resp_ls_fall_open[k] - resp_unfollowed_last[j] <= 2)
+            resp_blank_sig.push_back(resp_ls_fall_open[k]);
+        resp_unfollowed_last[k] = resp_ls_fall_open[k];
+        resp_ls_fall_open[k] = -1;
+      end
+    end
+  end
+  resp_hs_q = hs_en;
+  resp_ls_q = ls_en;
+end
+
+// PLANT TRI-STATE CHECK
+// At edge c the plant has integrated up to edge c-1 and the enables are those of edge c-1.
+// A cycle counts only when the enables of the three edges before it were all low, so no
+// pin transition falls inside it.
+always @(posedge clk) begin
+  ph_mask_t off_now;
+  off_now = ~(hs_en | ls_en);
+  if (started && resp_phys_on) begin
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      if (resp_off_q1[k] && resp_off_q2[k] && resp_off_q3[k]) begin
+        real slope;
+        real expect_il;
+        real step;
+        if (resp_il_q[k] > 0.0) begin
+          slope = -(resp_vout_q + v_diode + resp_il_q[k] * dcr_phase[k]) / l_phase[k];
+          step = slope * TCLK;
+          expect_il = resp_il_q[k] + step;
+          if (expect_il <= 0.0) begin
+            expect_il = 0.0;
+            resp_phys_zero++;
+            if (il[k] != 0.0) resp_phys_bad++;
+          end else begin
+            real miss;
+            miss = (il[k] - expect_il) / step;
+            if (miss < 0.0) miss = -miss;
+            if (miss > resp_phys_worst) resp_phys_worst = miss;
+            if (miss > 0.02) resp_phys_bad++;
+            resp_phys_slope_sum += (il[k] - resp_il_q[k]) / TCLK;
+            resp_phys_expect_sum += (resp_vout_q + v_diode) / l_phase[k];
+            resp_phys_cycles++;
+          end
+        end else if (resp_il_q[k] == 0.0) begin
+          resp_phys_held++;
+          if (il[k] != 0.0) resp_phys_bad++;
+        end
+      end
+    end
+  end
+  resp_off_q3 = resp_off_q2;
+  resp_off_q2 = resp_off_q1;
+  resp_off_q1 = off_now;
+  for (int k = 0; k < NUM_PHASES; k++) resp_il_q[k] = il[k];
+  resp_vout_q = vout;
+end
+
+function automatic void resp_phys_clear();
+  resp_phys_cycles = 0;
+  resp_phys_zero = 0;
+  resp_phys_held = 0;
+  resp_phys_bad = 0;
+  resp_phys_worst = 0.0;
+  resp_phys_slope_sum = 0.0;
+  resp_phys_expect_sum = 0.0;
+  resp_rise_phase.delete();
+  resp_rise_edge.delete();
+  resp_phys_on = 1;
+endfunction
+
+function automatic void resp_sig_clear();
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    resp_hs_rise_last[k] = -1000;
+    resp_ls_fall_open[k] = -1;
+    resp_unfollowed_last[k] = -1000;
+  end
+  resp_overlap_sig.delete();
+  resp_blank_sig.delete();
+  resp_sig_on = 1;
+endfunction
+
+function automatic void resp_stats_clear();
+  resp_err_max = -1000;
+  resp_err_min = 1000;
+  resp_rise_margin = -1000;
+  resp_fall_margin = -1000;
+  resp_stats_on = 1;
+endfunction
+
+// Index of the newest capture at or before an edge, -1 if none.
+function automatic int resp_cap_at(input int edge_index);
+  for (int i = resp_cap_edge.size() - 1; i >= 0; i--) if (resp_cap_edge[i] <= edge_index) return i;
+  return -1;
+endfunction
+
+// Index of the first capture whose sample was strobed after the load edge, -1 if none.
+function automatic int resp_cap_after(input int load_edge);
+  for (int i = 0; i < resp_cap_edge.size(); i++) if (resp_cap_strobe[i] > load_edge) return i;
+  return -1;
+endfunction
+
+// Index of the newest duty output at or before an edge, -1 if none.
+function automatic int resp_duty_at(input int edge_index);
+  for (int i = resp_duty_edge.size() - 1; i >= 0; i--)
+  if (resp_duty_edge[i] <= edge_index) return i;
+  return -1;
+endfunction
+
+// QUIET CHECK
+// No action since the mark, no TRANSIENT flag and no action signature at the gates.
+task automatic resp_quiet(inout int action_mark, input string what);
+  logic [31:0] data;
+  rd("IRQ_STATUS", data);
+  tb_info($sformatf(
+          "resp: %s: error %0d to %0d mV, rise %0d and fall %0d mV from their limits, output %.1f mV",
+          what,
+          resp_err_min,
+          resp_err_max,
+          resp_rise_margin,
+          resp_fall_margin,
+          vout * 1000.0
+          ));
+  if (data[IRQ_TRANSIENT]) begin
+    tb_error($sformatf("%s: IRQ_STATUS.TRANSIENT set", what));
+    wr("IRQ_STATUS", 1 << IRQ_TRANSIENT);
+  end
+  for (int i = action_mark; i < prot_action_edge.size(); i++)
+    tb_error($sformatf(
+             "%s: %s at edge %0d on a sample of %0d mV, two-sample change %0d mV",
+             what,
+             prot_action_up[i] ? "overlap" : "blank",
+             prot_action_edge[i],
+             prot_action_err[i],
+             prot_action_slope[i]
+             ));
+  action_mark = prot_action_edge.size();
+  if (resp_overlap_sig.size() > 0)
+    tb_error($sformatf(
+             "%s: %0d HS turn-ons of two phases within 2 edges, first at edge %0d",
+             what,
+             resp_overlap_sig.size(),
+             resp_overlap_sig[0]
+             ));
+  if (resp_blank_sig.size() > 0)
+    tb_error($sformatf(
+             "%s: %0d LS turn-offs of two phases within 2 edges with no HS turn-on, first at edge %0d",
+             what,
+             resp_blank_sig.size(),
+             resp_blank_sig[0]
+             ));
+  if (fault !== 1'b0) begin
+    rd("FAULT_LOG", data);
+    tb_error($sformatf("%s: fault (FAULT_LOG 0x%05h)", what, data));
+  end
+  resp_sig_clear();
+  resp_stats_clear();
+endtask
+
+task automatic resp_run_sync();
+  wait_us(2.0);
+  resp_sig_clear();
+  resp_sync_on = 1;
+endtask
+
+// NO FALSE TRIGGER: SOFT START AND PRE-BIAS
+task automatic resp_start(input real volts, input int ss_slew, input real per_phase,
+                          input string what);
+  bit ok;
+  int mark;
+  resp_sync_on  = 0;
+  resp_stats_on = 0;
+  plant_precharge(volts);
+  mark = prot_action_edge.size();
+  resp_sig_clear();
+  prot_bring_up(1 << CTRL_TR_EN, ss_slew, per_phase, 400_000, ok);
+  if (!ok) return;
+  resp_stats_clear();
+  resp_quiet(mark, $sformatf("%s, soft start", what));
+  resp_run_sync();
+  wait_us(40.0);
+  resp_quiet(mark, $sformatf("%s, first 40 us of run", what));
+endtask
+
+task automatic test_resp_no_false_start();
+  resp_start(0.0, 100, 5.0, "start from 0 V");
+  apply_reset(10);
+  resp_start(0.6, 40, 0.5, "start into 0.6 V");
+  apply_reset(10);
+  resp_start(0.95, 4, 1.0, "start into 0.95 V");
+endtask
+
+// NO FALSE TRIGGER: DVFS AND BANK SWITCH
+task automatic resp_dvfs(input int code, inout int mark);
+  u_dvfs.request(12'(code));
+  wait_us(30.0);
+  resp_quiet(mark, $sformatf("DVFS to %0d at VID_SLEW %0d", code, SLEW_MAX));
+endtask
+
+task automatic test_resp_no_false_dvfs();
+  bit ok;
+  int mark;
+  logic [31:0] data;
+  prot_bring_up(1 << CTRL_TR_EN, 100, 5.0, 300_000, ok);
+  if (!ok) return;
+  wr("VID_SLEW", SLEW_MAX);
+  resp_run_sync();
+  resp_stats_clear();
+  mark = prot_action_edge.size();
+  wait_us(20.0);
+  resp_quiet(mark, "run before the ramps");
+  resp_dvfs(1800, mark);
+  resp_dvfs(1600, mark);
+  resp_dvfs(2000, mark);
+  resp_dvfs(1600, mark);
+
+  // the same loop in bank 0 with B scaled by 7/8
+  for (int i = 0; i < 7; i++) begin
+    logic signed [23:0] coef;
+    rd($sformatf("COEF[%0d]", 8 + i), data);
+    coef = data[23:0];
+    if (i >= 3) coef = 24'((longint'(coef) * 7) / 8);
+    wr($sformatf("COEF[%0d]", i), 32'(coef) & 32'hFF_FFFF);
+  end
+  wr("COEF_SEL", 0);
+  wait_us(30.0);
+  resp_quiet(mark, "bank switch from 1 to 0");
+  wr("COEF_SEL", 1);
+  wait_us(30.0);
+  resp_quiet(mark, "bank switch from 0 to 1");
+endtask
+
+// NO FALSE TRIGGER: PHASE COUNTS
+task automatic resp_count(input int count, inout int mark, inout int from);
+  logic [31:0] data;
+  wr("PHASE_CNT", count);
+  wait_us(10.0);
+  rd("ACTIVE_PH", data);
+  if (int'(data[3:0]) != count)
+    tb_error($sformatf("ACTIVE_PH %0d after PHASE_CNT %0d", data[3:0], count));
+  resp_quiet(mark, $sformatf("PHASE_CNT %0d to %0d", from, count));
+  from = count;
+endtask
+
+// Visits every ordered pair of counts: from each count a up to every larger b and back.
+task automatic test_resp_no_false_phase();
+  bit ok;
+  int mark;
+  int now;
+  prot_bring_up(1 << CTRL_TR_EN, 100, 10.0 / NUM_PHASES, 300_000, ok);
+  if (!ok) return;
+  resp_run_sync();
+  resp_stats_clear();
+  mark = prot_action_edge.size();
+  wait_us(20.0);
+  resp_quiet(mark, "run before the count changes");
+  now = NUM_PHASES;
+  for (int a = 1; a < NUM_PHASES; a++) begin
+    if (now != a) resp_count(a, mark, now);
+    for (int b = a + 1; b <= NUM_PHASES; b++) begin
+      resp_count(b, mark, now);
+      resp_count(a, mark, now);
+    end
+  end
+  resp_count(NUM_PHASES, mark, now);
+endtask
+
+// DETECTION
+// Returns the output extreme, and for the responder the capture count from the first
+// capture that reflects the load edge to the detecting capture, 1 for the first.
+task automatic resp_step(input real amps, input real v_ref, input bit up, output real extreme_mv,
+                         output int samples, output int latency, output int action);
+  int  load_edge;
+  int  mark;
+  int  first;
+  int  detect;
+  real v_min;
+  real v_max;
+  mark = prot_action_edge.size();
+  @(posedge clk);
+  load_edge = int'(cycle);
+  load_set(amps);
+  v_min = 1.0e9;
+  v_max = -1.0e9;
+  while (int'(cycle) < load_edge + 40 * 425) begin
+    @(negedge clk);
+    if (vout < v_min) v_min = vout;
+    if (vout > v_max) v_max = vout;
+  end
+  extreme_mv = up ? (v_ref - v_min) * 1000.0 : (v_max - v_ref) * 1000.0;
+  samples = -1;
+  latency = -1;
+  action = -1;
+  if (prot_action_edge.size() > mark) begin
+    action = mark;
+    first  = resp_cap_after(load_edge);
+    detect = resp_cap_at(prot_action_edge[mark]);
+    if (first >= 0 && detect >= 0) samples = detect - first + 1;
+    latency = prot_action_edge[mark] - load_edge;
+  end
+endtask
+
+task automatic resp_step_report(input string what, input real extreme_mv, input int samples,
+                                input int latency, input int action, input bit up);
+  int first;
+  if (action < 0) begin
+    tb_info($sformatf("resp: %s: %.1f mV, no action", what, extreme_mv));
+    return;
+  end
+  tb_info($sformatf(
+          "resp: %s: %.1f mV, %s on capture %0d after the load edge (sample %0d mV), action %0d edges after the load edge",
+          what,
+          extreme_mv,
+          prot_action_up[action] ? "overlap" : "blank",
+          samples,
+          prot_action_err[action],
+          latency
+          ));
+  if (prot_action_up[action] != up)
+    tb_error($sformatf(
+             "%s: first action is %s", what, prot_action_up[action] ? "an overlap" : "a blank"));
+  if (samples < 1 || samples > 2)
+    tb_error($sformatf(
+             "%s: detected on capture %0d after the load edge, at most 2 allowed", what, samples));
+endtask
+
+task automatic test_resp_detect();
+  bit  ok;
+  real v_ref;
+  real base;
+  real dip_off;
+  real rise_off;
+  real dip_on;
+  real rise_on;
+  int  samples;
+  int  latency;
+  int  action;
+  base = 10.0;
+  prot_bring_up(0, 100, base / NUM_PHASES, 300_000, ok);
+  if (!ok) return;
+  wait_us(20.0);
+  v_ref = 0.0;
+  for (int i = 0; i < 2000; i++) begin
+    @(negedge clk);
+    v_ref += vout;
+  end
+  v_ref /= 2000.0;
+
+  // responder off
+  resp_step(base + 60.0, v_ref, 1, dip_off, samples, latency, action);
+  resp_step_report("60 A step-up, responder off", dip_off, samples, latency, action, 1);
+  if (action >= 0) tb_error("60 A step-up: action with the responder off");
+  resp_step(base, v_ref, 0, rise_off, samples, latency, action);
+  resp_step_report("60 A release, responder off", rise_off, samples, latency, action, 0);
+  if (action >= 0) tb_error("60 A release: action with the responder off");
+
+  // responder on with its reset settings
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (1 << CTRL_TR_EN));
+  wr("IRQ_STATUS", 32'h1FF);
+  wait_us(10.0);
+  resp_step(base + 60.0, v_ref, 1, dip_on, samples, latency, action);
+  resp_step_report("60 A step-up, responder on", dip_on, samples, latency, action, 1);
+  if (action < 0) tb_error("60 A step-up: not detected");
+  resp_step(base, v_ref, 0, rise_on, samples, latency, action);
+  resp_step_report("60 A release, responder on", rise_on, samples, latency, action, 0);
+  if (action < 0) tb_error("60 A release: not detected");
+  expect_reg("IRQ_STATUS", 1 << IRQ_TRANSIENT, 1 << IRQ_TRANSIENT);
+  if (fault !== 1'b0) tb_error("60 A steps: fault");
+  tb_info($sformatf(
+          "resp: 60 A step on %0d phases: dip %.1f mV with the responder off, %.1f mV on; overshoot %.1f and %.1f mV",
+          NUM_PHASES,
+          dip_off,
+          dip_on,
+          rise_off,
+          rise_on
+          ));
+endtask
+
+// BRAKING
+// Checks the gates of one blank at action index i, captured at e0, against the braking bit.
+task automatic resp_blank_gates(input int e0, input int width, input bit brake, input string what);
+  int dt_edges;
+  int bad;
+  bad = 0;
+  dt_edges = prot_ceil_div(int'(DT_FALL_RESET), 32) + 1;
+  for (int c = e0 + 3; c <= e0 + width; c++) begin
+    ph_mask_t hs;
+    ph_mask_t ls;
+    hs = resp_hs_ring[c%RESP_RING];
+    ls = resp_ls_ring[c%RESP_RING];
+    if (brake && (hs | ls) != '0) begin
+      if (bad++ == 0)
+        tb_error($sformatf(
+                 "%s: braked blank from edge %0d, HS %h LS %h at edge %0d", what, e0, hs, ls, c));
+    end else if (!brake && hs != '0) begin
+      if (bad++ == 0)
+        tb_error($sformatf("%s: blank from edge %0d, HS %h at edge %0d", what, e0, hs, c));
+    end else if (!brake && c >= e0 + 3 + dt_edges && ls != prot_mask(NUM_PHASES)) begin
+      if (bad++ == 0)
+        tb_error($sformatf(
+                 "%s: blank from edge %0d without braking, LS %h at edge %0d", what, e0, ls, c));
+    end
+  end
+endtask
+
+// First duty after the hold against the filter run from the held state. The duty outputs
+// stand in for the output history, which they give to within half an LSB.
+task automatic resp_bump_check(input int detect, input int hold_end, input longint coef[7],
+                               input string what);
+  int held;
+  int after;
+  int sample;
+  longint x[4];
+  longint y[3];
+  longint expect_y;
+  int expect_duty;
+  held  = resp_duty_at(resp_cap_edge[detect]);
+  after = -1;
+  for (int i = 0; i < resp_duty_edge.size(); i++)
+    if (resp_duty_edge[i] > hold_end) begin
+      after = i;
+      break;
+    end
+  if (held < 2 || after < 0 || detect < 3) begin
+    tb_error($sformatf("%s: no duty around the hold", what));
+    return;
+  end
+  sample = resp_cap_at(resp_duty_edge[after]);
+  x[0]   = longint'(resp_cap_err[sample]);
+  for (int j = 1; j < 4; j++) x[j] = longint'(resp_cap_err[detect-j]);
+  for (int j = 0; j < 3; j++) y[j] = 256 * longint'(resp_duty_value[held-j]);
+  expect_y = prot_dfi(coef, x, y, 256 * longint'(DUTY_MAX_RESET) + 255);
+  expect_duty = prot_duty_of(expect_y);
+  tb_info($sformatf(
+          "resp: %s: duty %0d held from edge %0d, %0d at edge %0d after the hold (sample %0d mV), filter from the held state %0d",
+          what,
+          resp_duty_value[held],
+          resp_cap_edge[detect],
+          resp_duty_value[after],
+          resp_duty_edge[after],
+          resp_cap_err[sample],
+          expect_duty
+          ));
+  if (resp_duty_value[after] > expect_duty + 3 || resp_duty_value[after] < expect_duty - 3)
+    tb_error($sformatf(
+             "%s: duty %0d after the hold, %0d from the held state",
+             what,
+             resp_duty_value[after],
+             expect_duty
+             ));
+endtask
+
+task automatic resp_release(input bit brake, input real v_ref, input longint coef[7],
+                            input logic [31:0] width, output real rise_mv, output real recovery_us);
+  int mark;
+  int load_edge;
+  int last_out;
+  int n_runt;
+  int period_edges;
+  int ref_rise[NUM_PHASES];
+  real v_max;
+  real ovp_level;
+  string what;
+  logic [31:0] data;
+  what = brake ? "release with braking" : "release without braking";
+  period_edges = int'(PERIOD_RESET) / 32;
+  wr("TR_CTRL", 32'(brake));
+  wr("PROT_EN", brake ? PROT_EN_RESET : PROT_EN_RESET & ~(32'h1 << PROT_OVP));
+
+  // full load
+  load_ramp(RESP_FULL_LOAD * NUM_PHASES, 850);
+  wait_us(60.0);
+  wr("IRQ_STATUS", 32'h1FF);
+  rd("VID_STATUS", data);
+  ovp_level = real'(data[27:16]) * 0.5e-3 + real'(OVP_CFG_RESET[6:0]) * 1.0e-3;
+  for (int k = 0; k < NUM_PHASES; k++) ref_rise[k] = prot_hs_rise_edge[k];
+
+  // release in 2 us
+  prot_mon_clear();
+  stats_clear();
+  resp_phys_clear();
+  mark = prot_action_edge.size();
+  @(posedge clk);
+  load_edge = int'(cycle);
+  last_out = load_edge;
+  v_max = -1.0e9;
+  load_ramp(0.0, 850);
+  while (int'(cycle) < load_edge + 80 * 425) begin
+    @(negedge clk);
+    if (vout > v_max) v_max = vout;
+    if (vout < v_ref - 0.010 || vout > v_ref + 0.010) last_out = int'(cycle);
+  end
+  resp_phys_on = 0;
+  rise_mv = (v_max - v_ref) * 1000.0;
+  recovery_us = real'(last_out - load_edge) / 425.0;
+  tb_info($sformatf(
+          "resp: %s: overshoot %.1f mV, back within 10 mV after %.2f us, peak %.1f mV against OVP at %.1f mV, %0d actions",
+          what,
+          rise_mv,
+          recovery_us,
+          v_max * 1000.0,
+          ovp_level * 1000.0,
+          prot_action_edge.size() - mark
+          ));
+  if (recovery_us > 79.0) tb_error($sformatf("%s: output not back within 10 mV", what));
+  if (brake && v_max >= ovp_level)
+    tb_error(
+        $sformatf(
+        "%s: output reached %.1f mV, OVP level %.1f mV", what, v_max * 1000.0, ovp_level * 1000.0));
+  if (fault !== 1'b0) begin
+    rd("FAULT_LOG", data);
+    tb_error($sformatf("%s: fault (FAULT_LOG 0x%05h)", what, data));
+  end
+
+  // every blank at the gates and at the compensator
+  if (prot_action_edge.size() == mark) tb_error($sformatf("%s: no blank", what));
+  for (int i = mark; i < prot_action_edge.size(); i++) begin
+    int detect;
+    detect = resp_cap_at(prot_action_edge[i]);
+    tb_info($sformatf(
+            "resp:   %s at %.2f us, sample %0d mV",
+            prot_action_up[i] ? "overlap" : "blank",
+            real'(prot_action_edge[i] - load_edge) / 425.0,
+            prot_action_err[i]
+            ));
+    if (prot_action_up[i] || detect < 0) continue;
+    resp_blank_gates(resp_cap_edge[detect], int'(width), brake, what);
+    if (i + 1 < prot_action_edge.size() && prot_action_edge[i+1] - prot_action_edge[i] < int'(width) + 200)
+      tb_info($sformatf("resp:   next action within the following samples, no duty check"));
+    else if (i > mark && prot_action_edge[i] - prot_action_edge[i-1] < int'(width) + 200)
+      tb_info($sformatf("resp:   previous action within the history, no duty check"));
+    else resp_bump_check(detect, prot_action_edge[i] + int'(width), coef, what);
+  end
+
+  // pulses after the blanks
+  n_runt = 0;
+  foreach (prot_short[i]) begin
+    if (prot_action_edge.size() > mark && prot_short[i].fall_edge > prot_action_edge[mark] + 3) begin
+      n_runt++;
+      if (n_runt == 1)
+        tb_error($sformatf(
+                 "%s: phase %0d HS pulse of %.3f cycles ending at edge %0d, TON_MIN %.3f",
+                 what,
+                 prot_short[i].phase,
+                 prot_short[i].width,
+                 prot_short[i].fall_edge,
+                 prot_ton_min_cyc
+                 ));
+    end
+  end
+  n_runt = 0;
+  foreach (resp_rise_edge[i]) begin
+    int k;
+    int offset;
+    k = resp_rise_phase[i];
+    offset = ((resp_rise_edge[i] - ref_rise[k]) % period_edges + period_edges) % period_edges;
+    if (offset > 1 && offset < period_edges - 1 && n_runt++ == 0)
+      tb_error($sformatf(
+               "%s: phase %0d HS turn-on at edge %0d is %0d edges off its schedule",
+               what,
+               k,
+               resp_rise_edge[i],
+               offset
+               ));
+  end
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    if (!brake && dead_fall_min[k] < real'(DT_FALL_RESET) / 32.0 - 1.0 / dl_tpc[k])
+      tb_error($sformatf(
+               "%s: phase %0d dead time %.3f cycles before an LS turn-on", what, k, dead_fall_min[k]
+               ));
+  end
+  if (prot_pulses[0] < 40) tb_error($sformatf("%s: %0d pulses on phase 0", what, prot_pulses[0]));
+
+  // plant with both switches off
+  tb_info($sformatf(
+          "resp: %s: plant in tri-state for %0d phase cycles with positive current, mean fall %.2f A/us against (Vout + Vdiode)/L %.2f A/us, worst miss %.2f%%, %0d reached zero, %0d held at zero",
+          what,
+          resp_phys_cycles,
+          resp_phys_cycles > 0 ? -resp_phys_slope_sum / resp_phys_cycles * 1.0e-6 : 0.0,
+          resp_phys_cycles > 0 ? resp_phys_expect_sum / resp_phys_cycles * 1.0e-6 : 0.0,
+          resp_phys_worst * 100.0,
+          resp_phys_zero,
+          resp_phys_held
+          ));
+  if (resp_phys_bad > 0)
+    tb_error($sformatf(
+             "%s: plant departs from the diode physics in %0d phase cycles", what, resp_phys_bad));
+  if (brake && resp_phys_cycles == 0) tb_error($sformatf("%s: no tri-state cycle", what));
+endtask
+
+// The onset check of a pulse needs the HS turn-on of each phase before the release, which
+// the pulse monitor keeps.
+task automatic test_resp_brake();
+  bit ok;
+  real v_ref;
+  real rise_off;
+  real rise_on;
+  real rec_off;
+  real rec_on;
+  longint coef[7];
+  logic [31:0] data;
+  logic [31:0] width;
+  prot_bring_up(1 << CTRL_TR_EN, 100, 5.0, 300_000, ok);
+  if (!ok) return;
+  wait_us(20.0);
+  for (int i = 0; i < 7; i++) begin
+    rd($sformatf("COEF[%0d]", 8 + i), data);
+    coef[i] = longint'(signed'(data[23:0]));
+  end
+  rd("TR_BLANK_WIDTH", width);
+  v_ref = 0.0;
+  for (int i = 0; i < 2000; i++) begin
+    @(negedge clk);
+    v_ref += vout;
+  end
+  v_ref /= 2000.0;
+  prot_mon_clear();
+  resp_release(0, v_ref, coef, width, rise_off, rec_off);
+  resp_release(1, v_ref, coef, width, rise_on, rec_on);
+  tb_info($sformatf(
+          "resp: full-load release in 2 us on %0d phases: overshoot %.1f mV and %.2f us without braking, %.1f mV and %.2f us with it",
+          NUM_PHASES,
+          rise_off,
+          rec_off,
+          rise_on,
+          rec_on
+          ));
+endtask
+
+// DISPATCH
 task automatic run_resp_test(input string name, output bit found);
   found = 1;
+  resp_sig_on = 0;
+  resp_sync_on = 0;
+  resp_stats_on = 0;
+  resp_phys_on = 0;
   case (name)
+    "resp_no_false_start": test_resp_no_false_start();
+    "resp_no_false_dvfs": test_resp_no_false_dvfs();
+    "resp_no_false_phase": test_resp_no_false_phase();
+    "resp_detect": test_resp_detect();
+    "resp_brake": test_resp_brake();
     default: found = 0;
   endcase
 endtask

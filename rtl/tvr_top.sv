@@ -118,6 +118,7 @@ module tvr_top
   logic                                      sample_drop_evt;
   ph_mask_t                                  overlap_mask;
   logic                                      blank;
+  logic                                      brake;
   logic                                      comp_hold;
   logic                                      step_up_evt;
   logic                                      transient_evt;
@@ -311,6 +312,7 @@ module tvr_top
       .i_cfg         (tr_cfg),
       .i_rail_state  (rail_state),
       .i_pre_bias    (pre_bias),
+      .i_ramping     (ramping),
       .i_fault       (fault),
       .i_auto        (ctrl.auto_ph),
       .i_active_cnt  (active_cnt),
@@ -318,6 +320,7 @@ module tvr_top
       .i_err         (err_data),
       .o_overlap_mask(overlap_mask),
       .o_blank       (blank),
+      .o_brake       (brake),
       .o_comp_hold   (comp_hold),
       .o_step_up_evt (step_up_evt),
       .o_event_evt   (transient_evt)
@@ -378,6 +381,7 @@ module tvr_top
       .i_fault        (fault),
       .i_ocp          (ocp_sync),
       .i_blank        (blank),
+      .i_brake        (brake),
       .i_overlap_mask (overlap_mask),
       .i_iph_valid    (iph_valid),
       .i_iph          (iph),

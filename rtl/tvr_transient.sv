@@ -8,6 +8,7 @@ module tvr_transient
     input  tr_cfg_t     i_cfg,
     input  rail_state_e i_rail_state,
     input  logic        i_pre_bias,
+    input  logic        i_ramping,
     input  logic        i_fault,
     input  logic        i_auto,
     input  ph_cnt_t     i_active_cnt,
@@ -15,6 +16,7 @@ module tvr_transient
     input  err_t        i_err,
     output ph_mask_t    o_overlap_mask,
     output logic        o_blank,
+    output logic        o_brake,
     output logic        o_comp_hold,
     output logic        o_step_up_evt,
     output logic        o_event_evt
@@ -80,6 +82,7 @@ module tvr_transient
   width_t   blank_left;
   logic     overlap_r;
   logic     blank_r;
+  logic     brake_r;
   width_t   left_r;
   ph_mask_t mask_r;
   logic     step_up_evt_r;
@@ -157,7 +160,7 @@ module tvr_transient
   // after an action still meets the rule that started it. So each rule arms only after its own
   // samples have stayed inside half its level, without meeting it, for SETTLE_CYCLES. Every
   // action disarms both rules and restarts both counts.
-  assign live = (i_rail_state == RAIL_RUN) && !i_fault;
+  assign live = (i_rail_state == RAIL_RUN) && !i_fault && !i_ramping;
   assign acting = overlap_r || blank_r;
   assign detect = i_err_valid && i_en && live && !acting;
   assign up_inside = !up_hit && ((err_wide <<< 1) < up_level);
@@ -209,6 +212,7 @@ module tvr_transient
     if (!i_rst_n) begin
       overlap_r <= 1'b0;
       blank_r   <= 1'b0;
+      brake_r   <= 1'b0;
       left_r    <= '0;
       mask_r    <= '0;
     end else if (step_up) begin
@@ -217,11 +221,13 @@ module tvr_transient
       mask_r    <= active_mask;
     end else if (release_hit) begin
       blank_r <= 1'b1;
+      brake_r <= i_cfg.brake;
       left_r  <= blank_left;
     end else if (acting) begin
       if (left_r == '0) begin
         overlap_r <= 1'b0;
         blank_r   <= 1'b0;
+        brake_r   <= 1'b0;
         mask_r    <= '0;
       end else begin
         left_r <= left_r - 1'b1;
@@ -241,6 +247,8 @@ module tvr_transient
 
   assign o_overlap_mask = mask_r;
   assign o_blank = blank_r;
+  // taken at the release, so a TR_CTRL write lands at the next blank
+  assign o_brake = brake_r;
   // The detecting sample is held back as well, because the jump it carries would otherwise
   // sit in the compensator history and kick the duty when the hold ends.
   assign o_comp_hold = acting || step_up || release_hit;
@@ -272,6 +280,9 @@ module tvr_transient
 
   a_no_overlap_with_blank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !((|o_overlap_mask) && o_blank));
+
+  a_brake_only_in_blank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_brake |-> o_blank);
 
   a_mask_only_in_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_overlap_mask) |-> overlap_r);

@@ -232,15 +232,18 @@ endfunction
 task automatic resp_quiet(inout int action_mark, input string what);
   logic [31:0] data;
   rd("IRQ_STATUS", data);
-  tb_info($sformatf(
-          "resp: %s: error %0d to %0d mV, rise %0d and fall %0d mV from their limits, output %.1f mV",
-          what,
-          resp_err_min,
-          resp_err_max,
-          resp_rise_margin,
-          resp_fall_margin,
-          vout * 1000.0
-          ));
+  if (resp_err_max < resp_err_min)
+    tb_info($sformatf("resp: %s: output %.1f mV", what, vout * 1000.0));
+  else
+    tb_info($sformatf(
+            "resp: %s: error %0d to %0d mV, rise %0d and fall %0d mV from their limits, output %.1f mV",
+            what,
+            resp_err_min,
+            resp_err_max,
+            resp_rise_margin,
+            resp_fall_margin,
+            vout * 1000.0
+            ));
   if (data[IRQ_TRANSIENT]) begin
     tb_error($sformatf("%s: IRQ_STATUS.TRANSIENT set", what));
     wr("IRQ_STATUS", 1 << IRQ_TRANSIENT);
@@ -466,7 +469,8 @@ task automatic test_resp_detect();
   end
   v_ref /= 2000.0;
 
-  // responder off
+  // responder off, with OVP and UVP masked so the dip is measured in full
+  wr("PROT_EN", PROT_EN_RESET & ~((32'h1 << PROT_OVP) | (32'h1 << PROT_UVP)));
   resp_step(base + 60.0, v_ref, 1, dip_off, samples, latency, action);
   resp_step_report("60 A step-up, responder off", dip_off, samples, latency, action, 1);
   if (action >= 0) tb_error("60 A step-up: action with the responder off");
@@ -475,6 +479,7 @@ task automatic test_resp_detect();
   if (action >= 0) tb_error("60 A release: action with the responder off");
 
   // responder on with its reset settings
+  wr("PROT_EN", PROT_EN_RESET);
   wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (1 << CTRL_TR_EN));
   wr("IRQ_STATUS", 32'h1FF);
   wait_us(10.0);
@@ -571,7 +576,8 @@ task automatic resp_bump_check(input int detect, input int hold_end, input longi
 endtask
 
 task automatic resp_release(input bit brake, input real v_ref, input longint coef[7],
-                            input logic [31:0] width, output real rise_mv, output real recovery_us);
+                            input logic [31:0] width, input logic [31:0] ovl_width,
+                            output real rise_mv, output real recovery_us);
   int mark;
   int load_edge;
   int last_out;
@@ -652,26 +658,19 @@ task automatic resp_release(input bit brake, input real v_ref, input longint coe
     else resp_bump_check(detect, prot_action_edge[i] + int'(width), coef, what);
   end
 
-  // pulses after the blanks
-  n_runt = 0;
-  foreach (prot_short[i]) begin
-    if (prot_action_edge.size() > mark && prot_short[i].fall_edge > prot_action_edge[mark] + 3) begin
-      n_runt++;
-      if (n_runt == 1)
-        tb_error($sformatf(
-                 "%s: phase %0d HS pulse of %.3f cycles ending at edge %0d, TON_MIN %.3f",
-                 what,
-                 prot_short[i].phase,
-                 prot_short[i].width,
-                 prot_short[i].fall_edge,
-                 prot_ton_min_cyc
-                 ));
-    end
-  end
+  // pulses after the blanks, overlaps left out
+  if (prot_runts(1) != 0) tb_error($sformatf("%s: HS pulse shorter than TON_MIN", what));
   n_runt = 0;
   foreach (resp_rise_edge[i]) begin
     int k;
     int offset;
+    bit in_overlap;
+    in_overlap = 0;
+    for (int j = mark; j < prot_action_edge.size(); j++)
+    if (prot_action_up[j] && resp_rise_edge[i] >= prot_action_edge[j] &&
+        resp_rise_edge[i] <= prot_action_edge[j] + int'(ovl_width) + 8)
+      in_overlap = 1;
+    if (in_overlap) continue;
     k = resp_rise_phase[i];
     offset = ((resp_rise_edge[i] - ref_rise[k]) % period_edges + period_edges) % period_edges;
     if (offset > 1 && offset < period_edges - 1 && n_runt++ == 0)
@@ -708,8 +707,16 @@ task automatic resp_release(input bit brake, input real v_ref, input longint coe
   if (brake && resp_phys_cycles == 0) tb_error($sformatf("%s: no tri-state cycle", what));
 endtask
 
-// The onset check of a pulse needs the HS turn-on of each phase before the release, which
-// the pulse monitor keeps.
+task automatic resp_ref(output real v_ref);
+  v_ref = 0.0;
+  for (int i = 0; i < 2000; i++) begin
+    @(negedge clk);
+    v_ref += vout;
+  end
+  v_ref /= 2000.0;
+endtask
+
+// Full-load release with braking at its reset value, then without it from a fresh start.
 task automatic test_resp_brake();
   bit ok;
   real v_ref;
@@ -720,6 +727,7 @@ task automatic test_resp_brake();
   longint coef[7];
   logic [31:0] data;
   logic [31:0] width;
+  logic [31:0] ovl_width;
   prot_bring_up(1 << CTRL_TR_EN, 100, 5.0, 300_000, ok);
   if (!ok) return;
   wait_us(20.0);
@@ -728,15 +736,20 @@ task automatic test_resp_brake();
     coef[i] = longint'(signed'(data[23:0]));
   end
   rd("TR_BLANK_WIDTH", width);
-  v_ref = 0.0;
-  for (int i = 0; i < 2000; i++) begin
-    @(negedge clk);
-    v_ref += vout;
-  end
-  v_ref /= 2000.0;
+  rd("TR_OVL_WIDTH", ovl_width);
+  resp_ref(v_ref);
   prot_mon_clear();
-  resp_release(0, v_ref, coef, width, rise_off, rec_off);
-  resp_release(1, v_ref, coef, width, rise_on, rec_on);
+  resp_release(1, v_ref, coef, width, ovl_width, rise_on, rec_on);
+
+  // a fresh start, so the second case does not inherit the first one's recovery
+  apply_reset(10);
+  plant_precharge(0.0);
+  prot_bring_up(1 << CTRL_TR_EN, 100, 5.0, 300_000, ok);
+  if (!ok) return;
+  wait_us(20.0);
+  resp_ref(v_ref);
+  prot_mon_clear();
+  resp_release(0, v_ref, coef, width, ovl_width, rise_off, rec_off);
   tb_info($sformatf(
           "resp: full-load release in 2 us on %0d phases: overshoot %.1f mV and %.2f us without braking, %.1f mV and %.2f us with it",
           NUM_PHASES,

@@ -15,6 +15,10 @@ task automatic sag_run(input real per_phase, input int ss_slew);
   int low_edge;
   int high_edge;
   int cycles;
+  real at_done;
+  real after_low;
+  int after_edge;
+  bit arrived;
   what = $sformatf("%.1f A per phase, SS_SLEW %0d", per_phase, ss_slew);
   uvp_start(PERIOD_RESET, NUM_PHASES, per_phase, 0.0, ss_slew, ok);
   if (!ok) return;
@@ -23,9 +27,18 @@ task automatic sag_run(input real per_phase, input int ss_slew);
   high = -1.0e9;
   low_edge = -1;
   high_edge = -1;
+  after_low = 1.0e9;
+  after_edge = -1;
+  arrived = 0;
+  at_done = vout * 1000.0 - real'(ref_code) * 0.5;
   cycles = int'(SAG_OBSERVE_US * 425.0);
   for (int i = 0; i < cycles; i++) begin
     deviation = vout * 1000.0 - real'(ref_code) * 0.5;
+    if (deviation >= 0.0) arrived = 1;
+    if (arrived && deviation < after_low) begin
+      after_low  = deviation;
+      after_edge = int'(cycle);
+    end
     if (deviation < low) begin
       low = deviation;
       low_edge = int'(cycle);
@@ -44,6 +57,13 @@ task automatic sag_run(input real per_phase, input int ss_slew);
           real'(low_edge - uvp_run_edge) / 425.0,
           high,
           real'(high_edge - uvp_run_edge) / 425.0
+          ));
+  tb_info($sformatf(
+          "sag: %s: %.2f mV from the reference at RAMP_DONE, worst %.2f mV below it at %.2f us once the output has reached it",
+          what,
+          at_done,
+          arrived ? -after_low : 0.0,
+          real'(after_edge - uvp_run_edge) / 425.0
           ));
   if (low < -SAG_BAND_MV || high > SAG_BAND_MV)
     tb_error($sformatf(

@@ -6,8 +6,9 @@ localparam int UVP_ARM_UNIT = 1024;  // cycles per UVP_ARM LSB
 
 bit uvp_mon_on;
 bit uvp_irq_q;
+bit uvp_fault_q;
 int uvp_run_edge;  // first edge with the interrupt seen high
-int uvp_fault_edge;  // first edge with o_fault seen high
+int uvp_fault_edge;  // first edge with o_fault seen rising
 int uvp_window_edge;  // first capture in run within +/-PG_WIN
 int uvp_capture_edge[$];  // captures from the run entry on
 int uvp_capture_value[$];
@@ -24,9 +25,10 @@ always @(posedge clk) begin
       if (uvp_window_edge < 0 && value <= uvp_pg_win && value >= -uvp_pg_win)
         uvp_window_edge = int'(cycle);
     end
-    if (fault === 1'b1 && uvp_fault_edge < 0) uvp_fault_edge = int'(cycle);
+    if (fault === 1'b1 && !uvp_fault_q && uvp_fault_edge < 0) uvp_fault_edge = int'(cycle);
   end
-  uvp_irq_q = (irq === 1'b1);
+  uvp_irq_q   = (irq === 1'b1);
+  uvp_fault_q = (fault === 1'b1);
 end
 
 function automatic void uvp_mon_clear();
@@ -77,9 +79,19 @@ task automatic uvp_wait_run(input int max_wait, output bit ok);
       return;
     end
   end
-  tb_error($sformatf(
-           "RAMP_DONE not seen %0d cycles after the enable (vout %.1f mV)", max_wait, vout * 1000.0
-           ));
+  begin
+    logic [31:0] status;
+    logic [31:0] log_word;
+    rd("STATUS", status);
+    rd("FAULT_LOG", log_word);
+    tb_error($sformatf(
+             "RAMP_DONE not seen %0d cycles after the enable (vout %.1f mV, STATUS 0x%02h, FAULT_LOG 0x%05h)",
+             max_wait,
+             vout * 1000.0,
+             status,
+             log_word
+             ));
+  end
 endtask
 
 // Reset, plant and firmware set-up, then an enable in closed loop. A precharge of 0 starts
@@ -94,6 +106,10 @@ task automatic uvp_start(input int period, input int count, input real per_phase
   iadc_errors_set();
   iadc_correction_write();
   run_case(repo_path($sformatf("dv/tests/cases/main_comp_n%0d.txt", NUM_PHASES)));
+  // below one sample per microsecond the 1 MHz banks are unstable
+  if (count * int'(PERIOD_RESET) < period)
+    run_case(repo_path(
+             $sformatf("dv/tests/cases/uvp_comp_n%0d_%0d_%0d.txt", NUM_PHASES, period, count)));
   wr("PERIOD", period);
   wr("PHASE_CNT", count);
   wr("SS_SLEW", ss_slew);
@@ -270,7 +286,8 @@ endtask
 // FORCED SAMPLES
 // Restarts in open loop at the closed-loop duty with every error sample forced to value,
 // and returns once the rail has entered run.
-task automatic uvp_forced_start(input int value, input int uvp_arm, output bit ok);
+task automatic uvp_forced_start(input int value, input int uvp_arm, input logic [31:0] ctrl_extra,
+                                output bit ok);
   logic [31:0] data;
   prot_bring_up(0, 100, 0.3, 300_000, ok);
   if (!ok) return;
@@ -285,7 +302,7 @@ task automatic uvp_forced_start(input int value, input int uvp_arm, output bit o
   force eadc_data = prot_err_value;
   uvp_pg_win = int'(PG_WIN_RESET);
   uvp_mon_clear();
-  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_OPEN_LOOP));
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_OPEN_LOOP) | ctrl_extra);
   uvp_wait_run(300_000, ok);
   if (!ok) release eadc_data;
   prot_mon_clear();
@@ -293,30 +310,121 @@ endtask
 
 // ARMING BY TIME
 // Every sample lies at +110 mV, above UVP_THR and outside the window, from before the enable.
-// The trip must come at the UVP_DEB-th sample from the arming time.
-task automatic test_uvp_arm_timer();
-  localparam int ARM = 4;
-  int arm;
+// UVP judges the samples captured after edge 1024 * UVP_ARM of run, so the trip comes at the
+// UVP_DEB-th of them. With hiccup on, the restart has its own arming time.
+task automatic uvp_forced_trip(input int arm, input string what, output int q);
   int deb;
   int q_low;
   int q_high;
-  bit ok;
-  arm = ARM * UVP_ARM_UNIT;
   deb = int'(UVP_CFG_RESET[15:8]);
-  uvp_forced_start(110, ARM, ok);
-  if (!ok) return;
-  while (uvp_fault_edge < 0 && int'(cycle) < uvp_run_edge + 3 * arm) @(posedge clk);
+  while (uvp_fault_edge < 0 && int'(cycle) < uvp_run_edge + 3 * arm + 4 * PERIOD_RESET / 32)
+    @(posedge clk);
   wait_cycles(deb * uvp_gap_max(PERIOD_RESET, NUM_PHASES) + 20);
-  release eadc_data;
-  if (uvp_fault_edge >= 0 && uvp_fault_edge < uvp_run_edge - UVP_RUN_SLACK + arm)
+  if (uvp_fault_edge >= 0 && uvp_fault_edge <= uvp_run_edge - UVP_RUN_SLACK + arm)
     tb_error($sformatf(
-             "timer: fault %0d cycles into run, before the arming time of %0d cycles",
+             "%s: fault %0d cycles into run, before the arming time of %0d cycles",
+             what,
              uvp_fault_edge - uvp_run_edge,
              arm
              ));
-  q_low  = uvp_nth_capture(uvp_run_edge - UVP_RUN_SLACK + arm, deb);
+  q_low = uvp_nth_capture(uvp_run_edge - UVP_RUN_SLACK + arm, deb);
   q_high = uvp_nth_capture(uvp_run_edge + UVP_RUN_SLACK + arm, deb);
-  uvp_expect_trip(q_low, q_high, $sformatf("UVP_ARM %0d", ARM));
+  q = uvp_qualifying_edge();
+  tb_info($sformatf(
+          "%s: run at edge %0d, o_fault seen at edge %0d, qualifying capture %0d, expected %0d to %0d",
+          what,
+          uvp_run_edge,
+          uvp_fault_edge,
+          q,
+          q_low,
+          q_high
+          ));
+  if (uvp_fault_edge < 0) tb_error($sformatf("%s: no fault", what));
+  else if (q < q_low || q > q_high)
+    tb_error($sformatf(
+             "%s: qualifying capture at edge %0d, expected from %0d to %0d", what, q, q_low, q_high
+             ));
+endtask
+
+task automatic test_uvp_arm_timer();
+  localparam int ARM = 4;
+  localparam int HICCUP_WAIT = 8;  // units of 1024 cycles
+  int q;
+  bit ok;
+  logic [31:0] stamp;
+  logic [31:0] data;
+  wr("HICCUP_CFG", (3 << 16) | HICCUP_WAIT);
+  uvp_forced_start(110, ARM, 1 << CTRL_HICCUP_EN, ok);
+  if (!ok) return;
+  uvp_forced_trip(ARM * UVP_ARM_UNIT, $sformatf("UVP_ARM %0d", ARM), q);
+  if (uvp_fault_edge < 0) begin
+    release eadc_data;
+    return;
+  end
+  prot_check_timing(q, 4, $sformatf("UVP_ARM %0d", ARM));
+  prot_expect_fault(int'(FLT_UVP), -1, $sformatf("UVP_ARM %0d", ARM));
+  rd("FAULT_TIME", stamp);
+  if (int'(stamp) < q - 1 || int'(stamp) > uvp_fault_edge + 1)
+    tb_error($sformatf(
+             "timer: FAULT_TIME %0d outside edges %0d to %0d", stamp, q - 1, uvp_fault_edge + 1));
+
+  // the hiccup restart arms on its own time
+  wr("IRQ_STATUS", 32'h1FF);
+  uvp_mon_clear();
+  prot_mon_clear();
+  uvp_wait_run(HICCUP_WAIT * UVP_ARM_UNIT + 100_000, ok);
+  if (!ok) begin
+    release eadc_data;
+    return;
+  end
+  uvp_forced_trip(ARM * UVP_ARM_UNIT, "hiccup restart", q);
+  release eadc_data;
+  if (uvp_fault_edge < 0) return;
+  prot_check_timing(q, 4, "hiccup restart");
+  expect_reg("FAULT_LOG", 32'h1_0000 | 32'(FLT_UVP), 32'h1_000F);
+  expect_reg("FAULT_TIME", stamp, '1);
+  rd("PROT_STATUS", data);
+  tb_info($sformatf("hiccup restart: PROT_STATUS 0x%03h", data));
+endtask
+
+// UVP_ARM OF 0
+// Every sample after the run entry is judged, so the trip comes at the UVP_DEB-th sample of
+// run, and none in soft start.
+task automatic test_uvp_arm_zero();
+  int q;
+  bit ok;
+  logic [31:0] stamp;
+  uvp_forced_start(110, 0, 0, ok);
+  if (!ok) return;
+  uvp_forced_trip(0, "UVP_ARM 0", q);
+  release eadc_data;
+  if (uvp_fault_edge < 0) return;
+  prot_check_timing(q, 4, "UVP_ARM 0");
+  prot_expect_fault(int'(FLT_UVP), -1, "UVP_ARM 0");
+  rd("FAULT_TIME", stamp);
+  if (int'(stamp) < q - 1 || int'(stamp) > uvp_fault_edge + 1)
+    tb_error($sformatf(
+             "UVP_ARM 0: FAULT_TIME %0d outside edges %0d to %0d", stamp, q - 1, uvp_fault_edge + 1
+             ));
+endtask
+
+// UVP_ARM WRITTEN WHILE THE TIME RUNS
+// The arming time is counted from the run entry, so a smaller value written 2000 cycles into
+// run arms UVP at edge 1024 * UVP_ARM of run with the new value.
+task automatic test_uvp_arm_write();
+  localparam int ARM = 4;
+  int q;
+  bit ok;
+  uvp_forced_start(110, 4095, 0, ok);
+  if (!ok) return;
+  while (int'(cycle) < uvp_run_edge + 2000) @(posedge clk);
+  if (uvp_fault_edge >= 0) tb_error("write: fault before the write");
+  wr("UVP_ARM", ARM);
+  uvp_forced_trip(ARM * UVP_ARM_UNIT, $sformatf("UVP_ARM 4095 then %0d", ARM), q);
+  release eadc_data;
+  if (uvp_fault_edge < 0) return;
+  prot_check_timing(q, 4, "UVP_ARM written in run");
+  prot_expect_fault(int'(FLT_UVP), -1, "UVP_ARM written in run");
 endtask
 
 // ARMING BY THE WINDOW
@@ -365,6 +473,8 @@ task automatic run_uvp_test(input string name, output bit found);
     "uvp_arm_start_2m": test_uvp_arm_start(6800);
     "uvp_arm_timer": test_uvp_arm_timer();
     "uvp_arm_window": test_uvp_arm_window();
+    "uvp_arm_zero": test_uvp_arm_zero();
+    "uvp_arm_write": test_uvp_arm_write();
     default: found = 0;
   endcase
 endtask

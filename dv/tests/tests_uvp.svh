@@ -248,7 +248,9 @@ task automatic test_uvp_arm_overload();
 endtask
 
 // STARTS THAT MUST NOT TRIP
-// Each start runs for twice the arming time after the run entry plus a margin.
+// 3 A per active phase at the reset SS_SLEW. Each start runs for twice the arming time after
+// the run entry plus a margin. One phase cannot shed the charging current of the large
+// build's bank at faster slews (60 A at SS_SLEW 40 falls at 5 A/us), and the output passes OVP.
 task automatic uvp_start_clean(input int period, input int count, input real precharge);
   string what;
   bit ok;
@@ -256,7 +258,7 @@ task automatic uvp_start_clean(input int period, input int count, input real pre
   int worst;
   what = $sformatf("start at PERIOD %0d, %0d of %0d phases, from %.2f V", period, count, NUM_PHASES,
                    precharge);
-  uvp_start(period, count, 3.0, precharge, 40, ok);
+  uvp_start(period, count, 3.0 * count / NUM_PHASES, precharge, int'(SS_SLEW_RESET), ok);
   if (!ok) return;
   span = 2 * int'(UVP_ARM_RESET) * UVP_ARM_UNIT + 4 * period / 32;
   while (int'(cycle) < uvp_run_edge + span) @(posedge clk);

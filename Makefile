@@ -128,7 +128,7 @@ $(foreach tb,$(TBS),$(eval $(call TB_RULE,$(tb))))
 
 TEST_JOBS ?= 4
 RUN_TESTS = python3 dv/run_tests.py --build $(BUILD) --bdir $(BDIR) --jobs $(TEST_JOBS) \
-	$(if $(ONLY),--only $(ONLY))
+	$(if $(ONLY),--only $(ONLY)) $(if $(SEEDS),--seeds $(SEEDS))
 
 # test-run takes the testbenches as they are
 .PHONY: test-run

@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import pathlib
+import re
 import subprocess
 import sys
 import time
@@ -25,6 +26,25 @@ def load(list_path, build):
     return tests
 
 
+def seed_list(text):
+    seeds = []
+    for part in text.split(","):
+        low, _, high = part.partition("-")
+        seeds += range(int(low), int(high or low) + 1)
+    return seeds
+
+
+def reseed(tests, seeds):
+    runs = []
+    for name, status, command in tests:
+        if "+SEED=" not in command:
+            sys.exit(f"{name} takes no seed")
+        for seed in seeds:
+            command_seeded = re.sub(r"(\+SEED=|\+verilator\+seed\+)\d+", rf"\g<1>{seed}", command)
+            runs.append((f"{name}@{seed}", status, command_seeded))
+    return runs
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
@@ -40,6 +60,8 @@ def main():
                         "that runs on the instrumented testbench")
     parser.add_argument("--coverage-tb", default="top",
                         help="the testbench built with coverage, under the build folder")
+    parser.add_argument("--seeds", default="",
+                        help="run each selected test once per seed of this list (3-22 or 3,5,9)")
     args = parser.parse_args()
 
     tests = load(args.list, args.build)
@@ -49,6 +71,8 @@ def main():
         tests = [t for t in tests if t[1] == args.status]
     if not tests:
         sys.exit("no tests selected")
+    if args.seeds:
+        tests = reseed(tests, seed_list(args.seeds))
     if args.coverage:
         covdir = pathlib.Path(args.coverage)
         covdir.mkdir(parents=True, exist_ok=True)

@@ -218,10 +218,17 @@ task automatic rnd_write(input addr_t a, input logic [31:0] d, input logic [3:0]
   bit expect_err;
   err = 1;
   if (rnd_stop) return;
-  expect_err = rnd_refuse(a, d, strb, comp_bank);
   rnd_gap();
   rnd_apb_busy = 1;
-  u_apb.write_strb(a, d, strb, err);
+  // The response is judged on the mirror at the setup edge. A write that ended at the edge
+  // this task started on may not be in the mirror yet, because the monitor runs at that edge.
+  fork
+    u_apb.write_strb(a, d, strb, err);
+    begin
+      @(negedge clk);
+      expect_err = rnd_refuse(a, d, strb, comp_bank);
+    end
+  join
   rnd_apb_busy = 0;
   if (u_apb.aborted || rnd_stop) return;
   rnd_writes++;

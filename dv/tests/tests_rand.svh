@@ -1279,6 +1279,14 @@ task automatic rnd_fault(input int kind, input int hiccup_units);
     tb_error($sformatf("%s: no return to run after the hiccup", what));
     return;
   end
+  // A second latch on the way back is the restart's own fault, so it is named here and not
+  // left to the traffic check that follows.
+  if (prot_fault_rise.size() > rises + 1) begin
+    tb_error(
+        $sformatf(
+        "%s: fault latched again at edge %0d during the restart", what, prot_fault_rise[rises+1]));
+    return;
+  end
   expect_reg("PROT_STATUS", 0, 32'h1FF);
   expect_reg("FAULT_LOG", 32'h1_0000 | 32'(src) | ((phase < 0 ? 0 : phase) << 8),
              phase < 0 ? 32'h1_000F : 32'h1_0F0F);

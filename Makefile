@@ -201,6 +201,17 @@ formal:
 	mkdir -p $(FORMAL_DIR)
 	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(addprefix formal-,$(subst :,.,$(FORMAL_RUNS)))
 
+# The one-pulse proof over three periods, outside make check because each of its tasks takes
+# 20 to 50 minutes on a shared machine
+FORMAL_DEEP_RUNS := tvr_one_pulse:cover3 tvr_one_pulse:trail3 tvr_one_pulse:dual3
+FORMAL_DEEP_TIMEOUT ?= 7200
+
+.PHONY: formal-deep
+formal-deep:
+	mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) FORMAL_TIMEOUT=$(FORMAL_DEEP_TIMEOUT) \
+		$(addprefix formal-,$(subst :,.,$(FORMAL_DEEP_RUNS)))
+
 # One sby task, formal-JOB.TASK. A task that ends without a pass, or runs past the time-out,
 # fails.
 formal-%:

@@ -226,8 +226,55 @@ module tvr_formal_pulses
     end
   end
 
+  // COUNT CHANGES AND ADD-BACK
+  // The commit in one window sets the count of the next. A phase dropped at one commit and
+  // added back at the next has only its dropped pulse in flight, so an engine that is busy at
+  // the add-back holds that pulse.
+  logic       active_r;
+  logic       readd;
+  logic       changed_r;  // count changed at the commit of this window
+  logic [1:0] changes_r;  // count changed for the window now open, and the one before
+  logic       due_before_r;  // due two windows back
+  logic [1:0] held_r;  // engines busy at the add-back and not yet free
+  logic       released_r;
+
+  assign readd = commit_r && active && !active_r && !due_r && due_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      active_r     <= 1'b0;
+      changed_r    <= 1'b0;
+      changes_r    <= '0;
+      due_before_r <= 1'b0;
+      held_r       <= '0;
+      released_r   <= 1'b0;
+    end else begin
+      active_r <= active;
+      if (commit_r && (i_count != count_r)) begin
+        changed_r <= 1'b1;
+      end else if (period_tick) begin
+        changed_r <= 1'b0;
+      end
+      if (period_tick) begin
+        changes_r    <= {changes_r[0], changed_r};
+        due_before_r <= due_last_r;
+      end
+      if (readd) begin
+        held_r     <= engine_busy;
+        released_r <= 1'b0;
+      end else begin
+        held_r <= held_r & engine_busy;
+        if ((held_r & ~engine_busy) != '0) begin
+          released_r <= 1'b1;
+        end
+      end
+    end
+  end
+
   // REACHABILITY
-  // Checks that close the first window of an added phase, or the first after a drop
+  // Checks that close the first window of an added phase, or the first after a drop. The
+  // add-back and two changes in a row need a third period, so only the three-period tasks
+  // define TVR_FORMAL_DEEP.
   logic change;
 
   assign change = check && (ticks_r >= 2'd2) && (due_r != due_last_r);
@@ -237,6 +284,11 @@ module tvr_formal_pulses
       c_add : cover (change && due_r);
       c_drop : cover (change && !due_r);
       c_both_busy : cover ((ticks_r != '0) && (engine_busy == 2'b11));
+`ifdef TVR_FORMAL_DEEP
+      c_readd_held : cover (readd && (engine_busy != '0));
+      c_readd_checked : cover (check && due_r && !due_last_r && due_before_r && released_r);
+      c_two_changes : cover (check && (changes_r == 2'b11));
+`endif
     end
   end
 

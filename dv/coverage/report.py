@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Print the line and branch coverage of the RTL from merged Verilator coverage data."""
+"""Line, branch and cover point figures of the RTL from merged Verilator coverage data."""
 import argparse
 import fnmatch
 import pathlib
@@ -7,7 +7,6 @@ import re
 import subprocess
 import sys
 
-RTL_LIST = "rtl/tvr.f"
 COVER_FILE = "dv/coverage/tvr_cover.sv"
 
 
@@ -16,69 +15,52 @@ def fail(message):
     sys.exit(1)
 
 
-def write_info(data, info, kind):
-    command = ["verilator_coverage", "--write-info", str(info), "--filter-type", kind, str(data)]
-    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    if result.returncode != 0 or not info.is_file():
-        fail(f"{' '.join(command)} stopped with code {result.returncode}\n{result.stdout}")
-    return read_info(info)
-
-
-def read_info(info):
-    """Return {file: {line: count}} from the DA records of an lcov file."""
-    records = {}
-    source = None
-    for number, text in enumerate(info.read_text().splitlines(), 1):
-        tag, _, value = text.partition(":")
-        if tag == "SF":
-            source = value
-            records.setdefault(source, {})
-        elif tag in ("DA", "BRDA") and source is None:
-            fail(f"{info}:{number}: record outside a source file")
-        elif tag == "DA":
-            line, count = value.split(",")[:2]
-            lines = records[source]
-            lines[int(line)] = max(lines.get(int(line), 0), int(count))
-        elif tag in ("TN", "BRDA", "BRF", "BRH", "LF", "LH") or text == "end_of_record":
-            continue
-        else:
-            fail(f"{info}:{number}: unexpected record '{text}'")
-    return records
+def coverage_tool(*args):
+    result = subprocess.run(["verilator_coverage", *args], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True)
+    if result.returncode != 0:
+        fail(f"verilator_coverage {' '.join(args)} stopped with code {result.returncode}\n{result.stdout}")
+    return result.stdout
 
 
 def read_points(data):
-    """Return (type, file, line, comment, count) for each point of a coverage data file."""
+    """(type, file, line, comment, count) of every point of a coverage data file."""
     points = []
     for number, text in enumerate(data.read_text().splitlines(), 1):
-        if text.startswith("#") or not text.strip():
-            continue
         found = re.fullmatch(r"C '(.*)' (\d+)", text)
-        if not found:
+        if not found and text.strip() and not text.startswith("#"):
             fail(f"{data}:{number}: unexpected line")
-        keys = dict(re.findall("\x01([^\x02]*)\x02([^\x01]*)", found.group(1)))
-        if not {"t", "f", "l"} <= keys.keys():
+        keys = dict(re.findall("\x01([^\x02]*)\x02([^\x01]*)", found[1])) if found else {}
+        if found and not {"t", "f", "l"} <= keys.keys():
             fail(f"{data}:{number}: point without type, file or line")
-        points.append((keys["t"], keys["f"], int(keys["l"]), keys.get("o", ""),
-                       int(found.group(2))))
+        if found:
+            points.append((keys["t"], keys["f"], int(keys["l"]), keys.get("o", ""), int(found[2])))
     return points
 
 
-def check_summary(data, points):
-    """Stop unless the branch points read here agree with the summary of verilator_coverage."""
-    command = ["verilator_coverage", "--report", "summary", str(data)]
-    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    found = re.search(r"^\s*branch\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)", result.stdout, re.M)
-    if result.returncode != 0 or not found:
-        fail(f"{' '.join(command)} gave no branch summary\n{result.stdout}")
-    branches = [p for p in points if p[0] == "branch"]
-    mine = (sum(1 for p in branches if p[4] > 0), len(branches))
-    if mine != (int(found.group(1)), int(found.group(2))):
-        fail(f"branch points read {mine[0]}/{mine[1]}, verilator_coverage reports "
-             f"{found.group(1)}/{found.group(2)}")
+def read_lines(data, out):
+    """{file: {line: count}} from the DA records of the line and the branch points."""
+    lines = {}
+    for kind in ("line", "branch"):
+        info = out / f"{kind}.info"
+        coverage_tool("--write-info", str(info), "--filter-type", kind, str(data))
+        source = None
+        for number, text in enumerate(info.read_text().splitlines() if info.is_file() else ["no file"], 1):
+            tag, _, value = text.partition(":")
+            if tag == "SF":
+                source = lines.setdefault(value, {})
+            elif tag in ("DA", "BRDA") and source is None:
+                fail(f"{info}:{number}: record outside a source file")
+            elif tag == "DA":
+                line, count = map(int, value.split(",")[:2])
+                source[line] = max(source.get(line, 0), count)
+            elif tag not in ("TN", "BRDA", "BRF", "BRH", "LF", "LH") and text != "end_of_record":
+                fail(f"{info}:{number}: unexpected record '{text}'")
+    return lines
 
 
 def block_end(lines, start, kind):
-    """Return the index of the last line of the block that opens at lines[start]."""
+    """Index of the last line of the directive, statement or function that opens at lines[start]."""
     first = lines[start].strip()
     if kind == "block":
         opens, closes = r"^`(ifdef|ifndef)\b", r"^`endif\b"
@@ -97,13 +79,9 @@ def block_end(lines, start, kind):
     return None
 
 
-def load_exclusions(path, sources, build):
-    """Return the excluded (file, line) pairs, the unreachable ones, a row per rule and the
-    cover points excluded on this build with their reasons."""
-    excluded = set()
-    unreachable = set()
-    rows = []
-    covers = {}
+def read_exclusions(path, sources, build):
+    """Excluded and unreachable (file, line) pairs, a row per rule, and the excluded cover points."""
+    excluded, unreachable, rules, covers = set(), set(), [], {}
     for number, text in enumerate(path.read_text().splitlines(), 1):
         if not text.strip() or text.lstrip().startswith("#"):
             continue
@@ -112,73 +90,32 @@ def load_exclusions(path, sources, build):
             fail(f"{path}:{number}: expected 'files | kind | text | reason'")
         pattern, kind, match, reason = fields
         if kind == "cover":
-            builds = pattern.split(",")
-            if not set(builds) <= {"large", "small"}:
+            if not set(pattern.split(",")) <= {"large", "small"}:
                 fail(f"{path}:{number}: a cover rule names its builds, large or small")
-            if build in builds:
-                covers[match] = reason
+            covers.update({match: reason} if build in pattern.split(",") else {})
             continue
         if kind not in ("block", "unreachable"):
             fail(f"{path}:{number}: kind must be block, unreachable or cover")
         count = 0
-        for source in sources:
-            if not fnmatch.fnmatch(source, pattern):
-                continue
+        for source in (s for s in sources if fnmatch.fnmatch(s, pattern)):
             lines = pathlib.Path(source).read_text().splitlines()
-            for index, line in enumerate(lines):
-                if not line.strip().startswith(match):
-                    continue
+            for index in (i for i, line in enumerate(lines) if line.strip().startswith(match)):
                 end = block_end(lines, index, kind)
                 if end is None:
                     fail(f"{path}:{number}: no end of the block at {source}:{index + 1}")
                 span = {(source, n) for n in range(index + 1, end + 2)}
                 excluded |= span
-                if kind == "unreachable":
-                    unreachable |= span
+                unreachable |= span if kind == "unreachable" else set()
                 count += 1
-        if count == 0:
-            fail(f"{path}:{number}: '{match}' matches nothing in {pattern}")
-        if kind == "unreachable" and count != 1:
-            fail(f"{path}:{number}: '{match}' matches {count} lines in {pattern}, not one")
-        rows.append((pattern, kind, match, count))
-    return excluded, unreachable, rows, covers
+        if count == 0 or (kind == "unreachable" and count != 1):
+            fail(f"{path}:{number}: '{match}' matches {count} lines in {pattern}" +
+                 (", not one" if count else ""))
+        rules.append(f"  {pattern} {kind} '{match}' x{count}")
+    return excluded, unreachable, rules, covers
 
 
-def cover_labels(path):
-    """Return (label, guard) for each cover property of the test-plan module, where guard is
-    the phase count its generate block needs, or 0."""
-    labels = []
-    guard = 0
-    for text in pathlib.Path(path).read_text().splitlines():
-        found = re.match(r"\s*if \(NUM_PHASES >= (\d+)\) begin", text)
-        if found:
-            guard = int(found.group(1))
-        elif re.match(r"\s*end\b", text):
-            guard = 0
-        found = re.match(r"\s*(c_\w+)\s*:", text)
-        if found:
-            labels.append((found.group(1), guard))
-    if not labels:
-        fail(f"no cover property in {path}")
-    return labels
-
-
-def test_hits(folder):
-    """Return {cover point: [tests that hit it]} from the data file of each test."""
-    hits = {}
-    files = sorted(pathlib.Path(folder).glob("*.dat"))
-    if not files:
-        fail(f"no coverage data of single tests in {folder}")
-    for data in files:
-        for kind, source, _, name, count in read_points(data):
-            if kind == "user" and source == COVER_FILE and count > 0:
-                hits.setdefault(name, []).append(data.stem)
-    return hits
-
-
-def cover_report(points, excluded, hits, out):
-    """Print every cover point of the test plan with its count, and return the reason the
-    target fails, or an empty string."""
+def cover_points(points, excluded, tests, out):
+    """Print each cover point of the test plan and return the reason the target fails, or ''."""
     counts = {}
     for kind, source, line, name, count in points:
         if kind == "user" and source == COVER_FILE:
@@ -187,136 +124,103 @@ def cover_report(points, excluded, hits, out):
             counts[name] = (line, count)
     if not counts:
         fail(f"no cover point of {COVER_FILE} in the data, built without --coverage-user?")
-    built = set(counts)
-    for label, guard in cover_labels(COVER_FILE):
-        if label not in built and guard == 0:
-            fail(f"cover point {label} is not in the data")
-    unknown = sorted(set(excluded) - built)
-    if unknown:
-        fail(f"exclusion names cover point {unknown[0]}, which this build does not have")
-
-    missed = []
-    wrong = []
+    guard = 0
+    for text in pathlib.Path(COVER_FILE).read_text().splitlines():
+        found = re.match(r"\s*if \(NUM_PHASES >= (\d+)\) begin", text)
+        guard = int(found[1]) if found else (0 if re.match(r"\s*end\b", text) else guard)
+        label = re.match(r"\s*(c_\w+)\s*:", text)
+        if label and label[1] not in counts and guard == 0:
+            fail(f"cover point {label[1]} is not in the data")
+    if set(excluded) - set(counts):
+        unknown = sorted(set(excluded) - set(counts))[0]
+        fail(f"exclusion names cover point {unknown}, which this build does not have")
+    hits = {}
+    for data in sorted(pathlib.Path(tests).glob("*.dat")) or fail(f"no coverage data of single tests in {tests}"):
+        for kind, source, _, name, count in read_points(data):
+            if kind == "user" and source == COVER_FILE and count > 0:
+                hits.setdefault(name, []).append(data.stem)
+    missed = [name for name, (_, count) in counts.items() if count == 0 and name not in excluded]
+    wrong = [name for name, (_, count) in counts.items() if count > 0 and name in excluded]
     rows = []
     print(f"cover points: {len(counts)}")
     for name, (line, count) in sorted(counts.items(), key=lambda item: item[1][0]):
-        tests = hits.get(name, [])
-        if name in excluded:
-            verdict = "excluded"
-            if count > 0:
-                wrong.append(name)
-        else:
-            verdict = "hit" if count > 0 else "MISSED"
-            if count == 0:
-                missed.append(name)
-        print(f"  {name:26s} {count:9d}  {verdict:8s} {len(tests):3d} tests")
-        rows.append(f"{name} {count} {verdict} {' '.join(tests)}\n")
+        verdict = "excluded" if name in excluded else ("hit" if count else "MISSED")
+        print(f"  {name:26s} {count:9d}  {verdict:8s} {len(hits.get(name, [])):3d} tests")
+        rows.append(f"{name} {count} {verdict} {' '.join(hits.get(name, []))}\n")
     (out / "cover.txt").write_text("".join(rows))
-    print(f"cover points hit {len(counts) - len(missed) - len(excluded)}, "
-          f"missed {len(missed)}, excluded {len(excluded)}; the tests that hit each point "
-          f"are listed in {out / 'cover.txt'}")
-    reasons = []
-    if missed:
-        reasons.append(f"cover points never hit: {', '.join(missed)}")
-    if wrong:
-        reasons.append(f"cover points excluded but hit: {', '.join(wrong)}")
-    return "; ".join(reasons)
-
-
-def percent(hit, found):
-    return f"{100.0 * hit / found:5.1f}%" if found else "    -"
+    print(f"cover points hit {len(counts) - len(missed) - len(excluded)}, missed {len(missed)}, excluded "
+          f"{len(excluded)}; the tests that hit each point are listed in {out / 'cover.txt'}")
+    return "; ".join(([f"cover points never hit: {', '.join(missed)}"] if missed else []) +
+                     ([f"cover points excluded but hit: {', '.join(wrong)}"] if wrong else []))
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True, help="merged coverage data")
-    parser.add_argument("--out", required=True, help="folder for the lcov files and the list of misses")
+    parser.add_argument("--out", required=True, help="folder for the lcov files and the cover point list")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--min", type=float, required=True, help="lowest passing total, percent")
     parser.add_argument("--build", required=True, choices=("large", "small"))
     parser.add_argument("--tests", required=True, help="folder of the data file of each test")
     args = parser.parse_args()
 
-    data = pathlib.Path(args.data)
-    out = pathlib.Path(args.out)
+    data, out = pathlib.Path(args.data), pathlib.Path(args.out)
     if not data.is_file():
         fail(f"no coverage data {data}")
-    sources = [line.strip() for line in pathlib.Path(RTL_LIST).read_text().splitlines()
-               if re.fullmatch(r"rtl/\S+\.sv", line.strip())]
-    excluded, unreachable, exclusion_rows, cover_excluded = load_exclusions(
-        pathlib.Path(args.exclusions), sources, args.build)
-
-    # Lines are the DA records of line and branch points. Branches are counted as points,
-    # because lcov lists a branch again on every line of a nested branch inside it.
-    line_info = write_info(data, out / "line.info", "line")
-    branch_info = write_info(data, out / "branch.info", "branch")
-    if not any(source in line_info for source in sources):
+    sources = re.findall(r"^\s*(rtl/\S+\.sv)\s*$", pathlib.Path("rtl/tvr.f").read_text(), re.M)
+    excluded, unreachable, rules, cover_excluded = read_exclusions(pathlib.Path(args.exclusions), sources,
+                                                                   args.build)
+    lines = read_lines(data, out)
+    if not any(source in lines for source in sources):
         fail("no line coverage of the RTL in the data")
-    points = read_points(data)
-    check_summary(data, points)
 
-    rows = []
-    misses = []
+    # Branches are counted as points, because lcov lists a branch again on every line of a
+    # nested branch inside it.
+    points = read_points(data)
+    branches = [p for p in points if p[0] == "branch"]
+    summary = re.search(r"^\s*branch\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)", coverage_tool("--report", "summary",
+                                                                                           str(data)), re.M)
+    if not summary or (int(summary[1]), int(summary[2])) != (sum(p[4] > 0 for p in branches), len(branches)):
+        fail("the branch points read here disagree with verilator_coverage --report summary")
+
     totals = [0, 0, 0, 0]
     dropped = [0, 0]
+    print(f"{'unit':20s} {'lines':>16s} {'branches':>16s}")
     for source in sources:
-        lines = dict(line_info.get(source, {}))
-        for line, count in branch_info.get(source, {}).items():
-            lines[line] = max(lines.get(line, 0), count)
-        branches = [(p[2], p[3], p[4]) for p in points if p[0] == "branch" and p[1] == source]
-        is_module = re.search(r"^\s*module\s", pathlib.Path(source).read_text(), re.M)
-
-        reached = [n for n, c in lines.items() if c > 0 and (source, n) in unreachable]
+        mine = lines.get(source, {})
+        reached = [n for n, count in mine.items() if count > 0 and (source, n) in unreachable]
         if reached:
             fail(f"{source}:{reached[0]} is excluded as unreachable but was reached")
-        kept_lines = {n: c for n, c in lines.items() if (source, n) not in excluded}
-        kept_branches = [b for b in branches if (source, b[0]) not in excluded]
-        dropped[0] += len(lines) - len(kept_lines)
-        dropped[1] += len(branches) - len(kept_branches)
-        counts = [sum(1 for c in kept_lines.values() if c > 0), len(kept_lines),
-                  sum(1 for b in kept_branches if b[2] > 0), len(kept_branches)]
+        kept_lines = [count for n, count in mine.items() if (source, n) not in excluded]
+        kept_branches = [p[4] for p in branches if p[1] == source and (source, p[2]) not in excluded]
+        dropped[0] += len(mine) - len(kept_lines)
+        dropped[1] += sum(p[1] == source for p in branches) - len(kept_branches)
+        counts = [sum(c > 0 for c in kept_lines), len(kept_lines), sum(c > 0 for c in kept_branches),
+                  len(kept_branches)]
         totals = [t + c for t, c in zip(totals, counts)]
-        if is_module or lines:
-            rows.append((pathlib.Path(source).stem, counts))
+        if mine or re.search(r"^\s*module\s", pathlib.Path(source).read_text(), re.M):
+            print(figures(pathlib.Path(source).stem, counts))
+    print(figures("total", totals))
+    print(f"excluded {dropped[0]} lines and {dropped[1]} branches:\n" + "\n".join(rules))
+    cover_fails = cover_points(points, cover_excluded, args.tests, out)
 
-        text = pathlib.Path(source).read_text().splitlines()
-        misses += [f"{source}:{n}: line  {text[n - 1].strip()}"
-                   for n, c in sorted(kept_lines.items()) if c == 0]
-        misses += [f"{source}:{n}: {name:5s} {text[n - 1].strip()}"
-                   for n, name, c in sorted(kept_branches) if c == 0]
-
-    print(f"{'unit':20s} {'lines':>16s} {'branches':>16s}")
-    for name, (lh, lf, bh, bf) in rows:
-        print(f"{name:20s} {lh:5d}/{lf:<5d}{percent(lh, lf)} {bh:5d}/{bf:<5d}{percent(bh, bf)}")
-    lh, lf, bh, bf = totals
-    print(f"{'total':20s} {lh:5d}/{lf:<5d}{percent(lh, lf)} {bh:5d}/{bf:<5d}{percent(bh, bf)}")
-
-    print(f"excluded {dropped[0]} lines and {dropped[1]} branches:")
-    for pattern, kind, match, count in exclusion_rows:
-        print(f"  {pattern} {kind} '{match}' x{count}")
-
-    covers = sorted((p[1], p[2], p[3], p[4]) for p in points
-                    if p[0] == "user" and p[1] in sources)
-    print(f"cover properties in the RTL: {len(covers)}, hit {sum(1 for c in covers if c[3] > 0)}")
-    for source, line, comment, count in covers:
-        if count == 0:
-            print(f"  not hit: {source}:{line} {comment}")
-    cover_fails = cover_report(points, cover_excluded, test_hits(args.tests), out)
-
-    (out / "misses.txt").write_text("".join(f"{m}\n" for m in misses))
-    print(f"missed lines and branches are listed in {out / 'misses.txt'}")
-
-    if not lf or not bf:
+    if not totals[1] or not totals[3]:
         fail("no lines or no branches counted")
     if cover_fails:
         fail(cover_fails)
-    short = [name for name, hit, found in (("lines", lh, lf), ("branches", bh, bf))
+    short = [name for name, hit, found in (("lines", *totals[:2]), ("branches", *totals[2:]))
              if 100.0 * hit / found < args.min]
     if short:
         fail(f"{' and '.join(short)} below {args.min:g}%")
-    print(f"COVERAGE PASSED: lines and branches at or above {args.min:g}%, "
-          "every cover point hit or excluded")
+    print(f"COVERAGE PASSED: lines and branches at or above {args.min:g}%, every cover point hit or excluded")
     return 0
+
+
+def figures(name, counts):
+    lh, lf, bh, bf = counts
+    return f"{name:20s} " + " ".join(f"{hit:5d}/{found:<5d}" + (f"{100.0 * hit / found:5.1f}%" if found else
+                                                                 "    -")
+                                     for hit, found in ((lh, lf), (bh, bf)))
 
 
 if __name__ == "__main__":

@@ -1036,10 +1036,11 @@ rebuilds the top-level testbench with Verilator's ``--coverage-line`` and
 ``pass`` for the build, and merges the data with ``verilator_coverage``. The
 target fails when a test fails, when a step cannot run, when the line total or
 the branch total is below 90%, or when a cover point of the test plan that is
-not excluded is never hit. It prints both figures for each unit and in total,
-and every cover point with its count. In that folder it writes every missed
-line and branch to ``misses.txt``, and every cover point with the tests that
-hit it to ``cover.txt``.
+not excluded is never hit. ``dv/coverage/report.py`` prints both figures for
+each unit and in total, and every cover point with its count, and it writes
+every cover point with the tests that hit it to ``cover.txt`` in that folder.
+The sources annotated by ``verilator_coverage --annotate`` in ``annotate/``
+mark every line and branch that no test reached, excluded ones included.
 
 Lines and branches are counted in ``rtl/*.sv`` only, and the testbench is
 compiled without line counters (``dv/coverage/coverage.vlt``). We count as
@@ -1062,8 +1063,7 @@ follows:
   ``dv/coverage/tvr_cover.sv``, counted through ``--coverage-user``. The module
   is bound into ``tvr_top`` in both builds and is described in
   :doc:`verification`. A point counts every cycle in which its event holds. A
-  ``cover property`` in the RTL would be counted and listed as well, but does
-  not fail the target.
+  ``cover property`` in the RTL is not counted.
 
 The exclusions and their reasons are listed in ``dv/coverage/exclusions.txt``:
 
@@ -1083,8 +1083,11 @@ that build. A point that no passing test reaches needs a test, and the target
 also stops when an excluded point is hit.
 
 A rule names the text it matches rather than a line number, so it follows the
-source as it changes. The target stops when a rule matches nothing, or when a
-test reaches a line excluded as unreachable. Code that a build does not
+source as it changes. The target stops when a rule matches nothing, when an
+unreachable rule matches more than one line, or when a test reaches a line
+excluded as unreachable. It also stops when a line of the data or of the lcov
+files cannot be read, when ``verilator_coverage`` fails, or when a cover point
+of ``tvr_cover.sv`` is missing from the data. Code that a build does not
 elaborate carries no points and needs no rule.
 
 The unit tests are not included. The DPWM testbench holds the unit under

@@ -938,8 +938,11 @@ measurement inputs are ignored. After reset the rail is off until software sets
 Formal verification
 -------------------
 
-``make formal`` runs the SymbiYosys proofs on the small build. A run passes
-only when its log ends in ``DONE (PASS``. The harnesses are in ``dv/formal``.
+``make formal`` runs the SymbiYosys proofs on the small build, and ``make
+formal-deep`` runs the one-pulse proof over three periods, which is too slow
+for ``make check``. A run passes only when its log ends in ``DONE (PASS``, and
+a run that is undecided or reaches its time-out fails. The harnesses are in
+``dv/formal``.
 
 .. list-table::
    :header-rows: 1
@@ -963,7 +966,11 @@ only when its log ends in ``DONE (PASS``. The harnesses are in ``dv/formal``.
    * - ``tvr_one_pulse`` (``trail``, ``dual``)
      - time base, generation terms, edge unit and its two pulse engines
      - abc bmc3
-     - bounded, 180 cycles
+     - bounded, 180 cycles (two periods)
+   * - ``tvr_one_pulse`` (``trail3``, ``dual3``), in ``make formal-deep``
+     - time base, generation terms, edge unit and its two pulse engines
+     - abc bmc3
+     - bounded, 232 cycles (three periods)
 
 One pulse per period
 ~~~~~~~~~~~~~~~~~~~~
@@ -1000,11 +1007,87 @@ later reset only repeats the states from the start.
 
 The ``trail`` task proves trailing-edge mode and ``dual`` proves dual-edge mode,
 each to a depth of 180 cycles. The first period starts at cycle 64
-(``FIRST_START``), so the depth holds two whole periods with their checks, each
-with any count, and the pulses of the second period start while those of the
-first are still in flight. The ``cover`` task shows that an added phase and a
-dropped phase each reach the check at the end of their first period inside that
-depth, and that both pulse engines of a phase are busy at once.
+(``FIRST_START``) and a period is 53.125 cycles, so the checks at the ends of
+the first three periods fall in cycles 118, 171 and 224. A depth of 180 cycles
+holds two whole periods with their checks and one count change, and the pulses
+of the second period start while those of the first are still in flight.
+
+The ``trail3`` and ``dual3`` tasks prove the same modes to 232 cycles, which
+holds three whole periods with their checks and two commits that each change
+the count. Only there can a phase be dropped at one commit and added back at
+the next while its dropped pulse still holds its engine, so the release of that
+engine and the first pulse after the add-back are checked only at this depth.
+
+The ``cover`` task shows that an added phase and a dropped phase each reach the
+check at the end of their first period within 180 cycles, and that both pulse
+engines of a phase are busy at once. The ``cover3`` task shows in addition, within
+232 cycles:
+
+- an add-back under the phase's own dropped pulse (``c_readd_held``). In the
+  trace that sby found, phase 1 runs in the first period with a count of 3. The
+  commit in cycle 70 drops it (count 1), and the commit in cycle 123 adds it
+  back (count 3) while engine 1 still holds the dropped pulse. The new pulse is
+  armed on engine 0 in cycle 130, and engine 1 is released in cycle 133;
+- the check at the end of the first period after such an add-back, with the
+  held engine released before it (``c_readd_checked``, cycle 224);
+- two count changes in a row, each at a commit, with the check at the end of
+  the second period they set (``c_two_changes``, cycle 224).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Edge mode
+     - Depth (cycles)
+     - Wall clock
+     - Process time
+     - Target
+   * - ``trail``
+     - trailing
+     - 180
+     - 265 s
+     - 84 s
+     - ``make formal``
+   * - ``dual``
+     - dual
+     - 180
+     - 745 s
+     - 102 s
+     - ``make formal``
+   * - ``cover``
+     - either
+     - 180
+     - 215 s
+     - 92 s
+     - ``make formal``
+   * - ``trail3``
+     - trailing
+     - 232
+     - 1,052 s
+     - 383 s
+     - ``make formal-deep``
+   * - ``dual3``
+     - dual
+     - 232
+     - 2,928 s
+     - 1,005 s
+     - ``make formal-deep``
+   * - ``cover3``
+     - either
+     - 232
+     - 1,309 s
+     - 559 s
+     - ``make formal-deep``
+
+Each task was run with ``sby`` as ``make formal`` runs it, two tasks at once,
+on a shared 8-core machine whose load average was between 14 and 37. The wall
+clock and process time are those of the sby summary. A ``cover`` task stops
+when every cover statement is reached, in cycle 171 for ``cover`` and 224 for
+``cover3``. On that machine ``dual3`` took 49 minutes, past the 30-minute limit
+that ``make formal`` sets for each task, and in ``make check`` the proofs run
+at low priority beside the builds and the mutation check. The three-period
+tasks therefore run in ``make formal-deep``, with a limit of two hours per
+task, and not in ``make check``.
 
 What the small period leaves out:
 
@@ -1012,7 +1095,7 @@ What the small period leaves out:
   the commit point falls 5 cycles after the period tick and the arming 4 cycles
   after the commit point, so most armings wait for a pulse engine, which at the
   full period happens only with many phases.
-- A third period, and with it two count changes in a row.
+- A fourth period in ``make formal-deep``, and a third in ``make formal``.
 - Periods other than 1700, and commits that change ``PERIOD``. With one period
   every generation takes the live on-time, so the on-time that a pulse engine
   holds for its own period is not exercised.

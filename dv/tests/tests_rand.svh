@@ -1338,8 +1338,10 @@ task automatic rnd_test_faults();
     load_ramp(2.0 * NUM_PHASES, 1000);
     if (rnd_reg(ADDR_CTRL) != ctrl) rnd_wr(ADDR_CTRL, ctrl);
     // Every built phase is active for the fault, because the compensator is tuned for that
-    // sample rate. On half the phases the recovery after the restart missed the settling band.
-    if (rnd_reg(ADDR_PHASE_CNT) != NUM_PHASES) rnd_table_wr(ADDR_PHASE_CNT, NUM_PHASES);
+    // sample rate. On half the phases the recovery after the restart missed the settling band,
+    // and +FAULT_ANY_COUNT keeps that case in the suite.
+    if (!$test$plusargs("FAULT_ANY_COUNT") && rnd_reg(ADDR_PHASE_CNT) != NUM_PHASES)
+      rnd_table_wr(ADDR_PHASE_CNT, NUM_PHASES);
     wait_us(10.0);
     kind = rnd_range(0, 5);
     if (kind == 5) begin

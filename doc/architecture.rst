@@ -655,6 +655,54 @@ toward the new ``T`` and does not set ``RAMP_DONE``.
 In the other states nothing ramps, ``R`` holds, and ``RAMP_DONE`` is not
 raised.
 
+The end of a soft start is a load release for the loop. While the ramp runs,
+the phases carry the load and the charging current of the output capacitor,
+``C * dV/dt``, which is 12.5 A per phase at ``SS_SLEW`` 100 (50 mV/us) with the
+250 uF per phase of the testbench plant. This current runs down within a few
+microseconds after the ramp lands. With the compensator cases of the testbench
+(``main_comp_n4.txt``, ``main_comp_n12.txt``) the output lags the ramp, rises
+above the reference about 2.5 us after ``RAMP_DONE`` and then sags below it
+about 10 us after, before it settles. This is the response of those
+coefficients to the release. In these starts the compensator begins from zero
+histories (the start-up duty for 0 V), keeps its state through the run entry,
+``LOADLINE`` is 0 and the last ramp step is an ordinary one, so neither the
+start-up state nor the load line takes part. The charging current, and with it
+the transient, scales with ``SS_SLEW``.
+
+``main_ss_settle`` measures the output against the reference from
+``RAMP_DONE`` on, after a start from 0 V at ``SS_SLEW`` 100 (``make test-run
+ONLY=main_ss_settle``). The figures are instantaneous and include the
+switching ripple.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Load per phase
+     - Lowest, at ``RAMP_DONE``
+     - Highest
+   * - small
+     - 3 A
+     - -30.1 mV
+     - +13.8 mV at 2.5 us
+   * - small
+     - 1.5 A
+     - -32.8 mV
+     - +13.0 mV at 2.5 us
+   * - large
+     - 3 A
+     - -40.7 mV
+     - +3.2 mV at 2.8 us
+   * - large
+     - 1.5 A
+     - -43.7 mV
+     - +3.0 mV at 32 us
+
+At 3 A per phase the sag after the first rise reaches 26.8 mV (small
+build) and 33.9 mV (large build) below the reference about 12 us after
+``RAMP_DONE``. From 40 us after ``RAMP_DONE`` on the test requires the output
+within 10 mV of the reference.
+
 The reference code output is
 
 .. code-block:: text
@@ -891,6 +939,19 @@ tracking error in the first samples after the ramp lands, and arms it as soon
 as the output has arrived. The arming time covers an output that never
 arrives, such as a rail held low by an overload after the soft start, which
 would otherwise be left to OCP alone.
+
+The reset ``UVP_ARM`` of 42 (about 101 us) lies far beyond the settling of a
+normal start. ``main_ss_matrix`` starts the rail at ``PERIOD`` 6800 and 54400,
+on one phase and on every phase, from 0 V and from a 0.6 V prebias, at the
+reset ``SS_SLEW`` and protection settings (``make test-run
+ONLY=main_ss_matrix``). None faulted. Every start but one armed UVP on an
+in-window sample at most 1698 cycles (4 us) after the run entry. The
+exception, one phase at ``PERIOD`` 54400 from 0 V on the large build, runs the
+twelve-phase compensator at 1/48 of its sample rate, so its output still lagged
+the reference by more than 60 mV when UVP armed by time. Its highest error
+after that was 67 mV, below the ``UVP_THR`` of 100 mV. The lag at the end of the ramp
+grows with ``SS_SLEW`` and falls with the loop gain, so a much shorter arming
+time would trip such starts.
 
 Cycle-by-cycle OCP passes the comparator flag through two synchronizer flops to
 the output register, so the high side is off after at most 3 edges counted from

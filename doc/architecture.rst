@@ -698,7 +698,7 @@ switching ripple.
      - -43.7 mV
      - +3.0 mV at 32 us
 
-At 3 A per phase the sag after the first rise reaches 26.8 mV (small
+At 3 A per phase the sag after the first rise reaches 27.0 mV (small
 build) and 33.9 mV (large build) below the reference about 12 us after
 ``RAMP_DONE``. From 40 us after ``RAMP_DONE`` on the test requires the output
 within 10 mV of the reference.

@@ -326,6 +326,10 @@ draws take a new seed and only add rows, and lines already in the table are not
 drawn again. A row leaves the table only when its fault does not build or its
 line is gone.
 
+Run with the first seed on the RTL of the first draw (``f4d3f88``),
+``draw.py --dry-run`` prints rows M01 to M30 of the table with the same lines,
+operators and new texts.
+
 The run
 ~~~~~~~
 
@@ -335,9 +339,9 @@ a unit's tests are brought up. In ``make check`` the mutation check starts once
 the small build's testbenches are built, so it shares the machine with at most
 one other testbench build.
 
-The rows share one build. The target copies ``rtl/`` and ``dv/`` once and
-rewrites the line of every row so that a selection made at run time picks the
-row's new text or its old text. The selection is the row number held in a
+The rows share one build. ``dv/mutants/run.py`` copies ``rtl/`` and ``dv/``
+once and rewrites the line of every row so that a selection made at run time
+picks the row's new text or its old text. The selection is the row number held in a
 package of the copy (``tvr_mutant_pkg``), which reads it from the plusarg
 ``+MUTANT=M<n>`` at time zero and holds 0 when the plusarg is absent. The
 package is listed ahead of the RTL in every file list of the copy, so the top,
@@ -358,26 +362,27 @@ text and keeps the line on one line:
 - a single literal inside a longer expression becomes
   ``((sel) ? (new) : (old))`` when both literals have the same width and sign.
 
-For every row the runner checks that replacing the selection by its new branch
-gives back exactly the new line, and its old branch the old line, after
-whitespace is normalized, and that no other line of the copy changed. The copy
-is then linted with Verilator. A row with no form that fits, a failed check,
-or a lint or build error on its line gets a copy of its own with the fault
-applied as text and its own testbench build, as every row did before. The
-report names these rows in its ``run`` column. ``MUTANT_COPY`` sends chosen
-rows (or ``all``) that way too, which shows that both ways agree.
+Each form is used only when putting the new text in place of the selection
+gives back the new line, and the old text the old line, after whitespace is
+normalized. The target fails if any other line of the copy changed. The copy is
+then linted with Verilator. A row with no form that fits, or with a lint or
+build error on its line, goes back to its old text in the schemata copy and
+gets a copy of its own with the fault applied as text and its own testbench
+build. These copies are built one at a time. The report names such rows in its
+``run`` column. ``MUTANT_COPY`` sends chosen rows (or ``all``) that way too,
+which shows that both ways agree. The target fails when the schemata copy does
+not lint on a line that carries no row, or when a schemata testbench does not
+build once the rows on its error lines have left.
 
-The testbenches of the schemata copy are built once, and every named test runs
-there with no row selected. This is the baseline: a test that fails in it
-leaves its rows not run, and the target fails. Each row then runs its tests in
-order with ``+MUTANT=<id>`` added, and the first failing test kills it. The
-compensator test script builds its own testbench and writes its reference
-vectors, so the baseline runs the script whole and a row runs only the
-script's simulation line, judged by the script's rule. A test of a row may take
-5 times its baseline time, and at least 2 minutes, of wall clock. A row starts
-as soon as its testbench is built, so its tests can run beside their baseline.
-Such a test is held to that limit once its baseline has finished, and the row
-is not run if the baseline fails.
+The testbenches of the schemata copy are built one after another, and every
+named test then runs there with no row selected. This is the baseline: a test
+that fails in it leaves its rows not run, and the target fails. Once every
+baseline has finished, each row runs its tests in order with ``+MUTANT=<id>``
+added, and the first failing test kills it. The compensator test script builds
+its own testbench and writes its reference vectors, so the baseline runs the
+script whole and a row runs only the script's simulation line, judged by the
+script's rule. A test of a row may take 5 times its baseline time, and at least
+2 minutes, of wall clock.
 
 .. list-table::
    :header-rows: 1
@@ -412,18 +417,17 @@ waiver. Any other eqy result leaves the row ``survived``, with the end of the
 eqy log in the detail.
 
 The target fails on any unwaived survivor, any ``timeout`` or ``not-run`` row,
-or more than two waivers. A survivor needs a new test, or a proof of
+more than two waivers, or a waiver without its reason. A survivor needs a new test, or a proof of
 equivalence by eqy or mcy. At most two survivors may be waived, each with its
 reason. ``gone`` and ``build-error`` rows are listed so that they can be taken
 out of the table.
 
 Simulations run in parallel, up to ``MUTANT_JOBS`` at once, one per core by
-default. Rows on their own copy build at most as many at once as the free
-memory holds at about 6 GiB each, because a full build of the top testbench
-compiles its three largest files at once. Their testbench C++ goes through
-ccache with the precompiled header left out, because gcc writes a different
-header on every compile and that would miss the cache for every file that
-reads it.
+default. Testbench C++ goes through ccache with the precompiled header left
+out, because gcc writes a different header on every compile and that would miss
+the cache for every file that reads it. An error in the runner while it handles
+a row leaves that row not run, and a missing tool or file stops the target with
+a failure.
 
 Results
 ~~~~~~~
@@ -492,6 +496,12 @@ took 569 seconds. Most of it was the build of the schemata testbenches, which
 ran beside the large build's own. The rows took 347 seconds in sum, 98 of
 them in their tests. On an earlier RTL, M04 was killed by the same assertion on
 a copy of its own (``MUTANT_COPY``) as in the schemata build.
+
+The two-file scripts gave the same result for every row, with the same failing
+test, in ``make mutants BUILD=small MUTANT_JOBS=3`` on the RTL before the
+DPWM's low-side runt change: 28 killed, M09 and M25 equivalent, none waived and
+no survivor. On a shared machine that run took 54 minutes, 44 of them for the
+build of the schemata top testbench beside other builds.
 
 The new tests check rules that no test checked before:
 

@@ -229,8 +229,9 @@ class Runner:
         command = self.sim_line(folder, name) if script else self.tests[name][1].format(
             build=self.args.build, bdir=folder / "build")
         command += f" +MUTANT={row_id}" if row_id else ""
-        start, late = time.time(), False
+        late = False
         with self.sims:
+            start = time.time()
             process = subprocess.Popen(command, shell=True, cwd=folder, env=self.env, stdout=subprocess.PIPE,
                                        stderr=subprocess.STDOUT, text=True, errors="replace",
                                        start_new_session=True)

@@ -1276,10 +1276,10 @@ engines of a phase are busy at once. The ``cover3`` task shows in addition, with
 232 cycles:
 
 - an add-back under the phase's own dropped pulse (``c_readd_held``). In the
-  trace that sby found, phase 1 runs in the first period with a count of 3. The
-  commit in cycle 70 drops it (count 1), and the commit in cycle 123 adds it
+  trace that sby found, phase 2 runs in the first period with a count of 4. The
+  commit in cycle 70 drops it (count 2), and the commit in cycle 123 adds it
   back (count 3) while engine 1 still holds the dropped pulse. The new pulse is
-  armed on engine 0 in cycle 130, and engine 1 is released in cycle 133;
+  armed on engine 0 in cycle 130, and engine 1 is released in cycle 142;
 - the check at the end of the first period after such an add-back, with the
   held engine released before it (``c_readd_checked``, cycle 224);
 - two count changes in a row, each at a commit, with the check at the end of
@@ -1297,49 +1297,51 @@ engines of a phase are busy at once. The ``cover3`` task shows in addition, with
    * - ``trail``
      - trailing
      - 180
-     - 265 s
-     - 84 s
+     - 74 s
+     - 56 s
      - ``make formal``
    * - ``dual``
      - dual
      - 180
-     - 745 s
-     - 102 s
+     - 78 s
+     - 47 s
      - ``make formal``
    * - ``cover``
      - either
      - 180
-     - 215 s
-     - 92 s
+     - 106 s
+     - 89 s
      - ``make formal``
    * - ``trail3``
      - trailing
      - 232
-     - 1,052 s
-     - 383 s
+     - 832 s
+     - 457 s
      - ``make formal-deep``
    * - ``dual3``
      - dual
      - 232
-     - 2,928 s
-     - 1,005 s
+     - 1,394 s
+     - 790 s
      - ``make formal-deep``
    * - ``cover3``
      - either
      - 232
-     - 1,309 s
-     - 559 s
+     - 797 s
+     - 535 s
      - ``make formal-deep``
 
 Each task was run with ``sby`` as ``make formal`` runs it, two tasks at once,
-on a shared 8-core machine whose load average was between 14 and 37. The wall
-clock and process time are those of the sby summary. A ``cover`` task stops
-when every cover statement is reached, in cycle 171 for ``cover`` and 224 for
-``cover3``. On that machine ``dual3`` took 49 minutes, past the 30-minute limit
-that ``make formal`` sets for each task, and in ``make check`` the proofs run
-at low priority beside the builds and the mutation check. The three-period
-tasks therefore run in ``make formal-deep``, with a limit of two hours per
-task, and not in ``make check``.
+on a shared 8-core machine with a load average of about 15. The wall clock and
+process time are those of the sby summary. A ``cover`` task stops when every
+cover statement is reached, in cycle 171 for ``cover`` and 224 for ``cover3``.
+Every task passed as well on the RTL before the DPWM change that leaves out
+runt pairs, where ``dual3`` took 49 minutes of wall clock (1,005 s of process
+time) at a load average of about 37. That is past the 30-minute limit that
+``make formal`` sets for each task, and in ``make check`` the proofs run at low
+priority beside the builds and the mutation check. The three-period tasks
+therefore run in ``make formal-deep``, with a limit of two hours per task, and
+not in ``make check``.
 
 What the small period leaves out:
 

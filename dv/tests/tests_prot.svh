@@ -1230,8 +1230,9 @@ endtask
 
 // Full-load release, 30 to 5 A per phase in 2 us (850 cycles), from a settled full load. The
 // step-up runs with the responder on, because without it the dip reaches UVP. Without braking
-// OVP is masked for the release, so the overshoot is measured past its level; with braking
-// every protection is as at reset and the error must stay above the OVP level.
+// OVP and UVP are masked for the release, so the overshoot is measured past the OVP level and
+// the undershoot of the recovery from it does not stop the run; with braking every protection
+// is as at reset and the error must stay above the OVP level.
 task automatic prot_full_release(input bit tr_on, input bit brake, input int blank_width,
                                  output real rise_mv, output real recovery_us);
   real v_before;
@@ -1249,7 +1250,8 @@ task automatic prot_full_release(input bit tr_on, input bit brake, input int bla
   wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (1 << CTRL_TR_EN));
   load_ramp(30.0 * NUM_PHASES, 850);
   prot_settle(60.0);
-  wr("PROT_EN", brake ? PROT_EN_RESET : PROT_EN_RESET & ~(32'h1 << PROT_OVP));
+  wr("PROT_EN",
+     brake ? PROT_EN_RESET : PROT_EN_RESET & ~((32'h1 << PROT_OVP) | (32'h1 << PROT_UVP)));
   wr("TR_CTRL", brake);
   wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (tr_on << CTRL_TR_EN));
   if (fault !== 1'b0) begin
@@ -1327,7 +1329,8 @@ task automatic prot_full_release(input bit tr_on, input bit brake, input int bla
                fault
                ));
   end else if (fault !== 1'b0) begin
-    tb_error($sformatf("full-load release (TR %0d, braking off): fault with OVP masked", tr_on));
+    tb_error($sformatf(
+             "full-load release (TR %0d, braking off): fault with OVP and UVP masked", tr_on));
   end
   if (fault !== 1'b0) begin
     wr("FAULT_CLR", 3);

@@ -1423,7 +1423,8 @@ task automatic test_prot_load_step();
           rise_on
           ));
 
-  // full-load release in 2 us
+  // full-load release in 2 us, after a full-load step that needs the reset overlap width
+  wr("TR_OVL_WIDTH", TR_OVL_WIDTH_RESET);
   prot_full_release(0, 0, blank_width, full_rise[0], full_back[0]);
   prot_full_release(1, 0, blank_width, full_rise[1], full_back[1]);
   prot_full_release(1, 1, blank_width, full_rise[2], full_back[2]);

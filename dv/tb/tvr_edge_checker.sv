@@ -241,7 +241,10 @@ module tvr_edge_checker
       if ((error < 0 ? -error : error) > chk_off_worst[k])
         chk_off_worst[k] = error < 0 ? -error : error;
       de_mode[k] = e.diode_emu;
-      if (e.dithered && (error < 0 ? -error : error) > 1.0 / tvr_tb_pkg::dl_tpc[k] + 1.0e-9)
+      // the scale's own rounding comes on top of the one tap of dither
+      if (e.dithered && (error < 0 ? -error : error) > 1.0 / tvr_tb_pkg::dl_tpc[k] + scale_eps(
+              k
+          ) + 1.0e-9)
         fail($sformatf(
              "phase %0d dithered HS off at %.4f is %.3f taps from %.4f",
              k,

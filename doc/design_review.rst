@@ -140,3 +140,79 @@ specification.
      - Pre-bias ends at the ramp's first step in either direction, or at once
        with no step.
      - ``prot_prebias_high``
+
+Review of the integrated block
+------------------------------
+
+A code review of the integrated block and its random tests found these cases.
+Each fix is in the specification, the RTL and the reference model together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - The last pulse of a phase dropped in dual-edge mode with ``DT_FALL``
+       above half of ``TOFF_MIN`` turns its low side on after its own
+       turn-off at ``S + 16*P``, a low-side pulse under one clock.
+     - high
+     - The shortest on and off interval of each switch is specified for every
+       mode and event (Shortest switch intervals in :doc:`architecture`). The
+       output stage keeps two changes of one enable at least two edges apart,
+       leaves a scheduled one-edge pulse out and holds any other change one
+       edge, with immediate turn-offs (fault, OCP, blank) as the only
+       exception. The legal register combinations are in :doc:`interface`.
+     - interval and two-edge checks of the edge checker in every top-level
+       test, ``a_hs_two_edge``, ``a_ls_two_edge`` and the interval assertions
+       of ``tvr_dpwm_phase``, ``sys_random_mix_2``, ``gate_dual_drop_de``,
+       ``gate_dual_drop_sync``, ``gate_release``, ``gate_limits_te`` and
+       ``gate_limits_dual`` (known, see the README)
+   * - 18
+     - Further seeds of the random tests: a high-side pulse at ``TON_MIN``
+       below two clocks and a dual-edge low-side pulse under one clock leave
+       on neighbouring edges with one tap code, and a restart after OVP into
+       an output above the target latches OVP again.
+     - high
+     - The first two are settled by the two-edge rule of finding 17. The
+       restart has no rule yet (see the README).
+     - ``sys_random_mix_s4``, ``_s8``, ``_s10``, ``sys_random_faults_s11``,
+       ``_s22``, ``_any_s6``, ``_any_s13``; ``make test SEEDS=3-22``
+   * - 19
+     - An overload that holds the output below the power-good window after
+       soft start never arms UVP.
+     - high
+     - UVP arms at the first in-window sample or ``1024*UVP_ARM`` cycles
+       after the rail enters run, whichever comes first.
+     - ``uvp_arm_overload``, ``uvp_arm_timer``, ``uvp_arm_zero``,
+       ``uvp_arm_write``, ``uvp_arm_window``, ``uvp_arm_start_250k``,
+       ``uvp_arm_start_2m``, ``main_ss_matrix``
+   * - 20
+     - The output sags 23 to 32 mV below the reference about 10 us after soft
+       start at 3 A per phase.
+     - medium
+     - No RTL fault. The end of the soft-start charging current acts as a load
+       release, and the shipped test compensators ring at about 50 kHz with a
+       damping of 0.4 (Start-up state in :doc:`architecture`).
+     - ``sag_softstart`` (known), ``main_ss_settle``
+   * - 21
+     - A full-load release in 2 us reaches OVP, because the blanked phases
+       keep their low sides on and each current falls at Vout/L.
+     - high
+     - Body braking: with ``TR_CTRL.BRAKE`` (on after reset) a blank
+       tri-states the blanked phases, so a positive current falls through the
+       body diode at (Vout + Vdiode)/L and stops at zero.
+     - ``prot_load_step``, ``prot_tr_chatter``, ``resp_brake``
+   * - 22
+     - The reset step-up level lies 17 mV above the error after soft start on
+       twelve phases, and a DVFS ramp at the fastest slew triggers the
+       responder.
+     - medium
+     - New reset levels, rates and widths, a slope check over the last sample
+       spacing, and no detection while the setpoint ramps.
+     - ``resp_no_false_start``, ``resp_no_false_dvfs``,
+       ``resp_no_false_phase``, ``resp_detect``, ``prot_tr_chatter``

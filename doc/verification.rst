@@ -202,6 +202,61 @@ latency bound and ``SAMPLE_DROP_CNT``.
 ``c_strobe_skip`` is excluded on both builds. The skip rule is a guard that no
 specified period and count reaches (see Error sampling in :doc:`architecture`).
 
+Gate, start-up and responder tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests cover the findings of the review of the integrated block (see
+:doc:`design_review`). The edge checker also measures every on and off
+interval of both switches of every phase in every top-level test, against the
+floor of one clock less one tap, the two-edge rule and the scheduled bounds of
+Shortest switch intervals in :doc:`architecture`, and checks each dead time
+from the real turn-off of the other switch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Scenario
+   * - ``gate_dual_drop_de``, ``gate_dual_drop_sync``
+     - dual edge at full duty with ``DT_FALL`` from below to above half of
+       ``TOFF_MIN``, drops and add-backs, every edge against the reference
+       model
+   * - ``gate_limits_te``, ``gate_limits_dual``
+     - nine dead-time and minimum-time combinations at the limits of the
+       legal ranges, synchronous, diode emulation and dither, three duties,
+       drops and add-backs, with the interval checks only
+   * - ``gate_release``
+     - OCP flag pulses, blanks with and without braking, overlaps and fault
+       clears at random points inside a pulse
+   * - ``uvp_arm_overload``
+     - soft start into an overload held by cycle-by-cycle OCP below the
+       window, UVP within the arming time plus the debounce, with its log
+   * - ``uvp_arm_start_250k``, ``uvp_arm_start_2m``
+     - starts on one phase and on every phase, from 0 V and from a prebias,
+       with no fault for twice the arming time
+   * - ``uvp_arm_timer``, ``uvp_arm_zero``, ``uvp_arm_write``,
+       ``uvp_arm_window``
+     - the arming capture for ``UVP_ARM`` 4, 0 and a write while the time
+       runs, a hiccup restart with its own arming time, and arming on an
+       in-window sample
+   * - ``sag_softstart``, ``main_ss_settle``, ``main_ss_matrix``
+     - output against the reference from ``RAMP_DONE`` at 3 A per phase and
+       at half load, and starts over period, count and prebias
+   * - ``resp_no_false_start``, ``resp_no_false_dvfs``,
+       ``resp_no_false_phase``
+     - no responder action through soft start, prebias starts, DVFS ramps at
+       the fastest slew, a bank switch and every pair of phase counts
+   * - ``resp_detect``
+     - a 60 A step and its release acted on within two error samples, dip
+       and overshoot with the responder off and on
+   * - ``resp_brake``, ``prot_load_step``
+     - full-load release in 2 us with braking off and on, gates during the
+       blank, runts and the compensator handback
+   * - ``sys_random_mix``, ``sys_random_faults``, ``main_rst_random``
+     - random traffic; ``make test-run ONLY=... SEEDS=3-22`` runs them on
+       further seeds, and each failing seed is kept as a named row
+
 Mutation testing
 ----------------
 

@@ -64,7 +64,9 @@ make check                  # what CI runs: see below
 make lint BUILD=small       # Verilator -Wall, slang, Verible format check
 make elab                   # Yosys: no latch, loop, undriven or multiply driven net
 make test ONLY=comp_unit    # self-checking tests, ending in "N passed, M failed"
+make test-run ONLY=sys_random_mix SEEDS=3-22   # listed tests again on further seeds
 make formal                 # SymbiYosys proofs on the small build, four at a time
+make formal-deep            # the one-pulse proof over three periods, outside CI
 make coverage BUILD=small   # every test on a testbench with counters, then line, branch and
                             # test-plan cover points over the passing tests
 make mutants                # every row of dv/mutants/mutants.tsv, on a copy of the sources

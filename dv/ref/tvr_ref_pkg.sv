@@ -754,15 +754,23 @@ package tvr_ref_pkg;
     // as often as the real history would.
     function void tr_step(longint c, int value);
       int older = 0;
+      int last = 0;
       longint span = 1;
+      longint span_last = 1;
       bit hit;
       if (tr_values.size() >= 2) begin
         older = tr_values[$-1];
         span  = c - tr_edges[$-1];
       end
+      if (tr_values.size() >= 1) begin
+        last = tr_values[$];
+        span_last = c - tr_edges[$];
+      end
       hit = value >= tr_up_lvl || value <= -tr_dn_lvl ||
             longint'(value - (older > 0 ? older : 0)) >= tr_limit(tr_up_slope, span) ||
-          longint'((older < 0 ? older : 0) - value) >= tr_limit(tr_dn_slope, span);
+          longint'((older < 0 ? older : 0) - value) >= tr_limit(tr_dn_slope, span) ||
+          longint'(value - (last > 0 ? last : 0)) >= tr_limit(tr_up_slope, span_last) + 1 ||
+          longint'((last < 0 ? last : 0) - value) >= tr_limit(tr_dn_slope, span_last) + 1;
       if (hit && (tr_en || tr_en_off >= c - 4)) tr_marks.push_back(c);
       if (hit) tr_hits.push_back(c);
       while (tr_hits.size() > 0 && tr_hits[0] < c - 8) void'(tr_hits.pop_front());

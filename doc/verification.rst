@@ -658,9 +658,12 @@ file (``syn/tvr.sdc``), with the port budgets described below. The units are:
 - ``tvr_regs``, ``tvr_setpoint``, ``tvr_adc_fe``, ``tvr_comp``,
   ``tvr_transient``, ``tvr_protect``, ``tvr_balance``, ``tvr_phase_mgr``,
   ``tvr_telemetry``, ``tvr_dl_cal`` and ``tvr_sync`` (built ``N_PH`` wide);
-- the DPWM as its time base ``tvr_dpwm_timebase`` and one of each per-phase
-  module, ``tvr_dpwm_edge`` (with its two pulse engines) and
-  ``tvr_dpwm_phase``. ``make pnr ONLY=tvr_dpwm`` routes the DPWM whole.
+- the four-phase DPWM ``tvr_dpwm`` whole, on the small build.
+
+``make pnr BUILD=large`` takes only the units whose size depends on the phase
+count (all of the above but ``tvr_setpoint``, ``tvr_comp`` and ``tvr_dpwm``).
+The DPWM's per-phase logic is the same in both builds, and the twelve-phase
+DPWM is not routed whole.
 
 The clock is 425 MHz on ``i_clk`` with 50 ps of uncertainty. The controller's
 own ports have the board-level budgets: a maximum input delay of 40% of the
@@ -669,8 +672,15 @@ period and a minimum of 50 ps, a maximum output delay of 40% and a minimum of
 (``i_ocp_flag`` at the top, ``i_d`` of ``tvr_sync``) have zero delays and a
 false path, because they are asynchronous and only the two-flop synchronizer
 samples them. There is no other exception. The flow repairs setup with 20 ps
-and hold with 5 ps of margin, because it repairs on estimated wires and the
-extracted ones differ by a few picoseconds.
+and hold with 30 ps of margin, because it repairs on estimated wires and the
+extracted ones differ. With a hold margin of 5 ps, registered outputs of
+``tvr_balance``, ``tvr_adc_fe`` and ``tvr_dpwm_edge`` came out of routing 5 to
+20 ps short of their output minimum at the fast corner. Every registered unit
+output needs hold delay against that minimum, so the repair of a small unit
+reached the flow's cap of hold buffers, a fifth of its cells, before hold was
+met. ``syn/hold_repair.tcl`` raises the cap of the clock-tree and global-route
+repairs to the largest the tool takes, as many buffers as the unit has cells.
+No budget was moved.
 
 Unit port budgets
 ^^^^^^^^^^^^^^^^^

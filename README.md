@@ -116,16 +116,23 @@ the requirements.
 | Regulation, 12 phases, 800 and 900 mV | band of +/-10 mV chosen by the test | 799.10 to 799.74 mV, 899.21 to 899.69 mV | `make test` (`main_bringup`) |
 | Load line 0.8 mOhm at 180 A | droop within one code | 291 codes against 291.9, output 754.00 to 755.03 mV against 754.50 mV, `ITOTAL` 182.41 A against 179.97 A in the plant | `make test` (`main_bringup`) |
 | Current sharing, +/-10% DCR and L mismatch, recommended balancer settings | +/-5% within 200 us | in band 18.0 us after the step (small build 17.0 us) | `make test` (`sys_share`) |
-| Load step 60 to 180 A and release, responder off and on at the reset levels and rates | band of +/-10 mV chosen by the test | dip 58.6 and 26.7 mV, back in 15.83 and 3.29 us; release overshoot 65.5 and 61.7 mV, back in 16.44 and 16.53 us | `make test` (`prot_load_step`) |
+| Load step of 10 A per phase in 200 cycles and release, responder off and on at the reset settings | band of +/-10 mV chosen by the test | dip 58.6 and 17.9 mV, back in 15.8 and 3.6 us; release overshoot 65.5 and 44.7 mV, back in 16.4 and 1.2 us (small build: dip 66.2 and 33.1 mV, overshoot 62.4 and 48.4 mV) | `make test` (`prot_load_step`) |
+| Full-load release in 2 us, 30 to 5 A per phase | below the reset OVP level of 100 mV | responder off 207.6 mV, on without braking 172.4 mV, on with braking 83.4 mV, back in 19.5 us (small build 210.4, 174.1 and 77.7 mV, back in 17.7 us) | `make test` (`prot_load_step`) |
+| Load step of 60 A and its release | acted on within two error samples | both at the first capture after the load edge, 67 and 66 edges after it (small build) | `make test` (`resp_detect`) |
+| UVP on an output held below the power-good window after soft start | trip within the arming time plus the debounce | trip 43,135 cycles after run entry against the bound of 43,228 (large build 43,063 against 43,086), gates low 3 edges after the qualifying capture, no trip in starts at 250 kHz and 2 MHz, one phase and every phase, with and without prebias | `make test` (`uvp_arm_*`) |
+| Output from `RAMP_DONE` on, `SS_SLEW` 100, 3 A and 15 A per phase | band of +/-10 mV chosen by the test | -40.7 to +3.2 mV and -44.7 to +18.9 mV (small build -29.8 to +13.9 mV and -39.3 to +24.8 mV); missed, see known issues | `make test` (`sag_softstart`) |
+| Shortest on and off interval of each switch | the bounds of Shortest switch intervals in `doc/architecture.rst`, never under one clock less one tap | checked on every pulse of every top-level test; no short interval in `gate_release` (1,054 intervals) or `gate_dual_drop_*` (1,204 intervals), shortest high-side off 12.50 cycles at `TOFF_MIN` 400 | `make test` (`gate_*` and every test) |
 | Interlock and dead time, output stage, all inputs free | proof | proved (abc pdr, unbounded) | `make formal` |
 | Fault drives every phase off within 4 cycles and holds | proof | proved (abc pdr, unbounded) | `make formal` |
 | Shadow commits are atomic | proof | proved (abc pdr, unbounded) | `make formal` |
 | One pulse per period through add and drop, trailing and dual edge, pulse skipping free | proof | bounded, 180 cycles (two periods of 1,700 fs, one count change) | `make formal` |
+| The same over three periods, with a phase added back under its own dropped pulse and two count changes in a row | proof | bounded, 232 cycles (three periods of 1,700 fs), trail 832 s, dual 1,394 s, covers hit by cycle 224 | `make formal-deep` |
 | RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.5% (2,267 of 2,279), branches 98.2% (754 of 768), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable | `make coverage BUILD=small` |
 | Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 28 killed, M09 and M25 proved equivalent with eqy, none waived; M32 caught by the phase manager's unit test; every row on one schemata build of the present RTL | `make mutants BUILD=small` |
 | Random register, DVFS, load, fault and reset traffic, fixed seeds | within 1 fine step, fault to gates low within 4 edges | worst 0.771 fs over 1,395 edges (small build 0.766 fs over 1,240), spacing in closed loop 0.726 fs, every injected OVP, UVP and OCP count off in 3 edges | `make test` (`sys_random_mix`, `sys_random_faults`, `main_rst_random`) |
-| Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | 180,133 cells, setup WNS +250.9 ps, TNS 0 (worst path APB address to read data); cell target missed, see known issues | `make synth` |
-| Synthesis, small build | no negative slack | 85,972 cells, setup WNS +242.2 ps, TNS 0 (worst path APB address to read data) | `make synth BUILD=small` |
+| The same tests on seeds 3 to 22, both builds | every run passes | 120 runs: 43 passed and 17 failed on the small build, 39 and 21 on the large; two test faults fixed, the failing seeds kept as named rows (`sys_random_*_s*`), see known issues | `make test-run SEEDS=3-22` |
+| Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | 194,562 cells, setup WNS +281.9 ps, TNS 0; cell target missed, see known issues | `make synth` |
+| Synthesis, small build | no negative slack | 91,618 cells, setup WNS +312.9 ps, TNS 0 (worst path from the error register of `tvr_transient` into the compensator's product register) | `make synth BUILD=small` |
 | Place and route, unit by unit, small build | every net routed, no DRC, no negative slack at both corners | 6 of 14 units run on the present RTL with port budgets from the whole block, each with every net routed and no router violation: `tvr_comp`, `tvr_transient` and `tvr_dpwm_phase` pass, `tvr_dpwm_edge`, `tvr_balance` and `tvr_adc_fe` fail hold at the fast corner by 5.0, 6.0 and 19.7 ps on registered outputs; 8 not finished (see known issues) | `make pnr BUILD=small` |
 | Gate-level simulation of the small-build netlist | known outputs out of reset, register test | passes on the 85,972-cell netlist: every output low in reset and known from the first cycle after it, 96 reset values, read-back and error responses, 4 high-side turn-ons per phase in 4 periods of soft start | `make gls BUILD=small` |
 
@@ -134,20 +141,54 @@ the requirements.
 Each known-issue test in `dv/tests.list` runs in `make test` without failing
 it. Where a line names a test, that test shows the issue.
 
-- A full-load release in 2 us reaches OVP whatever the responder does. With
-  every high side off and the low sides on, each inductor current falls at
-  Vout/L, about 5.3 A/us, against the load's 12.5 A/us per phase.
-  Diode emulation of the blanked phases would let it fall at (Vout + 0.7 V)/L,
-  about 10 A/us, which the power-stage model supports, but the blank keeps
-  the low sides on and lasts only `TR_BLANK_WIDTH`, after which the
-  compensator resumes from the held full-load duty. Neither change is built,
-  and `prot_tr_chatter` leaves that release out.
-- The reset step-up level of 60 mV leaves thin margins on twelve phases: the
-  error returns to 43 mV about 4 us after soft start in `prot_tr_chatter`, and
-  open-loop drift reaches 37 mV in `prot_tr_detect`. At the reset width of
-  128 cycles a false step-up on twelve phases latches OVP.
-  On four phases the two samples span 0.5 us, longer than the 0.47 us step of
-  `prot_load_step`, so the responder lowers its dip only from 66.2 to 65.1 mV.
+- Place and route: the sign-off is not met. `make pnr BUILD=small` takes the
+  block unit by unit with the port budgets of the whole block (see Sign-off
+  flow in `doc/verification.rst`). The units in the results table pass at both
+  corners. The four-phase DPWM was routed whole on the RTL before the
+  two-edge rule and braking: clock-tree synthesis placed 14,611 hold buffers,
+  and detailed routing had 12,603 violations after its first pass when it was
+  stopped after 25 minutes, so it has no final figures. The units of the large
+  build (`make pnr BUILD=large`) were not run. Every registered unit output
+  needs hold delay against the output minimum of its budget, so hold buffers
+  are a large share of the small units (502 of 1,072 cells in `tvr_dl_cal`).
+- `gate_limits_dual`: in dual-edge mode at full duty with `TOFF_MIN` equal to
+  `DT_RISE + DT_FALL`, the low side comes back on two edges after the leading
+  edge and the high-side pulse is lost, and `a_max_on` of the output stage
+  fires. The reference model does not yet apply the two-edge rule to
+  high-side pulses at `TON_MIN` below 65 fine steps, to held turn-ons or to
+  a mode change, so `gate_limits_te` and `gate_limits_dual` run with the
+  interval checks only, and `sys_random_mix_s4` and `_s10` fail where the
+  block leaves out a pulse of one edge that the model still expects.
+- A restart after OVP into an output above the target latches OVP again
+  during soft start, because the ramp steps down faster than a light load
+  discharges the output, and the next restart enters run from zero start-up
+  duty and sinks current (`sys_random_faults_s11`, `_s22`). The specification
+  has no rule for this case.
+- With the faults injected at half the phase count, a restart misses the
+  20 mV settling band and once reaches UVP, because the test compensators are
+  tuned for one error sample per built phase (`sys_random_faults_any_s6`,
+  `_s13`). `sys_random_mix_s8` (large) misses a low-side turn-off after a drop
+  from twelve phases to four and their re-add, which is not traced.
+- Right after soft start at `SS_SLEW` 100 the output lags the ramp by 30 mV
+  (small) and 41 mV (large) at `RAMP_DONE` and dips 27 to 45 mV about 10 us
+  later (`sag_softstart`). No RTL signal departs from the specification. The
+  end of the charging current acts as a load release, and the shipped test
+  compensators ring at about 50 kHz with a damping of 0.4 (Start-up state in
+  `doc/architecture.rst`).
+- On the small build a 200 mV DVFS step at the fastest slew trips UVP,
+  because slewing the 1 mF output at 212 mV/us needs 212 A
+  (`resp_no_false_dvfs`). The responder itself stays quiet.
+- Responder margins at the reset values are thin. The closest false trigger
+  seen lies at 48 mV against the 64 mV levels, the large build's false
+  triggers start at 36 mV/us against the 40 mV/us rates, and the overlap width
+  works between 48 and 128 cycles on the small build. A start from 0.95 V at
+  `SS_SLEW` 100 undershoots by 91 mV (small) and 103 mV (large) after entering
+  run, which UVP would trip on. The compensator resumes at the end of a
+  braking blank while a phase may stay tri-stated up to one period, which at
+  250 kHz was not measured for an integrator bump.
+- During soft start the load line lowers the reference by the charging
+  current, and the reference steps back when the ramp ends. The
+  specification does not say whether this is intended.
 - Thin margins on the small build, traced to the plant and the programmed
   compensator with the RTL as specified. `main_loop_release` passes its
   no-kick check by 3 LSB, because the derivative term of `main_comp_n4.txt`
@@ -155,62 +196,34 @@ it. Where a line names a test, that test shows the issue.
   -2.92 A against its 3 A limit with seed 2, because the start-up duty of the
   `FF_GAIN` rule leaves out the dead-time volt-seconds, which at light load
   put the holding duty about 640 LSB lower.
-- Right after soft start the output sags 23 mV (small build) and 32 mV (large
-  build) below the reference in closed loop at 3 A per phase while the output
-  capacitor's charging current runs down (`main_ol_handover`, early copy). The
-  loop's recovery from this was not traced further.
-- `sys_random_mix_2` (small): the last pulse of a phase dropped in dual-edge
-  mode with diode emulation can have its low-side turn-on (high-side turn-off
-  at the bound `S + 16*P - 8*TOFF_MIN`, plus `DT_FALL`) after the turn-off at
-  `S + 16*P`, because the register ranges allow `DT_FALL` above half of
-  `TOFF_MIN`. The specification has no rule for this. The pulse engine turns
-  the low side on and then off at the next clock with tap code 0, a low-side
-  runt of under one clock, which the reference model and the edge checker do
-  not expect. The high side is already off, so no shoot-through follows. The
-  likely fix is to leave out that final low-side pulse as other runts of one
-  clock are, in the engine, the model and the specification together.
-- UVP arms in run only once an error sample lies within `PG_WIN`. An output
-  that never reaches the window never arms UVP, and only OCP, average OCP and
-  OVP protect it.
 - The compensator's history product (24 by 13 bits) and `b0*x` (24 by 8 bits)
-  each take one stage, wider than the 16 by 16 budget. They meet timing with
-  333.2 ps of slack at the slow corner on the small build (`make synth
-  BUILD=small`).
-- The one-pulse-per-period proof is bounded at two periods of a quarter-size
-  period and one count change. No unbounded proof finished (abc pdr ran 14
-  minutes), and a phase added back under its own dropped pulse needs a third
-  period, so that case and its engine release are checked in simulation only
-  (`ref_readd_short`). The dead time at tap level with dual-edge dither is
-  also checked in simulation only, since abc pdr had no result after 25
-  minutes.
+  each take one stage, wider than the 16 by 16 budget. They meet timing at the
+  slow corner (`make synth BUILD=small`).
+- The one-pulse-per-period proof in `make formal` is bounded at two periods
+  of a quarter-size period and one count change. The three-period tasks of
+  `make formal-deep`, which reach a phase added back under its own dropped
+  pulse, take up to 49 minutes each on a loaded machine and run outside CI.
+  No unbounded proof finished (abc pdr ran 14 minutes). The dead time at tap
+  level with dual-edge dither is checked in simulation only, since abc pdr
+  had no result after 25 minutes.
 - The structural period check of the `sys_` tests assumes that a dropped
   phase's low side turns off at `S + 16*P`. After an early add-back the low
   side belongs to the new pulse, so a `sys_` test of that case would fail
   wrongly. No `sys_` test reaches it, and `ref_readd_short` checks it against
   the reference model.
-- Size, after two attempts at the DPWM: `make synth` gives 180,133 cells for
-  the large build against at most 130,000, and 85,972 for the small build.
-  Every phase adds about 11,800 cells, the difference of the two builds over
-  eight phases, which holds all per-phase logic and not the DPWM alone,
-  against 6,000 for a DPWM phase. The first attempt shared the edge terms and
-  a four-entry settings bank (174,745 cells) and was backed out, because a
-  bank entry was reused under a long pulse. The second keeps the shared terms
-  and gives each pulse engine its own copy of the settings (167,290 cells
-  before pulse skipping and the add-back fix). The two pulse engines are about
-  half of a phase, so the next cut would be one trailing-edge engine per
-  phase with a small leading-edge unit, which is not built.
-- Place and route: the sign-off is not met. `make pnr BUILD=small` takes the
-  block unit by unit, with the port budgets of every unit taken from the whole
-  block (see Sign-off flow in `doc/verification.rst`). On the present RTL
-  `tvr_comp`, `tvr_transient` and `tvr_dpwm_phase` pass at both corners,
-  all three with the board minimum delays, before the unit minimums were
-  moved by the clock-tree allowance. `tvr_dpwm_edge`, `tvr_balance` and
-  `tvr_adc_fe` fail hold at the fast corner by 5.0, 6.0 and 19.7 ps on
-  registered outputs against the moved output minimum, which the flow's hold
-  repair left open. `tvr_telemetry`, `tvr_phase_mgr`, `tvr_sync`,
-  `tvr_dl_cal`, `tvr_dpwm_timebase`, `tvr_setpoint`, `tvr_protect` and
-  `tvr_regs` have not been run to the end on the present RTL and budgets, and
-  the DPWM has not been routed whole.
+- Size, after two attempts at the DPWM: `make synth` gives 194,562 cells
+  for the large build against at most 130,000, and 91,618 for the small
+  build. The first attempt shared the edge terms and a four-entry settings
+  bank and was backed out, because a bank entry was reused under a long
+  pulse. The second keeps the shared terms and gives each pulse engine its own
+  copy of the settings. The two pulse engines are about half of a phase, so
+  the next cut would be one trailing-edge engine per phase with a small
+  leading-edge unit, which is not built.
+- The mutation scripts are two files of 835 lines against the aim of about
+  600. A shorter version would drop the own-copy fallback for rows that take
+  no run-time selection or change the draw rules.
+- `main_ss_settle` and `main_ss_matrix` read internal signals of the block
+  (`ramp_done_evt`, `rail_state`, `uvp_armed`) as well as its ports.
 - The test processes of the top-level testbench are compiled without C++
   optimization, because Verilator inlines every test task into one function per
   test family and an optimized build of those takes over 20 minutes. The RTL

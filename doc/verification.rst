@@ -749,93 +749,78 @@ small build), and the path has 281.3 ps.
 Unit results
 ^^^^^^^^^^^^
 
-The last run of ``make pnr BUILD=small``, on the present RTL, reached the units
-below. Slacks are in ps, with the register-to-register slack in parentheses,
-and cells include the buffers the flow adds. ``tvr_comp``, ``tvr_transient``
-and ``tvr_dpwm_phase`` ran with the board minimum delays of 50 ps and -50 ps at
-every port, before the minimums were moved by the insertion allowance, and the
-other units with the budgets above.
+The last runs of ``make pnr BUILD=small`` with the present configuration gave
+the figures below. Slacks are in ps, with the register-to-register slack in
+parentheses, cells include the buffers the flow adds, and the utilisation is
+the final cell area over the core area. ``tvr_sync``, ``tvr_dl_cal``,
+``tvr_comp`` and ``tvr_balance`` are unchanged in the present RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 8 9 15 12 15 12 7
+   :widths: 16 8 9 7 14 12 14 12 8
 
    * - Unit
      - Cells
-     - Area um2
+     - Core um2
+     - Util.
      - WC setup
      - WC hold
      - BC setup
      - BC hold
      - Result
+   * - ``tvr_sync``
+     - 76
+     - 197.1
+     - 6%
+     - 423.9 (2082.2)
+     - 91.4 (125.8)
+     - 638.0 (2199.3)
+     - 34.3 (34.3)
+     - pass
+   * - ``tvr_dl_cal``
+     - 1,072
+     - 161.7
+     - 72%
+     - 311.8 (1676.4)
+     - 36.0 (112.0)
+     - 522.1 (1998.5)
+     - 28.6 (28.6)
+     - pass
    * - ``tvr_comp``
-     - 9,440
-     - 1174.0
-     - 60.8 (445.9)
-     - 58.1 (59.9)
-     - 790.2 (1408.4)
-     - 4.8 (4.8)
+     - 10,597
+     - 2420.0
+     - 53%
+     - 47.7 (542.4)
+     - 60.4 (100.1)
+     - 747.2 (1453.8)
+     - 22.0 (29.2)
      - pass
-   * - ``tvr_transient``
-     - 627
-     - 71.0
-     - 4.0 (1512.4)
-     - 20.6 (79.2)
-     - 255.0 (1930.0)
-     - 3.9 (13.0)
-     - pass
-   * - ``tvr_dpwm_phase``
-     - 3,389
-     - 421.3
-     - 415.8 (1010.6)
-     - 31.6 (55.7)
-     - 639.9 (1696.3)
-     - 2.4 (2.4)
-     - pass
-   * - ``tvr_dpwm_edge``
-     - 10,331
-     - 1339.3
-     - 295.6 (704.7)
-     - 21.9 (59.3)
-     - 644.6 (1531.6)
-     - -5.0 (4.7)
-     - fail
    * - ``tvr_balance``
-     - 6,354
-     - 826.8
-     - 38.5 (687.7)
-     - 16.0 (58.5)
-     - 192.6 (1522.0)
-     - -6.0 (3.5)
-     - fail
-   * - ``tvr_adc_fe``
-     - 4,342
-     - 556.1
-     - 28.5 (1092.4)
-     - 15.3 (59.2)
-     - 170.8 (1728.7)
-     - -19.7 (4.4)
-     - fail
+     - 7,368
+     - 1713.2
+     - 53%
+     - 29.8 (700.4)
+     - 54.5 (105.0)
+     - 133.5 (1519.9)
+     - 18.2 (29.1)
+     - pass
 
 Every unit in the table has every net routed and no router violation. The
-path reports give clock insertion delays from 39 to 82 ps in ``tvr_transient``
-up to 69 to 147 ps in ``tvr_balance``, so the 50 ps allowed at each boundary is
-at the low end. A larger allowance would give unit inputs more room and unit
-outputs less.
+hold buffers are a large share of the small units: 502 of the 1,072 cells of
+``tvr_dl_cal``, whose 61 outputs and 70 inputs from controller ports all need
+hold delay at the fast corner.
 
-``tvr_balance``, ``tvr_adc_fe`` and ``tvr_dpwm_edge`` fail hold at the fast
-corner, by 6.0, 19.7 and 5.0 ps, on registered outputs (``o_trim``, ``o_err``
-and ``o_isample``). Their register-to-register hold is met. The output flop
-behind a tree of about 70 ps reaches the pin 130 to 145 ps after the clock
-edge, against the moved output minimum of 100 ps plus 50 ps of uncertainty.
-The final report of the flow also counts hold violations for these units, so
-its hold repair, which works on estimated wires, left them open.
-``tvr_dpwm_edge`` had first stopped in clock-tree synthesis, when hold repair
-reached the flow's cap of buffers against the board minimum of 50 ps at its
-inputs. With the moved minimums it needed 991 hold buffers.
-
-The other units have not been run on the present RTL and budgets. The DPWM has
-not been routed whole.
+The other units are not in the table. ``tvr_adc_fe``, ``tvr_phase_mgr``,
+``tvr_telemetry`` and ``tvr_setpoint`` had not finished when this note was
+written, and ``tvr_regs``, ``tvr_protect`` and ``tvr_transient`` changed with
+the UVP arming, the braking and the responder settings and were started again
+on the present RTL. The four-phase DPWM was routed whole once, on the RTL
+before the two-edge rule and braking. Clock-tree synthesis placed 14,611 hold
+buffers, mostly behind the reset and the configuration inputs, and the
+detailed router had 12,603 violations after its first pass. The run was
+stopped in the second pass, after 25 minutes of routing, to free the memory
+(15 GB) for the testbench builds, so it has no final figures. The DPWM of the
+present RTL has not been routed.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

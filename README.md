@@ -133,7 +133,11 @@ the requirements.
 | The same tests on seeds 3 to 22, both builds | every run passes | 120 runs: 43 passed and 17 failed on the small build, 39 and 21 on the large; two test faults fixed, the failing seeds kept as named rows (`sys_random_*_s*`), see known issues | `make test-run SEEDS=3-22` |
 | Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | 194,562 cells, setup WNS +281.9 ps, TNS 0; cell target missed, see known issues | `make synth` |
 | Synthesis, small build | no negative slack | 91,618 cells, setup WNS +312.9 ps, TNS 0 (worst path from the error register of `tvr_transient` into the compensator's product register) | `make synth BUILD=small` |
-| Place and route, unit by unit, small build | every net routed, no DRC, no negative slack at both corners | 6 of 14 units run on the present RTL with port budgets from the whole block, each with every net routed and no router violation: `tvr_comp`, `tvr_transient` and `tvr_dpwm_phase` pass, `tvr_dpwm_edge`, `tvr_balance` and `tvr_adc_fe` fail hold at the fast corner by 5.0, 6.0 and 19.7 ps on registered outputs; 8 not finished (see known issues) | `make pnr BUILD=small` |
+| Place and route, `tvr_sync`, small build | every net routed, no DRC, no negative slack at both corners | 76 cells, core 197.1 um2, 6%, setup +423.9 ps (slow), hold +34.3 ps (fast), pass | `make pnr BUILD=small ONLY=tvr_sync` |
+| Place and route, `tvr_dl_cal` | as above | 1,072 cells, core 161.7 um2, 72%, setup +311.8 ps, hold +28.6 ps, pass | `make pnr BUILD=small ONLY=tvr_dl_cal` |
+| Place and route, `tvr_comp` | as above | 10,597 cells, core 2,420.0 um2, 53%, setup +47.7 ps, hold +22.0 ps, pass | `make pnr BUILD=small ONLY=tvr_comp` |
+| Place and route, `tvr_balance` | as above | 7,368 cells, core 1,713.2 um2, 53%, setup +29.8 ps, hold +18.2 ps, pass | `make pnr BUILD=small ONLY=tvr_balance` |
+| Place and route, `tvr_dpwm` whole, `tvr_adc_fe`, `tvr_phase_mgr`, `tvr_telemetry`, `tvr_setpoint`, `tvr_regs`, `tvr_protect`, `tvr_transient`, and the large build | as above | not finished on the present RTL, see known issues | `make pnr BUILD=small`, `make pnr BUILD=large` |
 | Gate-level simulation of the small-build netlist | known outputs out of reset, register test | passes on the 85,972-cell netlist: every output low in reset and known from the first cycle after it, 96 reset values, read-back and error responses, 4 high-side turn-ons per phase in 4 periods of soft start | `make gls BUILD=small` |
 
 ## Known issues

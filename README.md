@@ -93,6 +93,12 @@ crashes, times out or ends without a verdict. On the last
 integration run the large build gave 94 passed, 0 failed and no known issue,
 and the small build 92 passed, 0 failed and 1 known issue (`sys_random_mix_2`).
 
+## Status
+
+The block is not released. Release 1.0 waits for the layout of every unit on
+the present RTL, with the DPWM routed whole, and for the output-stage fault of
+`gate_limits_dual` (see known issues).
+
 ## Results
 
 Every figure below was measured on the current RTL by the make target named in

@@ -185,9 +185,17 @@ it. Where a line names a test, that test shows the issue.
   end of the charging current acts as a load release, and the shipped test
   compensators ring at about 50 kHz with a damping of 0.4 (Start-up state in
   `doc/architecture.rst`).
-- On the small build a 200 mV DVFS step at the fastest slew trips UVP,
-  because slewing the 1 mF output at 212 mV/us needs 212 A
-  (`resp_no_false_dvfs`). The responder itself stays quiet.
+- `resp_no_false_dvfs`: on a 200 mV DVFS step down at the fastest slew the
+  test sees two phases turn their low sides off within 2 edges with no
+  high-side turn-on, which it takes for a braked blank, on both builds since
+  the two-edge rule of the output stage. This is not traced, so it may lie in
+  the block or in the test's detector. On the small build the step up also
+  trips UVP, because slewing the 1 mF output at 212 mV/us needs 212 A. The
+  responder itself stays quiet.
+- `gate_dual_drop_de` and `_sync` fail on the large build, and
+  `sys_random_mix_s4` on both, where the block leaves out a low-side pulse of
+  one edge between two pulses by the runt-pair rule and the reference model
+  still expects it.
 - Responder margins at the reset values are thin. The closest false trigger
   seen lies at 48 mV against the 64 mV levels, the large build's false
   triggers start at 36 mV/us against the 40 mV/us rates, and the overlap width

@@ -753,7 +753,8 @@ The last runs of ``make pnr BUILD=small`` with the present configuration gave
 the figures below. Slacks are in ps, with the register-to-register slack in
 parentheses, cells include the buffers the flow adds, and the utilisation is
 the final cell area over the core area. ``tvr_sync``, ``tvr_dl_cal``,
-``tvr_comp`` and ``tvr_balance`` are unchanged in the present RTL.
+``tvr_comp``, ``tvr_balance``, ``tvr_setpoint`` and ``tvr_adc_fe`` are
+unchanged in the present RTL, and ``tvr_transient`` ran on it.
 
 .. list-table::
    :header-rows: 1
@@ -804,17 +805,46 @@ the final cell area over the core area. ``tvr_sync``, ``tvr_dl_cal``,
      - 133.5 (1519.9)
      - 18.2 (29.1)
      - pass
+   * - ``tvr_setpoint``
+     - 5,524
+     - 1352.3
+     - 49%
+     - 63.9 (841.7)
+     - 47.8 (107.2)
+     - 251.3 (1597.6)
+     - 20.2 (29.8)
+     - pass
+   * - ``tvr_adc_fe``
+     - 5,010
+     - 1093.9
+     - 56%
+     - -38.0 (1084.1)
+     - 40.6 (99.9)
+     - 105.9 (1720.0)
+     - -18.7 (27.3)
+     - fail
+   * - ``tvr_transient``
+     - 2,843
+     - 717.4
+     - 49%
+     - -26.0 (1296.9)
+     - 36.9 (110.4)
+     - 146.2 (1829.7)
+     - 27.0 (28.0)
+     - fail
 
 Every unit in the table has every net routed and no router violation. The
 hold buffers are a large share of the small units: 502 of the 1,072 cells of
 ``tvr_dl_cal``, whose 61 outputs and 70 inputs from controller ports all need
 hold delay at the fast corner.
 
-The other units are not in the table. ``tvr_adc_fe``, ``tvr_phase_mgr``,
-``tvr_telemetry`` and ``tvr_setpoint`` had not finished when this note was
-written, and ``tvr_regs``, ``tvr_protect`` and ``tvr_transient`` changed with
-the UVP arming, the braking and the responder settings and were started again
-on the present RTL. The four-phase DPWM was routed whole once, on the RTL
+``tvr_adc_fe`` and ``tvr_transient`` fail on paths through their ports, with
+their register-to-register paths met. In ``tvr_adc_fe`` this is the second
+attempt: with a hold margin of 5 ps it failed hold by 19.7 ps, and with 30 ps
+it fails hold by 18.7 ps and setup by 38.0 ps, so the hold buffers on its
+input paths take setup budget that the port budgets do not leave. These paths
+were not traced further. ``tvr_phase_mgr``, ``tvr_telemetry``, ``tvr_regs``
+and ``tvr_protect`` had not finished when this note was written. The four-phase DPWM was routed whole once, on the RTL
 before the two-edge rule and braking. Clock-tree synthesis placed 14,611 hold
 buffers, mostly behind the reset and the configuration inputs, and the
 detailed router had 12,603 violations after its first pass. The run was

@@ -143,7 +143,10 @@ the requirements.
 | Place and route, `tvr_dl_cal` | as above | 1,072 cells, core 161.7 um2, 72%, setup +311.8 ps, hold +28.6 ps, pass | `make pnr BUILD=small ONLY=tvr_dl_cal` |
 | Place and route, `tvr_comp` | as above | 10,597 cells, core 2,420.0 um2, 53%, setup +47.7 ps, hold +22.0 ps, pass | `make pnr BUILD=small ONLY=tvr_comp` |
 | Place and route, `tvr_balance` | as above | 7,368 cells, core 1,713.2 um2, 53%, setup +29.8 ps, hold +18.2 ps, pass | `make pnr BUILD=small ONLY=tvr_balance` |
-| Place and route, `tvr_dpwm` whole, `tvr_adc_fe`, `tvr_phase_mgr`, `tvr_telemetry`, `tvr_setpoint`, `tvr_regs`, `tvr_protect`, `tvr_transient`, and the large build | as above | not finished on the present RTL, see known issues | `make pnr BUILD=small`, `make pnr BUILD=large` |
+| Place and route, `tvr_setpoint` | as above | 5,524 cells, core 1,352.3 um2, 49%, setup +63.9 ps, hold +20.2 ps, pass | `make pnr BUILD=small ONLY=tvr_setpoint` |
+| Place and route, `tvr_adc_fe` | as above | 5,010 cells, core 1,093.9 um2, 56%, setup -38.0 ps, hold -18.7 ps at ports, fail after two attempts | `make pnr BUILD=small ONLY=tvr_adc_fe` |
+| Place and route, `tvr_transient` | as above | 2,843 cells, core 717.4 um2, 49%, setup -26.0 ps at ports, hold +27.0 ps, fail | `make pnr BUILD=small ONLY=tvr_transient` |
+| Place and route, `tvr_dpwm` whole, `tvr_phase_mgr`, `tvr_telemetry`, `tvr_regs`, `tvr_protect`, and the large build | as above | not finished on the present RTL, see known issues | `make pnr BUILD=small`, `make pnr BUILD=large` |
 | Gate-level simulation of the small-build netlist | known outputs out of reset, register test | passes on the 85,972-cell netlist: every output low in reset and known from the first cycle after it, 96 reset values, read-back and error responses, 4 high-side turn-ons per phase in 4 periods of soft start | `make gls BUILD=small` |
 
 ## Known issues
@@ -154,7 +157,10 @@ it. Where a line names a test, that test shows the issue.
 - Place and route: the sign-off is not met. `make pnr BUILD=small` takes the
   block unit by unit with the port budgets of the whole block (see Sign-off
   flow in `doc/verification.rst`). The units in the results table pass at both
-  corners. The four-phase DPWM was routed whole on the RTL before the
+  corners but `tvr_adc_fe` (setup -38.0 ps and hold -18.7 ps on port paths,
+  after two attempts) and `tvr_transient` (setup -26.0 ps on port paths),
+  whose hold buffers on input paths take setup budget that the port budgets
+  do not leave. The four-phase DPWM was routed whole on the RTL before the
   two-edge rule and braking: clock-tree synthesis placed 14,611 hold buffers,
   and detailed routing had 12,603 violations after its first pass when it was
   stopped after 25 minutes, so it has no final figures. The units of the large

@@ -841,9 +841,9 @@ hold delay at the fast corner.
 ``tvr_adc_fe`` and ``tvr_transient`` fail on paths through their ports, with
 their register-to-register paths met. In ``tvr_adc_fe`` this is the second
 attempt: with a hold margin of 5 ps it failed hold by 19.7 ps, and with 30 ps
-it fails hold by 18.7 ps and setup by 38.0 ps, so the hold buffers on its
-input paths take setup budget that the port budgets do not leave. These paths
-were not traced further. ``tvr_phase_mgr``, ``tvr_telemetry``, ``tvr_regs``
+it fails hold by 18.7 ps and setup by 38.0 ps. The failing paths were not
+traced. A likely cause is hold buffers on input paths that take setup budget
+the port budgets do not leave. ``tvr_phase_mgr``, ``tvr_telemetry``, ``tvr_regs``
 and ``tvr_protect`` had not finished when this note was written. The four-phase DPWM was routed whole once, on the RTL
 before the two-edge rule and braking. Clock-tree synthesis placed 14,611 hold
 buffers, mostly behind the reset and the configuration inputs, and the

@@ -158,9 +158,8 @@ it. Where a line names a test, that test shows the issue.
   block unit by unit with the port budgets of the whole block (see Sign-off
   flow in `doc/verification.rst`). The units in the results table pass at both
   corners but `tvr_adc_fe` (setup -38.0 ps and hold -18.7 ps on port paths,
-  after two attempts) and `tvr_transient` (setup -26.0 ps on port paths),
-  whose hold buffers on input paths take setup budget that the port budgets
-  do not leave. The four-phase DPWM was routed whole on the RTL before the
+  after two attempts) and `tvr_transient` (setup -26.0 ps on port paths).
+  Those paths were not traced. The four-phase DPWM was routed whole on the RTL before the
   two-edge rule and braking: clock-tree synthesis placed 14,611 hold buffers,
   and detailed routing had 12,603 violations after its first pass when it was
   stopped after 25 minutes, so it has no final figures. The units of the large

@@ -843,8 +843,9 @@ their register-to-register paths met. In ``tvr_adc_fe`` this is the second
 attempt: with a hold margin of 5 ps it failed hold by 19.7 ps, and with 30 ps
 it fails hold by 18.7 ps and setup by 38.0 ps. The failing paths were not
 traced. A likely cause is hold buffers on input paths that take setup budget
-the port budgets do not leave. ``tvr_phase_mgr``, ``tvr_telemetry``, ``tvr_regs``
-and ``tvr_protect`` had not finished when this note was written. The four-phase DPWM was routed whole once, on the RTL
+the port budgets do not leave. ``tvr_phase_mgr`` and ``tvr_protect`` were stopped
+during their runs, and ``tvr_telemetry`` and ``tvr_regs`` were not started, so
+these four have no figures on the present configuration. The four-phase DPWM was routed whole once, on the RTL
 before the two-edge rule and braking. Clock-tree synthesis placed 14,611 hold
 buffers, mostly behind the reset and the configuration inputs, and the
 detailed router had 12,603 violations after its first pass. The run was

@@ -40,11 +40,15 @@ parameter set.
 - Three-pole, three-zero direct form I compensator with two coefficient banks,
   saturation and anti-windup, one sample every 17 cycles.
 - Multiphase DPWM with the commit rule, per-pulse configuration, dead-time
-  interlock, overrides and tap conversion.
+  interlock, overrides and tap conversion. The output stage keeps every on
+  and off interval of a switch at two clock edges or more, except for an
+  immediate turn-off by a fault, OCP or a blank.
 - Phase manager with the offset table, commanded and automatic phase count.
-- Current balancer, protection (cycle-by-cycle OCP, average OCP, OVP, UVP, OTP,
-  hiccup, fault log), transient responder, telemetry with a 48-bit energy
-  count, and background delay-line calibration.
+- Current balancer, protection (cycle-by-cycle OCP, average OCP, OVP, OTP,
+  UVP that arms at the power-good window or after `UVP_ARM`, hiccup, fault
+  log), transient responder with body braking during the release blank,
+  telemetry with a 48-bit energy count, and background delay-line
+  calibration.
 
 The specification is in `doc/architecture.rst` (behaviour) and
 `doc/interface.rst` (ports and registers). `doc/design_review.rst` lists the

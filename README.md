@@ -126,8 +126,8 @@ the requirements.
 | Regulation, 12 phases, 800 and 900 mV | band of +/-10 mV chosen by the test | 799.10 to 799.74 mV, 899.21 to 899.69 mV | `make test` (`main_bringup`) |
 | Load line 0.8 mOhm at 180 A | droop within one code | 291 codes against 291.9, output 754.00 to 755.03 mV against 754.50 mV, `ITOTAL` 182.41 A against 179.97 A in the plant | `make test` (`main_bringup`) |
 | Current sharing, +/-10% DCR and L mismatch, recommended balancer settings | +/-5% within 200 us | in band 18.0 us after the step (small build 17.0 us) | `make test` (`sys_share`) |
-| Load step of 10 A per phase in 200 cycles and release, responder off and on at the reset settings | band of +/-10 mV chosen by the test | small build: dip 66.2 and 33.1 mV, back in 21.44 and 11.78 us; release overshoot 62.4 and 48.4 mV, back in 16.70 and 5.22 us | `make test` (`prot_load_step`) |
-| Full-load release in 2 us, 30 to 5 A per phase | below the reset OVP level of 100 mV | small build: responder off 210.7 mV, on without braking 175.5 mV, on with braking 83.9 mV, back within 10 mV in 17.96 us; `resp_brake` (25 A per phase to 0) 89.9 mV with braking and 172.9 mV without | `make test BUILD=small` (`prot_load_step`, `resp_brake`) |
+| Load step of 10 A per phase in 200 cycles and release, responder off and on at the reset settings | band of +/-10 mV chosen by the test | dip 58.6 and 17.9 mV; release overshoot 65.5 and 44.7 mV, back in 16.44 and 1.16 us (small build: dip 66.2 and 33.1 mV, back in 21.44 and 11.78 us; overshoot 62.4 and 48.4 mV, back in 16.70 and 5.22 us) | `make test` (`prot_load_step`) |
+| Full-load release in 2 us, 30 to 5 A per phase | below the reset OVP level of 100 mV | responder off 208.6 mV, on without braking 175.5 mV (still ringing after 60 us, see known issues), on with braking 80.1 mV, back within 10 mV in 19.52 us (small build 210.7, 175.5 and 83.9 mV, back in 17.96 us); `resp_brake` (25 A per phase to 0, small build) 89.9 mV with braking and 172.9 mV without | `make test` (`prot_load_step`, `resp_brake`) |
 | Load step of 60 A and its release | acted on within two error samples | both at the first capture after the load edge, 67 and 66 edges after it (small build) | `make test` (`resp_detect`) |
 | UVP on an output held below the power-good window after soft start | trip within the arming time plus the debounce | trip 43,135 cycles after run entry against the bound of 43,228 (large build 43,063 against 43,086), gates low 3 edges after the qualifying capture, no trip in starts at 250 kHz and 2 MHz, one phase and every phase, with and without prebias | `make test` (`uvp_arm_*`) |
 | Output from `RAMP_DONE` on, `SS_SLEW` 100, 3 A and 15 A per phase | band of +/-10 mV chosen by the test | -40.7 to +3.2 mV and -44.7 to +18.9 mV (small build -29.8 to +13.9 mV and -39.3 to +24.8 mV); missed, see known issues | `make test` (`sag_softstart`) |
@@ -201,6 +201,10 @@ it. Where a line names a test, that test shows the issue.
   the block or in the test's detector. On the small build the step up also
   trips UVP, because slewing the 1 mF output at 212 mV/us needs 212 A. The
   responder itself stays quiet.
+- `prot_load_step` (large): after the full-load release with the responder
+  on and braking off, the output rings with seven responder actions and is
+  not back within 10 mV in 60 us. Not traced. The braked release recovers in
+  19.52 us.
 - `gate_dual_drop_de` and `_sync` fail on the large build, and
   `sys_random_mix_s4` on both, where the block leaves out a low-side pulse of
   one edge between two pulses by the runt-pair rule and the reference model

@@ -86,9 +86,12 @@ every mutation row (`make mutants BUILD=small`). The steps of the two builds
 and the proofs run side by side, and the mutation check starts after the small
 build's testbenches, so no more than two testbench builds run at once. Each
 step prints its time and leaves its log in `build/check`. The last `.ci/run`
-from a clean clone with an empty HOME passed in 1,121 seconds on an idle
-8-core machine. The testbench builds took 547 (small, with coverage) and
-627 seconds (large) of it, and the mutation step 569 seconds after them.
+from a clean clone with an empty HOME, on this landing before its last
+test-list change, took 1,924 seconds on an 8-core machine that other jobs
+shared. It failed only on `prot_load_step` of the large build, which is now
+listed as known, and that change has not been through `.ci/run` again. The
+testbench builds took 971 (large) and 1,011 seconds (small, with coverage) of
+it, and the mutation step 907 seconds after them.
 `make pnr` and `make gls` are sign-off steps and run outside CI.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
@@ -140,7 +143,7 @@ the requirements.
 | One pulse per period through add and drop, trailing and dual edge, pulse skipping free | proof | bounded, 180 cycles (two periods of 1,700 fs, one count change) | `make formal` |
 | The same over three periods, with a phase added back under its own dropped pulse and two count changes in a row | proof | bounded, 232 cycles (three periods of 1,700 fs), trail 832 s, dual 1,394 s, covers hit by cycle 224 | `make formal-deep` |
 | RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.3% (2,301 of 2,318), branches 98.2% (766 of 780), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable | `make coverage BUILD=small` |
-| Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 28 killed, M09 and M25 proved equivalent with eqy, none waived; M32 caught by the phase manager's unit test; every row on one schemata build of the present RTL | `make mutants BUILD=small` |
+| Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 25 killed, M09 and M25 proved equivalent with eqy, none waived, none survived; M04, M24 and M31 are gone, because the DPWM and protection changes rewrote their lines, and no new rows have been drawn for them yet | `make mutants BUILD=small` |
 | Random register, DVFS, load, fault and reset traffic, fixed seeds | within 1 fine step, fault to gates low within 4 edges | worst 0.771 fs over 1,395 edges (small build 0.766 fs over 1,240), spacing in closed loop 0.726 fs, every injected OVP, UVP and OCP count off in 3 edges | `make test` (`sys_random_mix`, `sys_random_faults`, `main_rst_random`) |
 | The same tests on seeds 3 to 22, both builds | every run passes | 120 runs: 43 passed and 17 failed on the small build, 39 and 21 on the large; two test faults fixed, the failing seeds kept as named rows (`sys_random_*_s*`), see known issues | `make test-run SEEDS=3-22` |
 | Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | 194,562 cells, setup WNS +281.9 ps, TNS 0; cell target missed, see known issues | `make synth` |
@@ -252,6 +255,9 @@ it. Where a line names a test, that test shows the issue.
   copy of the settings. The two pulse engines are about half of a phase, so
   the next cut would be one trailing-edge engine per phase with a small
   leading-edge unit, which is not built.
+- Mutation rows M04, M24 and M31 are gone on the present RTL, so 27 rows are
+  live. Later draws only add rows, and the three replacements have not been
+  drawn.
 - The mutation scripts are two files of 835 lines against the aim of about
   600. A shorter version would drop the own-copy fallback for rows that take
   no run-time selection or change the draw rules.

@@ -489,8 +489,11 @@ Results
 
 Every row runs on the small build, and every row took a run-time selection in
 the schemata copy, so no row needed a copy of its own. The table gives the
-result of ``make mutants BUILD=small`` within ``make check`` on the present
-RTL, where many lines have moved since the draw.
+result of ``make mutants BUILD=small`` within ``make check`` on the RTL before
+the two-edge rule of the output stage, the UVP arming and the braking. On the
+present RTL the clean-clone ``make check`` gave 25 killed, M09 and M25
+equivalent and none survived, and M04, M24 and M31 are ``gone``, because those
+changes rewrote their lines. Their replacement rows have not been drawn.
 
 .. list-table::
    :header-rows: 1

@@ -451,8 +451,9 @@ would break the rule is resolved at the output stage, in this order:
    at ``c + 1`` that is not immediate, is not made at ``c + 1``. It is made at
    ``c + 2`` if it is still requested there, as an unscheduled change with tap
    code 0 (set at ``c + 1``, so its pin time is ``t(c + 2)``): fine 0 for the
-   interlock, which records a turn-off made so at edge ``c + 3``, fine 0. This covers a diode-emulation turn-off one edge after the low side turned
-   on, an overlap that starts one edge after a low-side turn-on or ends one
+   interlock, which records a turn-off made so at edge ``c + 3``, fine 0. This
+   covers a diode-emulation turn-off one edge after the low side turned on, an
+   overlap that starts one edge after a low-side turn-on or ends one
    edge after its high-side turn-on, a turn-on one edge after an override
    turn-off, and a scheduled change one edge after any change, which only
    register values outside the bounds of Legal register combinations
@@ -471,8 +472,8 @@ tap apart. So **no on interval and no off interval of any switch is shorter
 than one clock less one tap at the pins**, in any mode and for every register
 value.
 
-**Scheduled intervals.** Where both of its changes are scheduled and made at
-their own edges, an interval is at least the value below, in 1/16 fs of
+**Scheduled intervals.** Where both of its changes are scheduled changes made
+at their own change edges, an interval is at least the value below, in 1/16 fs of
 committed time (before tap rounding and dither; with dither a pin edge moves
 by up to one tap on the high side and two on the low side). Between two pulses
 the bound takes each pulse's own settings, the earlier pulse's (``Toff``,
@@ -500,9 +501,11 @@ change from dual-edge to trailing-edge mode they are ``Toff/2 + Tr'`` and
 ``Toff/2 - Tf``. Within one pulse, in trailing-edge mode, the high side is on
 for at least ``min(Ton, 16*(P - TOFF_MIN))`` and the low side is off from the
 leading edge to the low-side turn-on for at least ``Tr`` plus that plus
-``Tf``. A low-side interval that comes out at or below zero is a turn-on at or
-after the turn-off that ends it, and any interval whose two change edges are
-neighbours is left out by the runt pair rule, so neither reaches the pins.
+``Tf``. A low-side on interval that comes out at or below zero is a turn-on at
+or after the turn-off that ends it. An on interval whose two change edges are
+the same or neighbours is left out by the runt pair rule, and an off interval
+that short is lengthened to two edges by the hold rule, so neither reaches the
+pins.
 
 The table names the events that make an interval shorter than these bounds, or
 end it otherwise.
@@ -638,7 +641,9 @@ schedule. Where the dead times and ``TOFF_MIN`` place a low-side turn-on at or
 after the turn-off that ends it (the last pulse of a dropped phase in
 dual-edge mode with ``DT_FALL > TOFF_MIN/2``, or the change from dual-edge to
 trailing-edge mode with the same values), the order of the two is not kept:
-the turn-on is left out with the turn-off, and the phase is tri-stated from
+the turn-on is left out, the turn-off finds the low side off (it still parks a
+dropped phase, and is committed no earlier than the edge after the left-out
+turn-on would have been), and the phase is tri-stated from
 the high-side turn-off of that pulse until its next leading edge or, for a
 dropped phase, until it is added again.
 

@@ -511,10 +511,10 @@ module tvr_dpwm_phase
         ls_age_r <= ls_age_r + AGE_W'(1);
       end
 
-      // one truncation report per pulse
+      // one truncation report per pulse; one at the leading edge itself belongs to the new pulse
       trunc_evt_r <= trunc;
       if (lead) begin
-        trunc_done_r <= 1'b0;
+        trunc_done_r <= trunc;
       end else if (trunc) begin
         trunc_done_r <= 1'b1;
       end
@@ -551,7 +551,10 @@ module tvr_dpwm_phase
   period_t max_on;
   /* verilator lint_on UNUSEDSIGNAL */
   coarse_t max_on_cycles;
+  coarse_t max_on_cycles_r;  // of the pulse that turned the high side on
 
+  // A leading edge of the next pulse can share an edge with this pulse's high-side turn-off,
+  // so the bound is taken from the settings in force at the turn-on.
   assign max_on = cfg_use.period - period_t'(cfg_use.toff_min);
   assign max_on_cycles = coarse_t'(max_on[PERIOD_W-1:FINE_W]) + coarse_t'(2);
 
@@ -560,25 +563,29 @@ module tvr_dpwm_phase
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hs_off_time_r  <= '0;
-      ls_off_time_r  <= '0;
-      hs_on_cycles_r <= '0;
-      ovl_seen_r     <= 1'b0;
-      hs_ons_r       <= '0;
-      target1_r      <= '0;
-      target2_r      <= '0;
-      target3_r      <= '0;
+      hs_off_time_r   <= '0;
+      ls_off_time_r   <= '0;
+      hs_on_cycles_r  <= '0;
+      max_on_cycles_r <= '0;
+      ovl_seen_r      <= 1'b0;
+      hs_ons_r        <= '0;
+      target1_r       <= '0;
+      target2_r       <= '0;
+      target3_r       <= '0;
     end else begin
       target1_r <= i_now + coarse_t'(COMMIT_LEAD - 1);
       target2_r <= target1_r;
       target3_r <= target2_r;
       if (hs_off_now) begin
-        hs_off_time_r <= hs_off_sched ? {i_now, hs3_r.pos} : {i_now + coarse_t'(1), pos_t'(0)};
+        hs_off_time_r <= hs_off_sched ? {i_now, hs_off_pos} : {i_now + coarse_t'(1), pos_t'(0)};
       end
       if (ls_off_now) begin
-        ls_off_time_r <= ls_off_sched ? {i_now, ls3_r.pos} : {i_now + coarse_t'(1), pos_t'(0)};
+        ls_off_time_r <= ls_off_sched ? {i_now, ls_off_pos} : {i_now + coarse_t'(1), pos_t'(0)};
       end
       hs_on_cycles_r <= hs_nxt ? hs_on_cycles_r + coarse_t'(1) : '0;
+      if (hs_nxt && !hs_en_r) begin
+        max_on_cycles_r <= max_on_cycles;
+      end
       if (!hs_nxt) begin
         ovl_seen_r <= 1'b0;
       end else if (i_overlap) begin
@@ -618,7 +625,7 @@ module tvr_dpwm_phase
   a_max_on :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (hs_en_r && !ovl_seen_r && !i_overlap) |->
-      (hs_on_cycles_r <= max_on_cycles));
+      (hs_on_cycles_r <= max_on_cycles_r));
   // one scheduled high-side pulse per leading edge
   a_one_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hs_ons_r <= 2'd1);

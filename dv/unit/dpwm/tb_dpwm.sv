@@ -1246,7 +1246,7 @@ module tb_dpwm;
       // where the high-side turn-off and the next pulse's turn-on meet within a clock. The
       // model does not hold changes, so this runs loose, under the pin checks and the
       // assertions.
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < 8; i++) begin
         s = defaults();
         s.dual = i[0];
         s.period = 6800;
@@ -1254,9 +1254,42 @@ module tb_dpwm;
         s.dt_fall = 8;
         s.toff_min = i[1] ? 16 : 20;
         s.ton_min = 0;
+        // TOFF_MIN at the sum of one long and one short dead time
+        if (i[2]) begin
+          s.period   = i[1] ? 6800 : 13600;
+          s.dt_rise  = i[1] ? 500 : 8;
+          s.dt_fall  = i[1] ? 8 : 500;
+          s.toff_min = 508;
+          s.ton_min  = i[1] ? 64 : 16;
+        end
         loose();
         new_settings(s);
         duty_walk(3 * 213, 0.99, 0.9999);
+        // a phase dropped and added back at full duty
+        duty_ol = duty_t'(16'hFFFF);
+        periods(2);
+        s.cnt = NP - 1;
+        new_settings(s);
+        periods(2);
+        s.cnt = NP;
+        new_settings(s);
+        periods(2);
+        // Overrides at random points of full-duty pulses, in trailing-edge mode with TOFF_MIN
+        // of two clocks or more. Elsewhere the next pulse's leading edge and turn-on can move by
+        // an edge against the model's times, by which this testbench judges the release of an
+        // override and counts truncations per pulse.
+        for (int j = 0; j < ((!s.dual && s.toff_min >= 65) ? 12 : 0); j++) begin
+          int which = $urandom % 4;
+          step($urandom % 200);
+          case (which)
+            0: ocp[$urandom%NP] = 1'b1;
+            1: blank = 1'b1;
+            2: overlap_mask = ph_mask_t'($urandom);
+            default: ocp = ph_mask_t'($urandom);
+          endcase
+          step(1 + ($urandom % 40));
+          clear_overrides();
+        end
         duty_walk(3 * 213, 0.0, 0.01);
       end
       loose();
@@ -1272,6 +1305,36 @@ module tb_dpwm;
       if (runts_seen - runts_before < 4 * NP)
         fail($sformatf("only %0d runt pairs left out", runts_seen - runts_before));
     end
+
+    // The register-limit sequence of the top-level gate tests: a dual-edge PERIOD shrink with
+    // one long dead time, and the dead times swapped a commit later at full duty.
+    phase_name = "limit sequence";
+    for (int r = 0; r < 6; r++) begin
+      loose();
+      s = defaults();
+      s.dual = 1'b1;
+      s.period = 13600;
+      s.dt_rise = 8;
+      s.dt_fall = 500;
+      s.toff_min = 508;
+      s.ton_min = 16;
+      duty_ol = duty_t'(16'h0800);
+      new_settings(s);
+      periods(2);
+      step($urandom % 425);
+      s.period = 6800;
+      new_settings(s);
+      step(1 + ($urandom % 300));
+      s.dt_rise = 500;
+      s.dt_fall = 8;
+      s.ton_min = 64;
+      duty_ol   = duty_t'(16'hFFFF);
+      new_settings(s);
+      periods(4);
+    end
+    s = defaults();
+    new_settings(s);
+    resync();
 
     phase_name = "overrides";
     loose();

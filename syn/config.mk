@@ -27,10 +27,11 @@ export PLACE_DENSITY = 0.60
 
 # Timing is repaired on estimated parasitics, before the detailed router and extraction
 # move the figures. Registered unit outputs came out of routing up to 25 ps short of their
-# hold budget at the fast corner after a repair with 5 ps of margin, so hold is repaired
-# with 30 ps.
+# hold budget at the fast corner after a repair with 5 ps of margin, so the port paths are
+# repaired with 25 ps more (syn/hold_repair.tcl).
 export SETUP_SLACK_MARGIN = 20
-export HOLD_SLACK_MARGIN = 30
+export HOLD_SLACK_MARGIN = 5
+export PORT_HOLD_MARGIN = 25
 export PRE_CTS_TCL = $(REPO)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(REPO)/syn/hold_repair.tcl
 

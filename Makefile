@@ -281,6 +281,7 @@ pnr: $(BUDGETS)
 	    $$work/logs/asap7/tvr_$(BUILD)/base/6_report.log \
 	    $$work/results/asap7/tvr_$(BUILD)/base/6_final.sdc > $$work/flow.log 2>&1 && \
 	  (cd $$work && RESULTS_DIR=$$work/results/asap7/tvr_$(BUILD)/base FIGURES=$$work/figures.txt \
+	    DESIGN_NAME=$$unit PORT_BUDGETS=$(BUDGETS) \
 	    openroad -no_init -threads $(PNR_THREADS) -exit $(CURDIR)/syn/pnr_sta.tcl \
 	    > $$work/sta.log 2>&1) || \
 	    tail -n 5 $$work/flow.log $$work/sta.log; \

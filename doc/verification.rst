@@ -674,16 +674,19 @@ period and a minimum of 50 ps, a maximum output delay of 40% and a minimum of
 -50 ps, with a ``BUFx2`` driver and a 2 fF load. The comparator flags
 (``i_ocp_flag`` at the top, ``i_d`` of ``tvr_sync``) have zero delays and a
 false path, because they are asynchronous and only the two-flop synchronizer
-samples them. There is no other exception. The flow repairs setup with 20 ps
-and hold with 30 ps of margin, because it repairs on estimated wires and the
-extracted ones differ. With a hold margin of 5 ps, registered outputs of
-``tvr_balance``, ``tvr_adc_fe`` and ``tvr_dpwm_edge`` came out of routing 5 to
-20 ps short of their output minimum at the fast corner. Every registered unit
-output needs hold delay against that minimum, so the repair of a small unit
-reached the flow's cap of hold buffers, a fifth of its cells, before hold was
-met. ``syn/hold_repair.tcl`` raises the cap of the clock-tree and global-route
-repairs to the largest the tool takes, as many buffers as the unit has cells.
-No budget was moved.
+samples them. There is no other exception.
+
+The flow repairs setup with 20 ps and hold with 5 ps of margin inside a unit,
+and port paths get 25 ps more hold margin, because the flow repairs on
+estimated wires and the extracted ones differ. With 5 ps everywhere, registered
+outputs of ``tvr_balance``, ``tvr_adc_fe`` and ``tvr_dpwm_edge`` came out of
+routing 5 to 20 ps short of their output minimum at the fast corner. With 30 ps
+everywhere, the hold repair of the DPWM buffered 5,377 endpoints with 14,611
+buffers and congested the router. ``syn/hold_repair.tcl`` wraps the repairs of
+the clock-tree and global-route steps: it lowers the port minimum delays by the
+extra margin for one more hold repair and sets them back, and it raises the
+cap on hold buffers to the largest the tool takes, as many as the unit has
+cells. No budget was moved.
 
 Unit port budgets
 ^^^^^^^^^^^^^^^^^
@@ -717,6 +720,25 @@ controller output is one more load of the net that drives it, so the unit
 output behind it shares the board budget's slack with the wiring to the pin. A
 module built more than once (``tvr_dpwm_edge``, ``tvr_dpwm_phase``) takes the
 largest budget over its instances.
+
+Once a unit has its clock tree, its ports are timed against the tree
+(``syn/unit_ports.tcl``, used by the repairs of the flow and by the final
+timing of ``syn/pnr_sta.tcl``). The trees reach from about 90 ps in the small
+units to about 300 ps in the DPWM, so a fixed 50 ps does not stand for them.
+The clock distribution of the block balances the trees of all units, so a
+launch in the unit driving a port and a capture in the unit receiving it happen
+at the same latency as the unit's own registers. Every port between two units
+is therefore timed against the clock pin of the unit's register with the median
+latency, with the 50 ps taken back out of its budget. Relative to that clock an
+input arrives at (A + R) / 2 and an output must be done by the same point, so
+the two sides still add up to the period. Ports on a net of a controller port
+(``i_rst_n``, the gate drives) keep their budgets against ``i_clk``, because
+the board times them at the controller's clock pin. The budget file marks these
+ports, and ``figures.txt`` of each unit gives its tree latency. The earlier runs
+timed every port against ``i_clk``, so each unit output lost its tree's latency
+beyond 50 ps, which caused the setup failures on the port paths of
+``tvr_adc_fe`` (tree 150 ps) and ``tvr_transient``, and every unit input of the
+DPWM needed about 250 ps of hold delay.
 
 The minimum delays are those of the board moved by the same 50 ps, so 100 ps at
 a unit input and -100 ps at a unit output, because the earliest change at a

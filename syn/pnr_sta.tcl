@@ -27,6 +27,11 @@ foreach corner {WC BC} {
   read_spef -corner $corner $results_dir/6_final.spef
 }
 
+# PORT DELAYS against the unit's own clock tree, as in the repairs of the flow
+source [file join [file dirname [file normalize [info script]]] unit_ports.tcl]
+set reference [unit_clock_reference]
+unit_port_delays $reference 0
+
 # CELLS AND AREA
 set block [ord::get_db_block]
 set cells 0
@@ -79,6 +84,7 @@ foreach corner {WC BC} {
   puts $out [format "internal_setup_%s %.1f" $corner [worst_internal $corner max]]
   puts $out [format "internal_hold_%s %.1f" $corner [worst_internal $corner min]]
 }
+puts $out [format "tree_latency %.1f" [get_property $reference arrival_max_rise]]
 close $out
 
 set paths [file rootname $figures]_paths.rpt
@@ -88,7 +94,7 @@ foreach corner {WC BC} {
   report_checks -corner $corner -path_delay min -group_path_count 3 -digits 1 >> $paths
 }
 
-# The port budgets assume an insertion delay of the unit's own clock tree
 sta::redirect_file_append_begin $paths
+puts "port delays against the clock at [get_full_name $reference]"
 report_clock_latency -digits 1
 sta::redirect_file_end

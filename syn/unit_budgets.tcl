@@ -107,6 +107,7 @@ set input_min [dict create]
 set output_max [dict create]
 set output_min [dict create]
 set summary [dict create]
+set board_ports [dict create]
 
 foreach unit $units {
   set unit_inputs [dict create]
@@ -124,6 +125,7 @@ foreach unit $units {
       set inside {}
       set outside {}
       set at_port 0
+      set to_output 0
       set net [get_nets -quiet -of_objects $pin]
       if {$net eq {}} {
         set connected {}
@@ -135,6 +137,7 @@ foreach unit $units {
           if {[get_property $other direction] eq "input"} {
             set at_port 1
           } else {
+            set to_output 1
             lappend outside $other
           }
         } elseif {![get_property $other is_hierarchical]} {
@@ -162,6 +165,11 @@ foreach unit $units {
       } else {
         set delay [expr {$period - $clock_uncertainty - ($arrival + $required) / 2.0 \
                            - $clock_insertion}]
+      }
+
+      # Ports on a net of a controller port keep that port's timing against i_clk
+      if {$at_port || ($direction eq "output" && $to_output)} {
+        dict set board_ports $unit $port 1
       }
 
       # A module built more than once takes the largest budget of its instances
@@ -219,6 +227,15 @@ foreach {name table} [list unit_input_max $input_max unit_input_min $input_min \
     foreach port [lsort -dictionary [dict keys [dict get $table $unit]]] {
       puts $out [format "dict set %s %s {%s} %.1f" $name $unit $port \
                    [dict get $table $unit $port]]
+    }
+  }
+}
+puts $out "set unit_board_ports \[dict create\]"
+puts $out "set unit_clock_insertion $clock_insertion"
+foreach unit $units {
+  if {[dict exists $board_ports $unit]} {
+    foreach port [lsort -dictionary [dict keys [dict get $board_ports $unit]]] {
+      puts $out [format "dict set unit_board_ports %s {%s} 1" $unit $port]
     }
   }
 }

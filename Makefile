@@ -142,15 +142,17 @@ test-run:
 # Every row's line goes into one schemata copy, whose testbenches are built once, and a
 # row is picked at run time with +MUTANT=<id>. A row whose line takes no selection, or
 # one named in MUTANT_COPY (or all), gets its own faulty copy and build instead.
-# MUTANT_JOBS is simulations at once, 0 for one per core.
+# MUTANT_JOBS is simulations at once, 0 for one per core. MUTANT_WRAP is a command that
+# every testbench build runs under, such as a wait for a shared build slot.
 MUTANT_JOBS ?= 0
 MUTANT_COPY ?=
+MUTANT_WRAP ?=
 
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --build $(BUILD) --bdir $(BDIR) --jobs $(MUTANT_JOBS) \
-		$(if $(UNITS),--units $(UNITS)) $(if $(ONLY),--only $(ONLY)) $(if $(MUTANTS),--table $(MUTANTS)) \
-		$(if $(MUTANT_COPY),--copy $(MUTANT_COPY))
+	BUILD_JOBS=$(BUILD_JOBS) python3 dv/mutants/run.py --build $(BUILD) --bdir $(BDIR) --jobs $(MUTANT_JOBS) \
+		$(if $(ONLY),--only $(ONLY)) $(if $(MUTANTS),--table $(MUTANTS)) \
+		$(if $(MUTANT_COPY),--copy $(MUTANT_COPY)) $(if $(MUTANT_WRAP),--wrap "$(MUTANT_WRAP)")
 
 $(BDIR):
 	mkdir -p $@

@@ -52,17 +52,15 @@ def literal(text):
     """(width or None, value, base letter or None) of a number, or None."""
     found = re.fullmatch(r"(\d*)'s?([bodh])([0-9a-f]+)", text.replace("_", "").replace(" ", "").lower())
     if found:
-        return (int(found[1]) if found[1] else None), int(found[3], {"b": 2, "o": 8, "d": 10, "h": 16}[found[2]]), \
-            found[2]
+        return int(found[1] or 0) or None, int(found[3], {"b": 2, "o": 8, "d": 10, "h": 16}[found[2]]), found[2]
     return (None, int(text), None) if text.isdigit() else None
 
 
 def with_value(text, value):
     base = literal(text)[2]
-    if base is None:
-        return str(value)
     signed = "s" if re.search(r"'[sS]", text) else ""
-    return text.split("'")[0].strip() + "'" + signed + base + format(value, "x" if base == "h" else base)
+    return text.split("'")[0].strip() + "'" + signed + base + format(value, "x" if base == "h" else base) \
+        if base else str(value)
 
 
 def less_one(expr):
@@ -80,43 +78,44 @@ class Line:
     def __init__(self, code):
         self.code = code
         found = list(TOKEN_RE.finditer(code))
-        self.tok, self.at = [m.group() for m in found], [m.span() for m in found]
+        tok = self.tok = [m.group() for m in found]
+        self.at = [m.span() for m in found]
         self.cond = self.assign = self.rhs = None
-        self.lhs, self.open, self.frozen, self.depth = "", set(), set(), []
+        self.lhs = self.rhs_text = self.target = ""
+        self.open, self.frozen, self.depth = set(), set(), []
         parens = brackets = 0
-        for t in self.tok:
+        for t in tok:
             parens += t in ("(", "{")
             brackets += t == "["
             self.depth.append((parens, brackets))
             parens -= t in (")", "}")
             brackets -= t == "]"
-        for i, t in enumerate(self.tok):
+        for i, t in enumerate(tok):
             if t == "'" and i:  # cast width
-                self.frozen.update(range(self.open_of(i - 1), i) if self.tok[i - 1] == ")" else [i - 1])
+                self.frozen.update(range(self.open_of(i - 1), i) if tok[i - 1] == ")" else [i - 1])
             if t == "{":  # replication count
-                inner = next((k for k in range(i + 1, len(self.tok)) if self.tok[k] in (",", "}", ";") or (
-                    self.tok[k] == "{" and self.depth[k][0] == self.depth[i][0] + 1)), None)
-                if inner is not None and self.tok[inner] == "{":
+                inner = next((k for k in range(i + 1, len(tok)) if tok[k] in (",", "}", ";") or (
+                    tok[k] == "{" and self.depth[k][0] == self.depth[i][0] + 1)), None)
+                if inner is not None and tok[inner] == "{":
                     self.frozen.update(range(i + 1, inner))
-        first = next((i for i, t in enumerate(self.tok) if t not in ("end", "else", "begin")), len(self.tok))
-        if self.tok[first:first + 1] != ["if"]:
-            for i in range(first, len(self.tok)):  # case item label
-                if self.tok[i] in ("?", "=", "<=", "(", "[", "{"):
-                    break
-                if self.tok[i] == ":" and self.depth[i][0] == 0:
-                    first = i + 1
-                    break
-            if self.tok[first:first + 1] not in ([], ["begin"]):
+        first = next((i for i, t in enumerate(tok) if t not in ("end", "else", "begin")), len(tok))
+        if tok[first:first + 1] != ["if"]:
+            label = next((i for i in range(first, len(tok)) if tok[i] in ("?", "=", "<=", "(", "[", "{") or (
+                tok[i] == ":" and self.depth[i][0] == 0)), None)
+            first = label + 1 if label is not None and tok[label] == ":" else first  # case item label
+            if tok[first:first + 1] not in ([], ["begin"]):
                 self.statement(first)
-        elif self.tok[first + 1:first + 2] == ["("]:
+        elif tok[first + 1:first + 2] == ["("]:
             close = self.close_of(first + 1)
             if close is None:  # the condition goes on
-                self.open.update(range(first + 2, len(self.tok)))
+                self.open.update(range(first + 2, len(tok)))
                 return
             self.cond = (first + 1, close)
             self.open.update(range(first + 2, close))
-            if self.tok[close + 1:close + 2] not in ([], ["begin"]):
+            if tok[close + 1:close + 2] not in ([], ["begin"]):
                 self.statement(close + 1)
+        self.rhs_text = self.text(*self.rhs) if self.rhs else ""
+        self.target = re.split(r"[\[.]", self.lhs)[0]
 
     def close_of(self, start):
         level, closing = 0, {"(": ")", "[": "]", "{": "}"}[self.tok[start]]
@@ -136,27 +135,19 @@ class Line:
 
     def statement(self, first):
         first += self.tok[first] in ("assign", "return")
-        if first < len(self.tok) and re.match(r"[A-Za-z_$`{]", self.tok[first]):
-            for i in range(first, len(self.tok)):
-                t = self.tok[i]
-                if t in ("=", "<=") and self.depth[i] == (0, 0):
-                    self.assign, self.lhs = i, self.text(first, i - 1)
-                    if len(self.tok) > i + 2 and self.tok[-1] == ";":
-                        self.rhs = (i + 1, len(self.tok) - 2)
-                    self.open.update(range(i + 1, len(self.tok)))
-                    return
-                if not re.fullmatch(r"[\w$`']+|[\[\]:.,{}+'()-]|\+:|-:", t) or (t in "()" and not self.depth[i][1]):
-                    break
+        for i in range(first, len(self.tok) if re.match(r"[A-Za-z_$`{]", (self.tok[first:] or [" "])[0]) else first):
+            t = self.tok[i]
+            if t in ("=", "<=") and self.depth[i] == (0, 0):
+                self.assign, self.lhs = i, self.text(first, i - 1)
+                self.rhs = (i + 1, len(self.tok) - 2) if len(self.tok) > i + 2 and self.tok[-1] == ";" else None
+                first = i + 1
+                break
+            if not re.fullmatch(r"[\w$`']+|[\[\]:.,{}+'()-]|\+:|-:", t) or (t in "()" and not self.depth[i][1]):
+                break
         self.open.update(range(first, len(self.tok)))
 
     def text(self, first, last):
         return self.code[self.at[first][0]:self.at[last][1]] if first <= last else ""
-
-    def rhs_text(self):
-        return self.text(*self.rhs) if self.rhs else ""
-
-    def target(self):
-        return re.split(r"[\[.]", self.lhs)[0]
 
     def spots(self, brackets=False):
         return [i for i in sorted(self.open) if i not in self.frozen and i != self.assign
@@ -166,23 +157,21 @@ class Line:
         return i > 0 and (WORD_RE.match(self.tok[i - 1]) is not None or self.tok[i - 1] in (")", "]", "}"))
 
     def splice(self, start, end, text):
-        """The code with the characters from start up to end replaced by text."""
         return self.code[:start] + text + self.code[end:]
 
     def operand_end(self, i):
-        k = i + 1
-        while k < len(self.tok) and self.tok[k] in ("!", "~", "-"):
+        tok, k = self.tok, i + 1
+        while k < len(tok) and tok[k] in ("!", "~", "-"):
             k += 1
-        if k >= len(self.tok) or not (self.tok[k] in ("(", "{") or WORD_RE.match(self.tok[k])):
+        if k >= len(tok) or not (tok[k] in ("(", "{") or WORD_RE.match(tok[k])):
             return None
-        k = self.close_of(k) if self.tok[k] in ("(", "{") else k
-        while k is not None and k + 2 < len(self.tok):
-            after = self.tok[k + 1]
-            if after == "[" or (after == "(" and re.match(r"[\w$`]", self.tok[k])):
+        k = self.close_of(k) if tok[k] in ("(", "{") else k
+        while k is not None and k + 2 < len(tok):
+            if tok[k + 1] == "[" or (tok[k + 1] == "(" and re.match(r"[\w$`]", tok[k])):
                 k = self.close_of(k + 1)
-            elif after in (".", "::") and re.match(r"[A-Za-z_]", self.tok[k + 2]):
+            elif tok[k + 1] in (".", "::") and re.match(r"[A-Za-z_]", tok[k + 2]):
                 k += 2
-            elif after == "'" and self.tok[k + 2] == "(":
+            elif tok[k + 1] == "'" and tok[k + 2] == "(":
                 k = self.close_of(k + 2)
             else:
                 break
@@ -192,10 +181,9 @@ class Line:
     def fault(self, name):
         spots, tok, at = self.spots(), self.tok, self.at
         if name in SWAP:
-            for i in spots:
-                if tok[i] in SWAP[name] and (name != "arith" or self.binary(i)):
-                    return self.splice(*at[i], SWAP[name][tok[i]])
-        elif name == "invert":
+            return next((self.splice(*at[i], SWAP[name][tok[i]]) for i in spots
+                         if tok[i] in SWAP[name] and (name != "arith" or self.binary(i))), None)
+        if name == "invert":
             if self.cond:
                 start, close = self.cond
                 return self.splice(at[start][0], at[close][1], f"(!({self.code[at[start][1]:at[close][0]]}))")
@@ -204,59 +192,50 @@ class Line:
                     start = at[self.open_of(i - 1) if tok[i - 1] == ")" else i - 1][0]
                     return self.splice(start, start, "!")
             return next((self.splice(*at[i], "") for i in spots if tok[i] == "!"), None)
-        elif name == "reset" and self.rhs and self.rhs[0] == self.rhs[1] and tok[self.assign] == "<=":
+        if name == "reset" and self.rhs and self.rhs[0] == self.rhs[1] and tok[self.assign] == "<=":
             text, value = tok[self.rhs[0]], literal(tok[self.rhs[0]])
             flipped = {"'0": "'1", "'1": "'0"}.get(text)
             if value:
                 flipped = with_value(text, 1 - value[1]) if value[0] == 1 else ("'1" if value[1] == 0 else "'0")
             return self.splice(*at[self.rhs[0]], flipped) if flipped else None
-        elif name == "const":
-            for i in spots:
+        if name == "const":
+            for i in (i for i in spots if not (i and tok[i - 1] == "#")):
                 value = literal(tok[i])
-                if i and tok[i - 1] == "#":
-                    continue
                 if tok[i] == "'0":
                     return self.splice(*at[i], "1")
                 if value:
                     number = value[1] - 1 if value[0] and value[1] + 1 >= 1 << value[0] else value[1] + 1
                     return self.splice(*at[i], with_value(tok[i], number))
-        elif name == "bitsel":
+        if name == "bitsel":
             for i in (i for i in self.spots(brackets=True) if tok[i] == "["):
                 close = self.close_of(i)
                 if close is None:
                     return None
                 split = next((k for k in range(i + 1, close) if tok[k] in (":", "+:", "-:")
                               and self.depth[k][1] == self.depth[i][1]), None)
-                high = self.text(i + 1, (split or close) - 1)
+                high, sep = self.text(i + 1, (split or close) - 1), tok[split] if split else ""
                 low = self.text(split + 1, close - 1) if split else None
-                sep = tok[split] if split else ""
-                if not high:
-                    continue
                 if sep == ":" and low != "0":
                     new = f"[{less_one(high)}:{less_one(low)}]"
-                elif not sep and high == "0":
-                    new = "[1]"
                 else:
-                    new = f"[{less_one(high)}{sep}{low or ''}]"
-                return self.splice(at[i][0], at[close][1], new)
-        elif name == "drop":
+                    new = "[1]" if not sep and high == "0" else f"[{less_one(high)}{sep}{low or ''}]"
+                if high:
+                    return self.splice(at[i][0], at[close][1], new)
+        if name == "drop":
             for i in spots:
                 end = self.operand_end(i) if tok[i] in DROP_OPS and self.binary(i) else None
                 if end is not None:
                     return self.splice(at[i - 1][1], at[end][1], "")
-            text = self.rhs_text()
-            if text and not literal(text) and text not in ("'0", "'1"):
+            if self.rhs_text and not literal(self.rhs_text) and self.rhs_text not in ("'0", "'1"):
                 return self.splice(at[self.rhs[0]][0], at[self.rhs[1]][1], "'0")
         return None
 
 
 def classify(line):
     if line.cond or any(line.tok[i] in ("==", "!=", "<", ">", "<=", ">=", "&&", "||", "!", "?", "===")
-                        for i in line.spots()):
+                        for i in line.spots()) or literal(line.rhs_text) or line.rhs_text in ("'0", "'1"):
         return "control"
-    if literal(line.rhs_text()) or line.rhs_text() in ("'0", "'1"):
-        return "control"
-    return "control" if CONTROL_NAME_RE.search(line.target().lower()) else "datapath"
+    return "control" if CONTROL_NAME_RE.search(line.target.lower()) else "datapath"
 
 
 def candidates(text):
@@ -264,16 +243,14 @@ def candidates(text):
     enums = set(re.findall(r"^\s*\w+_e\s+(\w+)\s*;", text, re.M))
     skipping, ifdefs = None, []
     for number, raw in enumerate(text.split("\n"), 1):
-        at = raw.find("//")
-        code, comment = (raw[:at].strip(), raw[at:].strip()) if at >= 0 else (raw.strip(), "")
+        code, mark, comment = raw.partition("//")
+        code, comment = code.strip(), (mark + comment).strip()
         directive = re.match(r"`(ifn?def|else|elsif|endif)\b\s*(\w*)", code)
-        if directive:
-            if directive[1] in ("ifdef", "ifndef"):
-                ifdefs.append(directive[2] == "SYNTHESIS")
-            elif ifdefs:
-                ifdefs[-1:] = [] if directive[1] == "endif" else [False]
-            continue
-        if any(ifdefs):
+        if directive and directive[1] in ("ifdef", "ifndef"):
+            ifdefs.append(directive[2] == "SYNTHESIS")
+        elif directive and ifdefs:
+            ifdefs[-1:] = [] if directive[1] == "endif" else [False]
+        if directive or any(ifdefs):
             continue
         if comment == "// ASSERTIONS":
             return
@@ -291,12 +268,11 @@ def candidates(text):
         if word in ("typedef", "localparam", "parameter", "function", "task") and not code.endswith(";"):
             skipping = ";$" if word in ("typedef", "localparam", "parameter") else None
             continue
-        if code.startswith(".") or re.match(r"\)\s*\w+\s*\($", code):
-            continue
         if re.match(r"\w+\s*#\s*\($|\w+\s+\w+\s*\($", code):
             skipping = r"^\);?$"
             continue
-        if SKIP_RE.match(code) if word not in ("end", "begin") else not re.search(r"\bif\s*\(", code):
+        if code.startswith(".") or re.match(r"\)\s*\w+\s*\($", code) or (
+                SKIP_RE.match(code) if word not in ("end", "begin") else not re.search(r"\bif\s*\(", code)):
             continue
         if word not in STATEMENT_WORDS and DECLARATION_RE.match(code):
             skipping = None if code.endswith((";", ",")) else ";$"
@@ -308,8 +284,8 @@ def candidates(text):
         kind = classify(line)
         for name in CONTROL_OPS if kind == "control" else DATAPATH_OPS:
             # an enum takes no plain number, and a named constant is not a term to drop
-            if (name in ("drop", "reset", "const") and line.target() in enums) or (
-                    name == "drop" and re.fullmatch(r"[A-Z][A-Z0-9_]*", line.rhs_text())):
+            if (name in ("drop", "reset", "const") and line.target in enums) or (
+                    name == "drop" and re.fullmatch(r"[A-Z][A-Z0-9_]*", line.rhs_text)):
                 continue
             new = line.fault(name)
             if new is not None and new != code:
@@ -355,20 +331,21 @@ def main():
     parser.add_argument("--table", type=pathlib.Path, default=TABLE)
     parser.add_argument("--dry-run", action="store_true", help="print the draw, leave the table")
     args = parser.parse_args()
-
-    rows = read_table(args.table)
-    text = args.table.read_text()
+    rows, text = read_table(args.table), args.table.read_text()
     if f"seed {args.seed}," in text and not args.dry_run:
         sys.exit(f"seed {args.seed} was drawn before; a later draw takes a new seed")
+
+    # CANDIDATES, less the lines in the table
     taken = {(r["file"], r["old"]) for r in rows} | {(r["file"], r["line"]) for r in rows}
     pool = {"control": [], "datapath": []}
     for path in sorted((ROOT / "rtl").glob("tvr_*.sv")):
         name, unit = path.relative_to(ROOT).as_posix(), re.sub(r"^(dpwm|regs)_.*", r"\1", path.stem[4:])
-        if not path.name.endswith("_pkg.sv") and path.name != "tvr_top.sv":
-            for number, old, kind, operator, new in candidates(path.read_text()):
-                if (name, old) not in taken and (name, str(number)) not in taken:
-                    pool[kind].append({"unit": unit, "file": name, "line": number, "class": kind,
-                                       "operator": operator, "old": old, "new": new})
+        if path.name.endswith("_pkg.sv") or path.name == "tvr_top.sv":
+            continue
+        for number, old, kind, operator, new in candidates(path.read_text()):
+            if (name, old) not in taken and (name, str(number)) not in taken:
+                pool[kind].append({"unit": unit, "file": name, "line": number, "class": kind,
+                                   "operator": operator, "old": old, "new": new})
     drawn = []
     for kind, count in (("control", args.control), ("datapath", args.datapath)):
         by_key = {f"{c['file']}:{c['line']}": c for c in pool[kind]}
@@ -376,17 +353,17 @@ def main():
         if len(chosen) < count:
             sys.exit(f"only {len(chosen)} {kind} lines to draw from, {count} asked")
         drawn += sorted(chosen, key=lambda c: (c["file"], c["line"]))
+
+    # MAPPED TESTS, passing on both builds
     passing = {}
     for entry in (ROOT / "dv" / "tests.list").read_text().splitlines():
         fields = entry.split(None, 3)
         if len(fields) == 4 and fields[2] == "pass" and not entry.startswith("#"):
             passing.setdefault(fields[0], set()).update(fields[1].split(","))
     for unit in sorted({c["unit"] for c in drawn}):
-        if unit not in UNIT_TESTS:
-            sys.exit(f"no test mapped for unit {unit}")
-        for test in UNIT_TESTS[unit].split("+"):
-            if passing.get(test) != {"large", "small"}:
-                sys.exit(f"test {test} of unit {unit} does not have status pass on both builds")
+        failing = [t for t in UNIT_TESTS.get(unit, "-").split("+") if passing.get(t) != {"large", "small"}]
+        if failing:
+            sys.exit(f"test {failing[0]} of unit {unit} is not mapped or not pass on both builds")
 
     first = 1 + max((int(r["id"][1:]) for r in rows), default=0)
     lines = ["\t".join(str(dict(c, id=f"M{first + n:02d}", test=UNIT_TESTS[c["unit"]], waiver="-")[k])
@@ -399,8 +376,7 @@ def main():
     else:
         args.table.write_text(text.rstrip("\n") + "\n" + "\n".join([note] + lines) + "\n")
         print(f"{len(lines)} rows appended to {args.table}")
-    return 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    main()

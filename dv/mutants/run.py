@@ -5,6 +5,7 @@ import concurrent.futures
 import os
 import pathlib
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -12,14 +13,13 @@ import threading
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-from draw import ROOT, TABLE, TOKEN_RE, Line, read_table  # noqa: E402
+from draw import COLUMNS, ROOT, TABLE, TOKEN_RE, Line, read_table  # noqa: E402
 
 PACKAGE_FILE = "rtl/tvr_mutant_pkg.sv"
 PACKAGE_TEXT = """// Row of the mutation table picked by +MUTANT=M<n>, or 0 for none.
 package tvr_mutant_pkg;
   function automatic int from_plusarg();
-    int row;
-    row = 0;
+    int row = 0;
     if (!$value$plusargs("MUTANT=M%d", row)) row = 0;
     return row;
   endfunction
@@ -27,9 +27,11 @@ package tvr_mutant_pkg;
   int row = from_plusarg();
 endpackage
 """
-MAX_WAIVERS = 2
-BUILD_TIMEOUT, BASELINE_TIMEOUT, EQY_TIMEOUT = 3600, 1200, 1800  # seconds
-RESULTS = ("killed", "equivalent", "survived", "waived", "gone", "build-error", "timeout", "not-run")
+MAX_WAIVERS, NEAR = 2, 100  # rows, lines
+BUILD_TIMEOUT, BASELINE_TIMEOUT, EQY_TIMEOUT, TEST_TIMEOUT_MIN = 3600, 1200, 1800, 120  # seconds
+TEST_TIMEOUT_FACTOR, WRAP_TIMEOUT_FACTOR = 5, 3  # times the baseline, times a build limit
+PASSING = ("killed", "equivalent", "waived")
+RESULTS = PASSING + ("survived", "gone", "build-error", "timeout", "not-run")
 SIM_LINE_RE = re.compile(r'^\s*("\$out/[^"]+"[^>\n]*?)\s*>\s*"\$out/sim\.log"', re.M)
 
 
@@ -37,33 +39,50 @@ def norm(code):
     return " ".join(TOKEN_RE.findall(code.split("//")[0]))
 
 
+def source(path):
+    return (ROOT / path).read_text().split("\n") if (ROOT / path).is_file() else []
+
+
 def benches(command):
     return re.findall(r"\{bdir\}/(\w+)/sim", command)
 
 
-def last_lines(text, count=1):
+def tail(text, count=1):
     return " | ".join([line.strip() for line in text.splitlines() if line.strip()][-count:]) or "no output"
 
 
+def execute(command, cwd, env, timeout):
+    """(output, exit code) of a command, or (output, None) once its whole process group is ended late."""
+    process = subprocess.Popen(command, shell=isinstance(command, str), cwd=cwd, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace", start_new_session=True)
+    try:
+        return process.communicate(timeout=timeout)[0], process.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, 9)
+        return process.communicate()[0], None
+
+
 def locate(lines, number, old):
-    """The row's line number, or the one other line that holds its old text."""
-    if 0 < number <= len(lines) and lines[number - 1].strip() == old:
-        return number
-    found = [n for n, line in enumerate(lines, 1) if line.strip() == old]
-    return found[0] if len(found) == 1 else None
+    """(line, note) of the row's old text: its own line, else the one copy within NEAR lines, else
+    the one copy in the file. (None, reason) if none of these holds."""
+    found = [n for n, text in enumerate(lines, 1) if norm(text) == norm(old)]
+    near = [n for n in found if abs(n - number) <= NEAR]
+    if number in found:
+        return number, ""
+    if len(near) == 1 or (not near and len(found) == 1):
+        return (near or found)[0], f"line moved from {number} to {(near or found)[0]}; "
+    return None, f"old text of line {number} is " + (f"on lines {found}, none of them" if found else "gone")
 
 
-def replace_line(lines, number, text):
+def put(lines, number, text):
     lines[number - 1] = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())] + text
 
 
 def balanced(text):
-    depth = 0
+    depth = [0]
     for char in text:
-        depth += (char in "([{") - (char in ")]}")
-        if depth < 0:
-            return False
-    return depth == 0
+        depth.append(depth[-1] + (char in "([{") - (char in ")]}"))
+    return min(depth) == 0 == depth[-1]
 
 
 def width_sign(text):
@@ -72,11 +91,8 @@ def width_sign(text):
 
 
 def choice(old, new, sel):
-    """The old code rewritten to take the new code when sel holds, or None.
-
-    A form is prefix, choice and suffix, and is used only if prefix + new + suffix and
-    prefix + old + suffix give back the two texts.
-    """
+    """The old code rewritten to take the new code when sel holds, or None. A form is prefix, choice
+    and suffix, used only if prefix + new + suffix and prefix + old + suffix give back the two texts."""
     o, n = Line(old), Line(new)
     forms = []
     if o.cond and n.cond:
@@ -86,7 +102,7 @@ def choice(old, new, sel):
     whole = all(text.endswith(";") and balanced(text) for text in (old, new)) and not words & {
         "begin", "end", "else", "if", "case", "for", "fork", "assert"}
     if whole and old.startswith("assign") and new.startswith("assign") and o.lhs == n.lhs and o.rhs and n.rhs:
-        forms.append((f"assign {o.lhs} = ", o.rhs_text(), n.rhs_text(), ";", f"type({o.lhs})'"))
+        forms.append((f"assign {o.lhs} = ", o.rhs_text, n.rhs_text, ";", f"type({o.lhs})'"))
     if whole and "assign" not in words and all(text.startswith("return") or (line.assign and text.startswith(
             line.lhs)) for text, line in ((old, o), (new, n))):
         forms.append(("", old, new, "", "statement"))
@@ -108,106 +124,96 @@ def choice(old, new, sel):
 class Runner:
 
     def __init__(self, args, rows):
-        self.args, self.rows = args, rows
+        self.args, self.rows, self.wrap = args, rows, shlex.split(args.wrap)
+        # the wait for a build slot counts against the limit
+        self.build_limit = BUILD_TIMEOUT * (WRAP_TIMEOUT_FACTOR if self.wrap else 1)
         self.work = pathlib.Path(args.bdir).resolve() / "mutants"
         self.home = self.work / "schemata"
-        self.tests = {}
-        for text in (ROOT / "dv" / "tests.list").read_text().splitlines():
-            if text.strip() and not text.startswith("#"):
-                name, builds, status, command = text.split(None, 3)
-                if args.build in builds.split(","):
-                    self.tests[name] = (status, command)
+        lines = [text.split(None, 3) for text in (ROOT / "dv" / "tests.list").read_text().splitlines()
+                 if text.strip() and not text.startswith("#")]
+        self.tests = {name: (status, command) for name, builds, status, command in lines
+                      if args.build in builds.split(",")}
         # The precompiled header is left out, because gcc writes a different one on every
         # compile and that would miss the cache for every file that reads it.
         self.env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"),
                         MAKEFLAGS="VK_PCH_I_FAST= VK_PCH_I_SLOW=")
         if shutil.which("ccache"):
             self.env.update(OBJCACHE="ccache", CCACHE_DIR=str(self.work / "ccache"), CCACHE_NOHASHDIR="1",
-                            CCACHE_BASEDIR=str(self.work),
-                            CCACHE_SLOPPINESS="include_file_mtime,include_file_ctime")
-        self.placed, self.own, self.results, self.baseline = {}, {}, {}, {}
+                            CCACHE_BASEDIR=str(self.work), CCACHE_SLOPPINESS="include_file_mtime,include_file_ctime")
+        self.where, self.placed, self.own, self.results, self.baseline = {}, {}, {}, {}, {}
         self.sims, self.builds, self.lock = threading.Semaphore(args.jobs), threading.Lock(), threading.Lock()
 
     def log(self, text):
         with self.lock:
             print(text, flush=True)
 
-    def copy(self, folder, names=("rtl", "dv", "Makefile")):
+    def copy(self, folder, names=("rtl", "dv", "Makefile"), row=None):
+        """Copy the sources to folder, with the row's new text on its line if a row is given."""
         shutil.rmtree(folder, ignore_errors=True)
-        folder.mkdir(parents=True)
-        for name in names:
-            if (ROOT / name).is_dir():
-                shutil.copytree(ROOT / name, folder / name, ignore=shutil.ignore_patterns("__pycache__"))
-            else:
-                shutil.copy2(ROOT / name, folder / name)
+        shutil.copytree(ROOT, folder, ignore=lambda path, found: [name for name in found if name == "__pycache__" or (
+            path == str(ROOT) and name not in names)])
+        if row:
+            lines = source(row["file"])
+            put(lines, self.where[row["id"]][0], row["new"])
+            (folder / row["file"]).write_text("\n".join(lines))
 
     def build(self, folder, bench):
-        """Build one testbench of a copy; returns an empty string, or its first error and log."""
-        command = ["make", "-C", str(folder), f"tb-{bench}", f"BUILD={self.args.build}", f"BDIR={folder / 'build'}"]
-        try:
-            result = subprocess.run(command, env=self.env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                    text=True, timeout=BUILD_TIMEOUT)
-        except subprocess.TimeoutExpired:
-            return f"timeout: tb-{bench} build over {BUILD_TIMEOUT} s"
+        """Build one testbench of a copy under the wrapper; returns "", or its first error and log."""
+        command = self.wrap + ["make", "-C", str(folder), f"tb-{bench}", f"BUILD={self.args.build}",
+                               f"BDIR={folder / 'build'}"]
+        output, code = execute(command, ROOT, self.env, self.build_limit)
+        if code is None:
+            return f"timeout: tb-{bench} build over {self.build_limit} s"
         log = folder / "build" / f"{bench}.build.log"
-        text = log.read_text(errors="replace") if log.exists() else result.stdout
+        text = log.read_text(errors="replace") if log.exists() else output
         errors = [line for line in text.splitlines() if line.startswith("%Error")]
-        return "" if result.returncode == 0 else (errors + [last_lines(result.stdout)])[0] + "\n" + text
-
-    def blame(self, text):
-        """Send the rows on lines with errors to their own copies and restore those lines."""
-        errors = set(re.findall(r"^%Error[^:]*: ([\w/.]+):(\d+)", text, re.M))
-        blamed = [i for i, (path, number) in self.placed.items() if (path, str(number)) in errors]
-        for row_id in blamed:
-            path, number = self.placed.pop(row_id)
-            self.own[row_id] = f"error on its line {path}:{number} in the schemata copy"
-            lines = (self.home / path).read_text().split("\n")
-            lines[number - 1] = (ROOT / path).read_text().split("\n")[number - 1]
-            (self.home / path).write_text("\n".join(lines))
-        return blamed
+        return "" if code == 0 else (errors + [tail(output)])[0] + "\n" + text
 
     def make_schemata(self):
-        """Copy the sources with every row's line on a run-time selection, and lint the copy."""
+        """Copy the sources with every row's line on a run-time selection."""
         self.copy(self.home)
         files = {}
         for row in (r for r in self.rows if r["id"] not in self.own and r["id"] not in self.results):
-            path = row["file"]
-            lines = files.setdefault(path, (ROOT / path).read_text().split("\n") if (ROOT / path).is_file() else [])
-            number = locate(lines, int(row["line"]), row["old"])
-            line = number and choice(lines[number - 1].split("//")[0].strip(), row["new"].split("//")[0].strip(),
-                                     f"tvr_mutant_pkg::row == {int(row['id'][1:])}")
-            if number is None:
-                self.results[row["id"]] = ("gone", f"line {row['line']} of {path} is gone", 0.0, "-")
-            elif line is None or (path, number) in self.placed.values():
+            path, number = row["file"], self.where[row["id"]][0]
+            lines = files.setdefault(path, source(path))
+            code, mark, comment = lines[number - 1].partition("//")
+            line = choice(code.strip(), row["new"].split("//")[0].strip(),
+                          f"tvr_mutant_pkg::row == {int(row['id'][1:])}")
+            if line is None or (path, number) in self.placed.values():
                 self.own[row["id"]] = "no form takes a run-time selection" if line is None else "line shared"
             else:
-                comment = lines[number - 1][len(lines[number - 1].split("//")[0]):].strip()
-                replace_line(lines, number, line + (" " + comment if comment else ""))
+                put(lines, number, f"{line} {mark}{comment}".rstrip())
                 self.placed[row["id"]] = (path, number)
         for path, lines in files.items():
-            original = (ROOT / path).read_text().split("\n") if lines else []
+            original = source(path)
             changed = {n for n, (a, b) in enumerate(zip(original, lines), 1) if a != b}
             if len(original) != len(lines) or changed != {n for p, n in self.placed.values() if p == path}:
                 sys.exit(f"mutants: FAILED, the schemata copy of {path} changes lines that carry no row")
-            if lines:
-                (self.home / path).write_text("\n".join(lines))
+            (self.home / path).write_text("\n".join(lines))
         (self.home / PACKAGE_FILE).write_text(PACKAGE_TEXT)
         for flist in list(self.home.glob("rtl/*.f")) + list(self.home.glob("dv/**/*.f")):
             lines = flist.read_text().split("\n")
             first = next((i for i, text in enumerate(lines) if re.fullmatch(r"rtl/\S+\.sv", text.strip())), None)
             if first is not None:
                 flist.write_text("\n".join(lines[:first] + [PACKAGE_FILE] + lines[first:]))
-        for attempt in (1, 2, 3):
-            defines = ["+define+TVR_BUILD_SMALL"] if self.args.build == "small" else []
-            result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/tvr.f", "--top-module",
-                                     "tvr_top"] + defines, cwd=self.home, stdout=subprocess.PIPE,
-                                    stderr=subprocess.STDOUT, text=True)
-            self.log(f"schemata lint {attempt}: rc {result.returncode}")
-            if result.returncode == 0:
-                return
-            if not self.blame(result.stdout):
-                break
-        sys.exit("mutants: FAILED, the schemata copy does not lint\n" + last_lines(result.stdout, 5))
+
+    def build_schemata(self, bench):
+        """Build a schemata testbench; rows with an error on their line go to their own copies."""
+        start, error = time.time(), self.build(self.home, bench)
+        while error:
+            errors = set(re.findall(r"^%Error[^:]*: ([\w/.]+):(\d+)", error, re.M))
+            blamed = [i for i, (path, number) in self.placed.items() if (path, str(number)) in errors]
+            if not blamed:
+                sys.exit(f"mutants: FAILED, the schemata tb-{bench} does not build: {error.splitlines()[0]}")
+            for row_id in blamed:
+                path, number = self.placed.pop(row_id)
+                self.own[row_id] = f"error on its line {path}:{number} in the schemata copy"
+                lines = (self.home / path).read_text().split("\n")
+                lines[number - 1] = source(path)[number - 1]
+                (self.home / path).write_text("\n".join(lines))
+                self.log(f"  {row_id} on its own copy: {self.own[row_id]}")
+            error = self.build(self.home, bench)
+        self.log(f"schemata tb-{bench}: built [{time.time() - start:.0f}s]")
 
     # TESTS
     def sim_line(self, folder, name):
@@ -222,44 +228,38 @@ class Runner:
     def run_test(self, folder, name, timeout, row_id="", log_dir=None):
         """Run one test, with the row selected if row_id; returns (verdict, seconds, message).
 
-        A test script builds its own testbench in the baseline, so a row runs only the
-        script's simulation line and judges it by the script's rule.
+        A test script builds its own testbench, so its baseline runs under the wrapper, and a
+        row runs only the script's simulation line and judges it by the script's rule.
         """
-        script = row_id and not benches(self.tests[name][1])
-        command = self.sim_line(folder, name) if script else self.tests[name][1].format(
-            build=self.args.build, bdir=folder / "build")
+        command = self.tests[name][1].format(build=self.args.build, bdir=folder / "build")
+        script = not benches(self.tests[name][1])
+        if script:
+            command = self.sim_line(folder, name) if row_id else shlex.join(self.wrap + ["sh", "-c", command])
         command += f" +MUTANT={row_id}" if row_id else ""
-        late = False
+        timeout += self.build_limit if script and not row_id else 0
         with self.sims:
             start = time.time()
-            process = subprocess.Popen(command, shell=True, cwd=folder, env=self.env, stdout=subprocess.PIPE,
-                                       stderr=subprocess.STDOUT, text=True, errors="replace",
-                                       start_new_session=True)
-            try:
-                output = process.communicate(timeout=timeout)[0]
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, 9)
-                output, late = process.communicate()[0], True
+            output, code = execute(command, folder, self.env, timeout)
         (log_dir or folder).mkdir(parents=True, exist_ok=True)
         ((log_dir or folder) / f"{name}.log").write_text(output)
         seconds = time.time() - start
-        if late:
+        if code is None:
             return "timeout", seconds, f"{name} over {timeout:.0f} s wall clock"
         marks = [line.strip() for line in output.splitlines() if line.startswith("TEST ")]
-        last = (marks or [f"TEST FAILED: exit code {process.returncode}"])[-1] if script else last_lines(output)
-        if process.returncode == 0 and last == "TEST PASSED":
+        last = (marks or [f"TEST FAILED: exit code {code}"])[-1] if script else tail(output)
+        if code == 0 and last == "TEST PASSED":
             return "pass", seconds, ""
         if "TEST FAILED: verilator build" in output:
             return "build-error", seconds, f"{name}: verilator build"
         return "fail", seconds, f"{name}: {last}"
 
-    def judge(self, row, folder, note, select):
+    def judge(self, row, folder, select):
         """The tests in order until one fails, then the eqy proof or the waiver of a survivor."""
-        timeouts = []
+        note, timeouts = self.where[row["id"]][1], []
         for name in row["tests"]:
             if not self.baseline[name][0]:
                 return "not-run", f"{name} fails without the fault"
-            limit = max(self.args.test_timeout_min, self.args.test_timeout_factor * self.baseline[name][1])
+            limit = max(TEST_TIMEOUT_MIN, TEST_TIMEOUT_FACTOR * self.baseline[name][1])
             verdict, _, message = self.run_test(folder, name, limit, select, self.work / row["id"])
             if verdict in ("fail", "build-error"):
                 return ("killed" if verdict == "fail" else "build-error"), note + message
@@ -271,63 +271,58 @@ class Runner:
             equivalent, detail = self.prove(row, proof)
             if equivalent or row["waiver"] == "-":
                 return ("equivalent" if equivalent else "survived"), note + detail
-        if row["waiver"] != "-":
-            return "waived", note + row["waiver"]
-        return "survived", note + "every test passed"
+        return ("survived", note + "every test passed") if row["waiver"] == "-" else ("waived", note + row["waiver"])
 
     def prove(self, row, proof):
-        """The row's eqy file on an unchanged and a faulty copy of rtl/."""
+        """The row's eqy file on the repository rtl/ and a faulty copy of it."""
         folder = self.work / row["id"]
-        gold, gate = folder / "gold", folder / "gate"
-        self.copy(gold, ("rtl",))
-        self.copy(gate, ("rtl",))
-        lines = (gate / row["file"]).read_text().split("\n")
-        number = locate(lines, int(row["line"]), row["old"])
-        if number is None:
-            return False, "eqy: line not found for the faulty copy"
-        replace_line(lines, number, row["new"])
-        (gate / row["file"]).write_text("\n".join(lines))
-        text = proof.read_text().replace("@GOLD@", str(gold)).replace("@GATE@", str(gate))
+        self.copy(folder / "gate", ("rtl",), row)
+        text = proof.read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(folder / "gate"))
         (folder / proof.name).write_text(text)
-        try:
-            result = subprocess.run(["eqy", "-f", "-d", "eqy", proof.name], cwd=folder, env=self.env, text=True,
-                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=EQY_TIMEOUT)
-        except subprocess.TimeoutExpired:
-            return False, f"eqy over {EQY_TIMEOUT} s"
-        (folder / "eqy.log").write_text(result.stdout)
-        if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        output, code = execute(["eqy", "-f", "-d", "eqy", proof.name], folder, self.env, EQY_TIMEOUT)
+        (folder / "eqy.log").write_text(output)
+        if code == 0 and "DONE (PASS" in output:
             return True, f"eqy {proof.name} passed"
-        return False, f"eqy {proof.name} rc {result.returncode}: {last_lines(result.stdout, 2)}"
+        return False, f"eqy {proof.name} " + (f"rc {code}: {tail(output, 2)}" if code is not None else
+                                               f"over {EQY_TIMEOUT} s")
 
     def run_row(self, row):
         if row["id"] in self.placed:
-            number = self.placed[row["id"]][1]
-            note = f"line moved to {number}; " if str(number) != row["line"] else ""
-            return self.judge(row, self.home, note, row["id"]) + ("schemata",)
+            return self.judge(row, self.home, row["id"]) + ("schemata",)
         folder = self.work / row["id"]
-        with self.builds:  # own copies build one at a time, for the memory
-            self.copy(folder)
-            target = folder / row["file"]
-            lines = target.read_text().split("\n") if target.is_file() else []
-            number = locate(lines, int(row["line"]), row["old"])
-            if number is None:
-                return "gone", f"line {row['line']} of {row['file']} is gone", "copy"
-            note = f"line moved to {number}; " if str(number) != row["line"] else ""
-            replace_line(lines, number, row["new"])
-            target.write_text("\n".join(lines))
+        with self.builds:  # own copies run one at a time, because a test script builds its testbench too
+            self.copy(folder, row=row)
             for bench in sorted({b for name in row["tests"] for b in benches(self.tests[name][1])}):
                 error = self.build(folder, bench).split("\n")[0]
                 if error:
-                    return ("timeout" if error.startswith("timeout") else "build-error"), note + error, "copy"
-        outcome = self.judge(row, folder, note, "")
+                    kind = "timeout" if error.startswith("timeout") else "build-error"
+                    return kind, self.where[row["id"]][1] + error, "copy"
+            outcome = self.judge(row, folder, "")
         shutil.rmtree(folder / "build", ignore_errors=True)
         return outcome + ("copy",)
+
+    def run_one(self, row):
+        start = time.time()
+        try:
+            result, detail, way = self.run_row(row)
+        except Exception as error:  # a crash of the runner leaves the row not run
+            result, detail, way = "not-run", f"runner error: {error!r}", "-"
+        self.log(f"{row['id']} {result} [{time.time() - start:.0f}s]")
+        return row["id"], (result, detail, time.time() - start, way)
+
+    def run_baseline(self, name):
+        verdict, seconds, message = self.run_test(self.home, name, BASELINE_TIMEOUT)
+        self.baseline[name] = (verdict == "pass", seconds)
+        self.log(f"baseline {name}: {verdict} [{seconds:.0f}s] {message}".rstrip())
 
     def run(self):
         copies = self.args.copy.split(",")
         for row in self.rows:
+            number, note = self.where[row["id"]] = locate(source(row["file"]), int(row["line"]), row["old"])
             missing = [n for n in row["tests"] if self.tests.get(n, ("-",))[0] != "pass"]
-            if missing:
+            if number is None:
+                self.results[row["id"]] = ("gone", f"{note} in {row['file']}", 0.0, "-")
+            elif missing:
                 self.results[row["id"]] = ("not-run", f"{missing[0]} is not pass on {self.args.build}", 0.0, "-")
             elif "all" in copies or row["id"] in copies:
                 self.own[row["id"]] = "asked for on its own copy"
@@ -340,61 +335,56 @@ class Runner:
         live = [r for r in self.rows if r["id"] not in self.results]
         names = sorted({n for r in live for n in r["tests"]})
         for bench in sorted({b for n in names for b in benches(self.tests[n][1])}):
-            start = time.time()
-            error = self.build(self.home, bench)
-            if error and self.blame(error):
-                error = self.build(self.home, bench)
-            self.log(f"schemata tb-{bench}: {error.split(chr(10))[0] or 'built'} [{time.time() - start:.0f}s]")
-            if error:
-                sys.exit(f"mutants: FAILED, the schemata tb-{bench} does not build")
+            self.build_schemata(bench)
 
-        # Every named test runs once with no row selected.
-        def base(name):
-            verdict, seconds, message = self.run_test(self.home, name, BASELINE_TIMEOUT)
-            self.baseline[name] = (verdict == "pass", seconds)
-            self.log(f"baseline {name}: {verdict} [{seconds:.0f}s] {message}".rstrip())
-
-        def one(row):
-            start = time.time()
-            try:
-                result, detail, way = self.run_row(row)
-            except Exception as error:  # a crash of the runner leaves the row not run
-                result, detail, way = "not-run", f"runner error: {error!r}", "-"
-            self.log(f"{row['id']} {result} [{time.time() - start:.0f}s]")
-            return row["id"], (result, detail, time.time() - start, way)
-
+        # Every named test runs once with no row selected, before any row.
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(names), len(live))) as pool:
-            list(pool.map(base, names))
-            self.results.update(pool.map(one, live))
+            list(pool.map(self.run_baseline, names))
+            self.results.update(pool.map(self.run_one, live))
         shutil.rmtree(self.home / "build", ignore_errors=True)
+
+
+def renumber(path):
+    """Rewrite the line of every row whose old text moved; returns the rows that are not found."""
+    text, lost = path.read_text().split("\n"), []
+    for k, row in ((k, dict(zip(COLUMNS, e.split("\t")))) for k, e in enumerate(text) if e and e[0] != "#"):
+        number, note = locate(source(row["file"]), int(row["line"]), row["old"])
+        if number is None:
+            lost.append(f"mutants: {row['id']}: {note} in {row['file']}")
+        elif note:
+            text[k] = "\t".join(str(number) if c == "line" else row[c] for c in COLUMNS)
+            print(f"{row['id']}: {note.rstrip('; ')}")
+    path.write_text("\n".join(text))
+    return lost
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", required=True, choices=("large", "small"))
-    parser.add_argument("--bdir", required=True)
+    parser.add_argument("--build", default="small", choices=("large", "small"))
+    parser.add_argument("--bdir", help="build folder, build/<build> by default")
     parser.add_argument("--table", type=pathlib.Path, default=TABLE)
     parser.add_argument("--only", default="", help="row ids, comma-separated")
-    parser.add_argument("--units", default="", help="units, comma-separated")
     parser.add_argument("--copy", default="", help="row ids, or all, to run on their own copy")
     parser.add_argument("--jobs", type=int, default=0, help="simulations at once, 0 for one per core")
-    parser.add_argument("--test-timeout-factor", type=float, default=5.0, help="times the baseline")
-    parser.add_argument("--test-timeout-min", type=float, default=120.0, help="seconds")
+    parser.add_argument("--wrap", default="", help="command that every testbench build runs under")
+    parser.add_argument("--renumber", action="store_true", help="rewrite the lines of moved rows, run nothing")
     args = parser.parse_args()
     args.jobs = args.jobs if args.jobs > 0 else (os.cpu_count() or 1)
+    args.bdir = args.bdir or f"build/{args.build}"
+    if args.renumber:
+        lost = renumber(args.table)
+        print("\n".join(lost), end="\n" * bool(lost))
+        return 1 if lost else 0
 
-    start = time.time()
-    rows = read_table(args.table)
+    start, rows = time.time(), read_table(args.table)
     waived = [r for r in rows if r["waiver"] != "-"]
     problems = [f"{len(waived)} waivers, at most {MAX_WAIVERS} allowed"] if len(waived) > MAX_WAIVERS else []
     problems += [f"{r['id']}: a waiver needs a reason" for r in waived if len(r["waiver"].split()) < 3]
-    rows = [r for r in rows if (not args.only or r["id"] in args.only.split(","))
-            and (not args.units or r["unit"] in args.units.split(","))]
-    if not rows:
-        print(f"mutants: no rows selected from {args.table}")
-        return 1
-    for row in rows:
-        row["tests"] = row["test"].split("+")
+    rows = [dict(r, tests=r["test"].split("+")) for r in rows if not args.only or r["id"] in args.only.split(",")]
+    proofs = any((ROOT / "dv" / "mutants" / "equiv" / f"{r['id']}.eqy").is_file() for r in rows)
+    missing = [tool for tool in ["make", "verilator"] + ["eqy"] * proofs if not shutil.which(tool)]
+    if missing or not rows:
+        sys.exit(f"mutants: FAILED, missing {', '.join(missing)}" if missing else f"mutants: no rows in {args.table}")
     runner = Runner(args, rows)
     runner.work.mkdir(parents=True, exist_ok=True)
     for old in (path for path in runner.work.iterdir() if path.name != "ccache"):
@@ -404,25 +394,20 @@ def main():
     runner.run()
 
     # REPORT
-    keys = ("id", "unit", "file", "line", "class", "operator", "test")
-    report = ["\t".join(keys + ("run", "result", "seconds", "detail"))]
-    print(f"\n{'id':4s} {'unit':10s} {'class':8s} {'operator':8s} {'run':8s} {'result':11s} detail")
+    print()
     for row in rows:
         result, detail, seconds, way = runner.results[row["id"]]
         print(f"{row['id']:4s} {row['unit']:10s} {row['class']:8s} {row['operator']:8s} {way:8s} {result:11s} "
-              f"{detail[:110]}")
-        report.append("\t".join([row[k] for k in keys] + [way, result, f"{seconds:.0f}", detail]))
-    (runner.work / "results.tsv").write_text("\n".join(report) + "\n")
+              f"{seconds:5.0f}s {detail}")
+        problems += [f"{row['id']} {result}: {detail}"] if result not in PASSING else []
     tally = {k: sum(r[0] == k for r in runner.results.values()) for k in RESULTS}
     print(f"\nmutants: rows took {sum(r[2] for r in runner.results.values()):.0f}s in sum")
     print("mutants: " + ", ".join(f"{v} {k}" for k, v in tally.items()) + f" [{time.time() - start:.0f}s]")
+    print("".join(f"mutants: {problem}\n" for problem in problems), end="")
     if tally["gone"] or tally["build-error"]:
-        print("mutants: rows that are gone or build-error leave the table in a separate commit")
-    for problem in problems:
-        print(f"mutants: {problem}")
-    failed = problems or tally["survived"] or tally["timeout"] or tally["not-run"]
-    print("mutants: " + ("FAILED" if failed else "every row killed, equivalent, waived, gone or build-error"))
-    return 1 if failed else 0
+        print("mutants: a row that is gone or does not build leaves the table, in a commit of its own")
+    print("mutants: " + ("FAILED" if problems else "every row killed, equivalent or waived"))
+    return 1 if problems else 0
 
 
 if __name__ == "__main__":

@@ -17,7 +17,7 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "old", "ne
 UNIT_TESTS = {
     "adc_fe": "sys_telem+ref_latency", "balance": "sys_share", "comp": "comp_unit",
     "dl_cal": "prot_cal_wait+ref_edge_ol_frac", "dpwm": "dpwm_unit",
-    "phase_mgr": "sys_auto_ph+sys_add_drop_low", "protect": "prot_uvp_timing+prot_ocp_count",
+    "phase_mgr": "sys_auto_ph+sys_add_drop_low+phase_mgr_unit", "protect": "prot_uvp_timing+prot_ocp_count",
     "regs": "main_reg_access+main_reg_hold", "setpoint": "ref_ramp+main_dvfs_race",
     "sync": "prot_ocp_cycle", "telemetry": "sys_telem", "transient": "prot_tr_detect+prot_coef_transient",
 }
@@ -36,16 +36,13 @@ TOKEN_RE = re.compile(r"\d*\s*'[sS]?[bBoOdDhH]\s*[0-9a-fA-FxXzZ_?]+|'[01xXzZ]\b|
 CONTROL_NAME_RE = re.compile(r"state|valid|_en$|_en_|^en_|enable|cnt|count|busy|done|req|ack|evt|flag|fault|"
                              r"hold|sel|run|active|start|stop|arm|lock|wait|pending|mode|ready|clear|strobe|"
                              r"trip|hit|lands|step|vld")
-SKIP_RE = re.compile(r"(module|input|output|inout|logic|wire|reg|bit|byte|int|integer|localparam|parameter|"
-                     r"typedef|genvar|import|export|function|endfunction|task|endtask|always\w*|initial|final|"
-                     r"generate|endgenerate|case[zx]?|unique0?|priority|endcase|for|foreach|while|repeat|"
-                     r"default|package|endpackage|automatic|static|struct|enum|union|assert|assume|cover|"
-                     r"restrict|endmodule)\b")
-STATEMENT_WORDS = ("assign", "return", "if", "else", "end", "begin", "unique", "priority", "case", "default",
-                   "for", "foreach", "while", "repeat", "automatic")
-DECLARATION_RE = re.compile(r"(\w+::)?\w+(\s+(signed|unsigned))?\s*(\[[^\]]*\]\s*)*\w+\s*(\[[^\]]*\]\s*)*"
-                            r"(;|,|=[^=])")
-WORD_RE = re.compile(r"[\w$`']")
+# An if header, an assignment or a return on a line of its own, as head, body and tail.
+SHAPES = {
+    "if": re.compile(r"(?P<head>(end\s+)?(else\s+)?if\s*\()(?P<body>.+)(?P<tail>\)(\s*begin)?)"),
+    "assign": re.compile(r"(?P<head>(assign\s+)?(?P<lhs>[A-Za-z_][\w.]*(\[[^\]]*\][\w.]*)*|\{[\w\s,.\[\]:]+\})"
+                         r"\s*(?P<op><?=)\s*)(?P<body>.+)(?P<tail>;)"),
+    "return": re.compile(r"(?P<head>return\s+)(?P<body>.+)(?P<tail>;)"),
+}
 
 
 def literal(text):
@@ -57,10 +54,9 @@ def literal(text):
 
 
 def with_value(text, value):
-    base = literal(text)[2]
-    signed = "s" if re.search(r"'[sS]", text) else ""
-    return text.split("'")[0].strip() + "'" + signed + base + format(value, "x" if base == "h" else base) \
-        if base else str(value)
+    base, signed = literal(text)[2], "s" if re.search(r"'[sS]", text) else ""
+    return text.split("'")[0].strip() + f"'{signed}{base}" + format(value, "x" if base == "h" else base) if base \
+        else str(value)
 
 
 def less_one(expr):
@@ -72,176 +68,131 @@ def less_one(expr):
     return f"{expr}-1" if re.fullmatch(r"[\w.]+", expr) else f"({expr})-1"
 
 
-class Line:
-    """Tokens of one line, those open to operators, and its if condition or assignment."""
+def balanced(text):
+    depth = [0]
+    for char in text:
+        depth.append(depth[-1] + (char in "([{") - (char in ")]}"))
+    return min(depth) == 0 == depth[-1]
 
-    def __init__(self, code):
-        self.code = code
-        found = list(TOKEN_RE.finditer(code))
-        tok = self.tok = [m.group() for m in found]
-        self.at = [m.span() for m in found]
-        self.cond = self.assign = self.rhs = None
-        self.lhs = self.rhs_text = self.target = ""
-        self.open, self.frozen, self.depth = set(), set(), []
-        parens = brackets = 0
-        for t in tok:
-            parens += t in ("(", "{")
-            brackets += t == "["
-            self.depth.append((parens, brackets))
-            parens -= t in (")", "}")
-            brackets -= t == "]"
-        for i, t in enumerate(tok):
-            if t == "'" and i:  # cast width
-                self.frozen.update(range(self.open_of(i - 1), i) if tok[i - 1] == ")" else [i - 1])
-            if t == "{":  # replication count
-                inner = next((k for k in range(i + 1, len(tok)) if tok[k] in (",", "}", ";") or (
-                    tok[k] == "{" and self.depth[k][0] == self.depth[i][0] + 1)), None)
-                if inner is not None and tok[inner] == "{":
-                    self.frozen.update(range(i + 1, inner))
-        first = next((i for i, t in enumerate(tok) if t not in ("end", "else", "begin")), len(tok))
-        if tok[first:first + 1] != ["if"]:
-            label = next((i for i in range(first, len(tok)) if tok[i] in ("?", "=", "<=", "(", "[", "{") or (
-                tok[i] == ":" and self.depth[i][0] == 0)), None)
-            first = label + 1 if label is not None and tok[label] == ":" else first  # case item label
-            if tok[first:first + 1] not in ([], ["begin"]):
-                self.statement(first)
-        elif tok[first + 1:first + 2] == ["("]:
-            close = self.close_of(first + 1)
-            if close is None:  # the condition goes on
-                self.open.update(range(first + 2, len(tok)))
-                return
-            self.cond = (first + 1, close)
-            self.open.update(range(first + 2, close))
-            if tok[close + 1:close + 2] not in ([], ["begin"]):
-                self.statement(close + 1)
-        self.rhs_text = self.text(*self.rhs) if self.rhs else ""
-        self.target = re.split(r"[\[.]", self.lhs)[0]
 
-    def close_of(self, start):
-        level, closing = 0, {"(": ")", "[": "]", "{": "}"}[self.tok[start]]
-        for i in range(start, len(self.tok)):
-            level += (self.tok[i] == self.tok[start]) - (self.tok[i] == closing)
-            if level == 0:
-                return i
-        return None
+def shape(code):
+    """(kind, match) of a line that is a whole if header, assignment or return, or None."""
+    for kind, pattern in SHAPES.items():
+        found = pattern.fullmatch(code)
+        if found and balanced(found["body"]) and not re.match(r"(if|for|while|case)\b", found["body"]):
+            return kind, found
+    return None
 
-    def open_of(self, close):
-        level = 0
-        for i in range(close, -1, -1):
-            level += (self.tok[i] == ")") - (self.tok[i] == "(")
-            if level == 0:
-                return i
-        return close + 1
 
-    def statement(self, first):
-        first += self.tok[first] in ("assign", "return")
-        for i in range(first, len(self.tok) if re.match(r"[A-Za-z_$`{]", (self.tok[first:] or [" "])[0]) else first):
-            t = self.tok[i]
-            if t in ("=", "<=") and self.depth[i] == (0, 0):
-                self.assign, self.lhs = i, self.text(first, i - 1)
-                self.rhs = (i + 1, len(self.tok) - 2) if len(self.tok) > i + 2 and self.tok[-1] == ";" else None
-                first = i + 1
-                break
-            if not re.fullmatch(r"[\w$`']+|[\[\]:.,{}+'()-]|\+:|-:", t) or (t in "()" and not self.depth[i][1]):
-                break
-        self.open.update(range(first, len(self.tok)))
+class Body:
+    """Tokens of the part of a line open to operators, with their nesting."""
 
-    def text(self, first, last):
-        return self.code[self.at[first][0]:self.at[last][1]] if first <= last else ""
+    def __init__(self, text):
+        found = list(TOKEN_RE.finditer(text))
+        self.text, self.tok, self.at = text, [m.group() for m in found], [m.span() for m in found]
+        self.parens, self.brackets, self.pair, stack = [], [], {}, []
+        for i, t in enumerate(self.tok):
+            stack += [i] if t in ("(", "[", "{") else []
+            self.parens.append(sum(self.tok[k] != "[" for k in stack))
+            self.brackets.append(sum(self.tok[k] == "[" for k in stack))
+            if t in (")", "]", "}") and stack:
+                opening = stack.pop()
+                self.pair.update({i: opening, opening: i})
+        # cast widths and replication counts take no operator
+        self.frozen = set()
+        for i, t in enumerate(self.tok):
+            if t == "'" and i:
+                self.frozen.update(range(self.pair[i - 1], i) if self.tok[i - 1] == ")" else [i - 1])
+            if t == "{":
+                end = next((k for k in range(i + 1, len(self.tok)) if self.tok[k] in (",", "}", "{")), None)
+                self.frozen.update(range(i + 1, end) if end is not None and self.tok[end] == "{" else [])
 
     def spots(self, brackets=False):
-        return [i for i in sorted(self.open) if i not in self.frozen and i != self.assign
-                and (brackets or not self.depth[i][1])]
+        return [i for i in range(len(self.tok)) if i not in self.frozen and (brackets or not self.brackets[i])]
 
     def binary(self, i):
-        return i > 0 and (WORD_RE.match(self.tok[i - 1]) is not None or self.tok[i - 1] in (")", "]", "}"))
+        return i > 0 and (re.match(r"[\w$`']", self.tok[i - 1]) is not None or self.tok[i - 1] in (")", "]", "}"))
 
-    def splice(self, start, end, text):
-        return self.code[:start] + text + self.code[end:]
+    def splice(self, first, last, text):
+        return self.text[:self.at[first][0]] + text + self.text[self.at[last][1]:]
 
     def operand_end(self, i):
+        """The last token of the operand after the operator at i, or None."""
         tok, k = self.tok, i + 1
         while k < len(tok) and tok[k] in ("!", "~", "-"):
             k += 1
-        if k >= len(tok) or not (tok[k] in ("(", "{") or WORD_RE.match(tok[k])):
+        if k < len(tok) and tok[k] in ("(", "{"):
+            k = self.pair.get(k)
+        elif k >= len(tok) or not re.match(r"[\w$`']", tok[k]):
             return None
-        k = self.close_of(k) if tok[k] in ("(", "{") else k
         while k is not None and k + 2 < len(tok):
-            if tok[k + 1] == "[" or (tok[k + 1] == "(" and re.match(r"[\w$`]", tok[k])):
-                k = self.close_of(k + 1)
+            if tok[k + 1] == "[" or (tok[k + 1] == "(" and re.match(r"[\w$`']", tok[k])):
+                k = self.pair.get(k + 1)
             elif tok[k + 1] in (".", "::") and re.match(r"[A-Za-z_]", tok[k + 2]):
                 k += 2
             elif tok[k + 1] == "'" and tok[k + 2] == "(":
-                k = self.close_of(k + 2)
+                k = self.pair.get(k + 2)
             else:
-                break
+                return k
         return k
 
-    # FAULTS
-    def fault(self, name):
-        spots, tok, at = self.spots(), self.tok, self.at
-        if name in SWAP:
-            return next((self.splice(*at[i], SWAP[name][tok[i]]) for i in spots
-                         if tok[i] in SWAP[name] and (name != "arith" or self.binary(i))), None)
-        if name == "invert":
-            if self.cond:
-                start, close = self.cond
-                return self.splice(at[start][0], at[close][1], f"(!({self.code[at[start][1]:at[close][0]]}))")
-            for i in spots:
-                if tok[i] == "?" and i and (tok[i - 1] == ")" or WORD_RE.match(tok[i - 1])):
-                    start = at[self.open_of(i - 1) if tok[i - 1] == ")" else i - 1][0]
-                    return self.splice(start, start, "!")
-            return next((self.splice(*at[i], "") for i in spots if tok[i] == "!"), None)
-        if name == "reset" and self.rhs and self.rhs[0] == self.rhs[1] and tok[self.assign] == "<=":
-            text, value = tok[self.rhs[0]], literal(tok[self.rhs[0]])
-            flipped = {"'0": "'1", "'1": "'0"}.get(text)
-            if value:
-                flipped = with_value(text, 1 - value[1]) if value[0] == 1 else ("'1" if value[1] == 0 else "'0")
-            return self.splice(*at[self.rhs[0]], flipped) if flipped else None
-        if name == "const":
-            for i in (i for i in spots if not (i and tok[i - 1] == "#")):
-                value = literal(tok[i])
-                if tok[i] == "'0":
-                    return self.splice(*at[i], "1")
-                if value:
-                    number = value[1] - 1 if value[0] and value[1] + 1 >= 1 << value[0] else value[1] + 1
-                    return self.splice(*at[i], with_value(tok[i], number))
-        if name == "bitsel":
-            for i in (i for i in self.spots(brackets=True) if tok[i] == "["):
-                close = self.close_of(i)
-                if close is None:
-                    return None
-                split = next((k for k in range(i + 1, close) if tok[k] in (":", "+:", "-:")
-                              and self.depth[k][1] == self.depth[i][1]), None)
-                high, sep = self.text(i + 1, (split or close) - 1), tok[split] if split else ""
-                low = self.text(split + 1, close - 1) if split else None
-                if sep == ":" and low != "0":
-                    new = f"[{less_one(high)}:{less_one(low)}]"
-                else:
-                    new = "[1]" if not sep and high == "0" else f"[{less_one(high)}{sep}{low or ''}]"
-                if high:
-                    return self.splice(at[i][0], at[close][1], new)
-        if name == "drop":
-            for i in spots:
-                end = self.operand_end(i) if tok[i] in DROP_OPS and self.binary(i) else None
-                if end is not None:
-                    return self.splice(at[i - 1][1], at[end][1], "")
-            if self.rhs_text and not literal(self.rhs_text) and self.rhs_text not in ("'0", "'1"):
-                return self.splice(at[self.rhs[0]][0], at[self.rhs[1]][1], "'0")
+
+def fault(name, kind, found, enums):
+    """The body of the line with the operator applied, or None."""
+    body = Body(found["body"])
+    tok, spots = body.tok, body.spots()
+    # an enum takes no plain number, and a named constant is not a term to drop
+    if kind == "assign" and (name in ("drop", "reset", "const") and re.split(r"[\[.]", found["lhs"])[0] in enums or (
+            name == "drop" and re.fullmatch(r"[A-Z][A-Z0-9_]*", body.text))):
         return None
-
-
-def classify(line):
-    if line.cond or any(line.tok[i] in ("==", "!=", "<", ">", "<=", ">=", "&&", "||", "!", "?", "===")
-                        for i in line.spots()) or literal(line.rhs_text) or line.rhs_text in ("'0", "'1"):
-        return "control"
-    return "control" if CONTROL_NAME_RE.search(line.target.lower()) else "datapath"
+    if name in SWAP:
+        return next((body.splice(i, i, SWAP[name][tok[i]]) for i in spots
+                     if tok[i] in SWAP[name] and (name != "arith" or body.binary(i))), None)
+    if name == "invert" and kind == "if":
+        return f"!({body.text})"
+    if name == "invert":
+        select = next((i for i in spots if tok[i] == "?" and not body.parens[i]), None)
+        if select:
+            return f"(!({body.text[:body.at[select][0]].strip()})) {body.text[body.at[select][0]:]}"
+        return next((body.splice(i, i, "") for i in spots if tok[i] == "!"), None)
+    if name == "reset" and kind == "assign" and found["op"] == "<=":
+        value, flipped = literal(body.text), {"'0": "'1", "'1": "'0"}.get(body.text)
+        if value:
+            return with_value(body.text, 1 - value[1]) if value[0] == 1 else ("'1" if value[1] == 0 else "'0")
+        return flipped
+    if name == "const":
+        for i in (i for i in spots if not (i and tok[i - 1] == "#")):
+            value = literal(tok[i])
+            if tok[i] == "'0":
+                return body.splice(i, i, "1")
+            if value:
+                top = value[0] and value[1] + 1 >= 1 << value[0]
+                return body.splice(i, i, with_value(tok[i], value[1] - 1 if top else value[1] + 1))
+    if name == "bitsel":
+        for i in (i for i in body.spots(brackets=True) if tok[i] == "[" and body.pair.get(i)):
+            close = body.pair.get(i)
+            split = next((k for k in range(i + 1, close) if tok[k] in (":", "+:", "-:")
+                          and body.brackets[k] == body.brackets[i]), None)
+            high = body.text[body.at[i + 1][0]:body.at[(split or close) - 1][1]] if (split or close) > i + 1 else ""
+            low = body.text[body.at[split + 1][0]:body.at[close - 1][1]] if split else None
+            sep = tok[split] if split else ""
+            if sep == ":" and low != "0":
+                new = f"[{less_one(high)}:{less_one(low)}]"
+            else:
+                new = "[1]" if not sep and high == "0" else f"[{less_one(high)}{sep}{low or ''}]"
+            if high:
+                return body.text[:body.at[i][0]] + new + body.text[body.at[close][1]:]
+    if name == "drop":
+        for i in (i for i in spots if tok[i] in DROP_OPS and body.binary(i) and body.operand_end(i) is not None):
+            return body.text[:body.at[i - 1][1]] + body.text[body.at[body.operand_end(i)][1]:]
+        if kind == "assign" and not literal(body.text) and body.text not in ("'0", "'1"):
+            return "'0"
+    return None
 
 
 def candidates(text):
     """(line number, old text, class, operator, new text) of every line open to a fault."""
-    enums = set(re.findall(r"^\s*\w+_e\s+(\w+)\s*;", text, re.M))
-    skipping, ifdefs = None, []
+    enums, ifdefs = set(re.findall(r"^\s*\w+_e\s+(\w+)\s*;", text, re.M)), []
     for number, raw in enumerate(text.split("\n"), 1):
         code, mark, comment = raw.partition("//")
         code, comment = code.strip(), (mark + comment).strip()
@@ -250,46 +201,25 @@ def candidates(text):
             ifdefs.append(directive[2] == "SYNTHESIS")
         elif directive and ifdefs:
             ifdefs[-1:] = [] if directive[1] == "endif" else [False]
-        if directive or any(ifdefs):
-            continue
-        if comment == "// ASSERTIONS":
+        if comment == "// ASSERTIONS" and not any(ifdefs):
             return
-        if not code or code.startswith("`"):
+        # A tab would split the table row. The reset condition is left alone, its values are flipped
+        # instead, and a sink for unused inputs drives nothing.
+        found = shape(code) if not any(ifdefs) and "\t" not in raw else None
+        if not found or re.fullmatch(r"!\s*i_rst_n", found[1]["body"].strip()) or (
+                found[1].groupdict().get("lhs") or "").startswith("unused"):
             continue
-        word = re.match(r"[\w$`]*", code)[0]
-        if code.startswith("module"):
-            skipping = r"\);$"
-        if skipping:  # module header, instance ports, or the rest of a declaration or assertion
-            skipping = None if re.search(skipping, code) else skipping
-            continue
-        if re.match(r"\w+\s*:\s*(assert|assume|cover)\b|\w+\s*:$", code):
-            skipping = None if code.endswith(";") else ";$"
-            continue
-        if word in ("typedef", "localparam", "parameter", "function", "task") and not code.endswith(";"):
-            skipping = ";$" if word in ("typedef", "localparam", "parameter") else None
-            continue
-        if re.match(r"\w+\s*#\s*\($|\w+\s+\w+\s*\($", code):
-            skipping = r"^\);?$"
-            continue
-        if code.startswith(".") or re.match(r"\)\s*\w+\s*\($", code) or (
-                SKIP_RE.match(code) if word not in ("end", "begin") else not re.search(r"\bif\s*\(", code)):
-            continue
-        if word not in STATEMENT_WORDS and DECLARATION_RE.match(code):
-            skipping = None if code.endswith((";", ",")) else ";$"
-            continue
-        # the reset condition is left alone, its values are flipped instead
-        if "\t" in raw or re.fullmatch(r"(end\s+else\s+)?if\s*\(\s*!i_rst_n\s*\)\s*begin", code):
-            continue
-        line = Line(code)
-        kind = classify(line)
-        for name in CONTROL_OPS if kind == "control" else DATAPATH_OPS:
-            # an enum takes no plain number, and a named constant is not a term to drop
-            if (name in ("drop", "reset", "const") and line.target in enums) or (
-                    name == "drop" and re.fullmatch(r"[A-Z][A-Z0-9_]*", line.rhs_text)):
-                continue
-            new = line.fault(name)
-            if new is not None and new != code:
-                yield number, raw.strip(), kind, name, (new.rstrip() + " " + comment).strip()
+        kind, found = found
+        body = Body(found["body"])
+        control = kind == "if" or any(body.tok[i] in ("==", "!=", "<", ">", "<=", ">=", "&&", "||", "!", "?", "===")
+                                      for i in body.spots())
+        control = control or literal(body.text) or body.text in ("'0", "'1") or (
+            kind == "assign" and CONTROL_NAME_RE.search(re.split(r"[\[.]", found["lhs"])[0].lower()))
+        for name in CONTROL_OPS if control else DATAPATH_OPS:
+            new = fault(name, kind, found, enums)
+            if new is not None and new != found["body"]:
+                line = found["head"] + new + found["tail"]
+                yield number, raw.strip(), "control" if control else "datapath", name, f"{line} {comment}".strip()
                 break
 
 

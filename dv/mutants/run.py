@@ -13,7 +13,7 @@ import threading
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-from draw import COLUMNS, ROOT, TABLE, TOKEN_RE, Line, read_table  # noqa: E402
+from draw import COLUMNS, ROOT, TABLE, TOKEN_RE, read_table, shape  # noqa: E402
 
 PACKAGE_FILE = "rtl/tvr_mutant_pkg.sv"
 PACKAGE_TEXT = """// Row of the mutation table picked by +MUTANT=M<n>, or 0 for none.
@@ -31,7 +31,7 @@ MAX_WAIVERS, NEAR = 2, 100  # rows, lines
 BUILD_TIMEOUT, BASELINE_TIMEOUT, EQY_TIMEOUT, TEST_TIMEOUT_MIN = 3600, 1200, 1800, 120  # seconds
 TEST_TIMEOUT_FACTOR, WRAP_TIMEOUT_FACTOR = 5, 3  # times the baseline, times a build limit
 PASSING = ("killed", "equivalent", "waived")
-RESULTS = PASSING + ("survived", "gone", "build-error", "timeout", "not-run")
+RESULTS = PASSING + ("survived", "gone", "ambiguous", "build-error", "timeout", "not-run")
 SIM_LINE_RE = re.compile(r'^\s*("\$out/[^"]+"[^>\n]*?)\s*>\s*"\$out/sim\.log"', re.M)
 
 
@@ -71,18 +71,13 @@ def locate(lines, number, old):
         return number, ""
     if len(near) == 1 or (not near and len(found) == 1):
         return (near or found)[0], f"line moved from {number} to {(near or found)[0]}; "
-    return None, f"old text of line {number} is " + (f"on lines {found}, none of them" if found else "gone")
+    if found:
+        return None, f"old text of line {number} is on lines {', '.join(map(str, found))}, give the row its line"
+    return None, f"old text of line {number} is gone"
 
 
 def put(lines, number, text):
     lines[number - 1] = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())] + text
-
-
-def balanced(text):
-    depth = [0]
-    for char in text:
-        depth.append(depth[-1] + (char in "([{") - (char in ")]}"))
-    return min(depth) == 0 == depth[-1]
 
 
 def width_sign(text):
@@ -90,27 +85,35 @@ def width_sign(text):
     return (int(found[1]), bool(found[2])) if found else ((32, True) if text.isdigit() else None)
 
 
+def condition(code):
+    """(head, condition, tail) of a line that begins an if, or None."""
+    found, level = re.match(r"(end\s+)?(else\s+)?if\s*\(", code), 1
+    for k in range(found.end() if found else len(code), len(code)):
+        level += (code[k] == "(") - (code[k] == ")")
+        if level == 0:
+            return code[:found.end()], code[found.end():k].strip(), code[k:]
+    return None
+
+
 def choice(old, new, sel):
     """The old code rewritten to take the new code when sel holds, or None. A form is prefix, choice
     and suffix, used only if prefix + new + suffix and prefix + old + suffix give back the two texts."""
-    o, n = Line(old), Line(new)
-    forms = []
-    if o.cond and n.cond:
-        forms.append((o.code[:o.at[o.cond[0]][1]], o.text(o.cond[0] + 1, o.cond[1] - 1),
-                      n.text(n.cond[0] + 1, n.cond[1] - 1), o.code[o.at[o.cond[1]][0]:], ""))
-    words = set(norm(old).split()) | set(norm(new).split())
-    whole = all(text.endswith(";") and balanced(text) for text in (old, new)) and not words & {
-        "begin", "end", "else", "if", "case", "for", "fork", "assert"}
-    if whole and old.startswith("assign") and new.startswith("assign") and o.lhs == n.lhs and o.rhs and n.rhs:
-        forms.append((f"assign {o.lhs} = ", o.rhs_text, n.rhs_text, ";", f"type({o.lhs})'"))
-    if whole and "assign" not in words and all(text.startswith("return") or (line.assign and text.startswith(
-            line.lhs)) for text, line in ((old, o), (new, n))):
-        forms.append(("", old, new, "", "statement"))
-    differ = [k for k in range(len(o.tok)) if len(o.tok) == len(n.tok) and o.tok[k] != n.tok[k]]
-    if len(differ) == 1 and width_sign(o.tok[differ[0]]) and width_sign(o.tok[differ[0]]) == width_sign(
-            n.tok[differ[0]]):
-        start, end = o.at[differ[0]]
-        forms.append((old[:start], o.tok[differ[0]], n.tok[differ[0]], old[end:], ""))
+    forms, (before, after), (shape_old, shape_new) = [], map(condition, (old, new)), map(shape, (old, new))
+    if before and after:
+        forms.append((before[0], before[1], after[1], before[2], ""))
+    if shape_old and shape_new and shape_old[0] == shape_new[0] != "if" and not re.search(
+            r"\b(begin|end|else|if|case|for|fork|assert)\b", old + " " + new):
+        o, n = shape_old[1], shape_new[1]
+        if o["head"].startswith("assign") and n["head"].startswith("assign") and o["lhs"] == n["lhs"]:
+            forms.append((f"assign {o['lhs']} = ", o["body"].strip(), n["body"].strip(), ";", f"type({o['lhs']})'"))
+        elif not o["head"].startswith("assign") and not n["head"].startswith("assign"):
+            forms.append(("", old, new, "", "statement"))
+    old_tok, new_tok = list(TOKEN_RE.finditer(old)), TOKEN_RE.findall(new)
+    differ = [k for k in range(len(old_tok)) if len(old_tok) == len(new_tok) and old_tok[k][0] != new_tok[k]]
+    if len(differ) == 1 and width_sign(old_tok[differ[0]][0]) and width_sign(old_tok[differ[0]][0]) == width_sign(
+            new_tok[differ[0]]):
+        start, end = old_tok[differ[0]].span()
+        forms.append((old[:start], old_tok[differ[0]][0], new_tok[differ[0]], old[end:], ""))
     for prefix, old_part, new_part, suffix, kind in forms:
         if norm(prefix + old_part + suffix) == norm(old) and norm(prefix + new_part + suffix) == norm(new):
             if kind == "statement":
@@ -141,11 +144,7 @@ class Runner:
             self.env.update(OBJCACHE="ccache", CCACHE_DIR=str(self.work / "ccache"), CCACHE_NOHASHDIR="1",
                             CCACHE_BASEDIR=str(self.work), CCACHE_SLOPPINESS="include_file_mtime,include_file_ctime")
         self.where, self.placed, self.own, self.results, self.baseline = {}, {}, {}, {}, {}
-        self.sims, self.builds, self.lock = threading.Semaphore(args.jobs), threading.Lock(), threading.Lock()
-
-    def log(self, text):
-        with self.lock:
-            print(text, flush=True)
+        self.sims, self.builds = threading.Semaphore(args.jobs), threading.Lock()
 
     def copy(self, folder, names=("rtl", "dv", "Makefile"), row=None):
         """Copy the sources to folder, with the row's new text on its line if a row is given."""
@@ -211,9 +210,9 @@ class Runner:
                 lines = (self.home / path).read_text().split("\n")
                 lines[number - 1] = source(path)[number - 1]
                 (self.home / path).write_text("\n".join(lines))
-                self.log(f"  {row_id} on its own copy: {self.own[row_id]}")
+                print(f"  {row_id} on its own copy: {self.own[row_id]}")
             error = self.build(self.home, bench)
-        self.log(f"schemata tb-{bench}: built [{time.time() - start:.0f}s]")
+        print(f"schemata tb-{bench}: built [{time.time() - start:.0f}s]")
 
     # TESTS
     def sim_line(self, folder, name):
@@ -226,11 +225,9 @@ class Runner:
         return None
 
     def run_test(self, folder, name, timeout, row_id="", log_dir=None):
-        """Run one test, with the row selected if row_id; returns (verdict, seconds, message).
-
-        A test script builds its own testbench, so its baseline runs under the wrapper, and a
-        row runs only the script's simulation line and judges it by the script's rule.
-        """
+        """(verdict, seconds, message) of one test, with the row selected if row_id."""
+        # A test script builds its own testbench, so its baseline runs under the wrapper, and a row
+        # runs only the script's simulation line and judges it by the script's rule.
         command = self.tests[name][1].format(build=self.args.build, bdir=folder / "build")
         script = not benches(self.tests[name][1])
         if script:
@@ -307,13 +304,13 @@ class Runner:
             result, detail, way = self.run_row(row)
         except Exception as error:  # a crash of the runner leaves the row not run
             result, detail, way = "not-run", f"runner error: {error!r}", "-"
-        self.log(f"{row['id']} {result} [{time.time() - start:.0f}s]")
+        print(f"{row['id']} {result} [{time.time() - start:.0f}s]")
         return row["id"], (result, detail, time.time() - start, way)
 
     def run_baseline(self, name):
         verdict, seconds, message = self.run_test(self.home, name, BASELINE_TIMEOUT)
         self.baseline[name] = (verdict == "pass", seconds)
-        self.log(f"baseline {name}: {verdict} [{seconds:.0f}s] {message}".rstrip())
+        print(f"baseline {name}: {verdict} [{seconds:.0f}s] {message}".rstrip())
 
     def run(self):
         copies = self.args.copy.split(",")
@@ -321,7 +318,8 @@ class Runner:
             number, note = self.where[row["id"]] = locate(source(row["file"]), int(row["line"]), row["old"])
             missing = [n for n in row["tests"] if self.tests.get(n, ("-",))[0] != "pass"]
             if number is None:
-                self.results[row["id"]] = ("gone", f"{note} in {row['file']}", 0.0, "-")
+                kind = "gone" if note.endswith("gone") else "ambiguous"
+                self.results[row["id"]] = (kind, f"{row['file']}: {note}", 0.0, "-")
             elif missing:
                 self.results[row["id"]] = ("not-run", f"{missing[0]} is not pass on {self.args.build}", 0.0, "-")
             elif "all" in copies or row["id"] in copies:
@@ -329,9 +327,9 @@ class Runner:
             elif any(not benches(self.tests[n][1]) and not self.sim_line(self.home, n) for n in row["tests"]):
                 self.own[row["id"]] = "a test script without a simulation line to select the row in"
         self.make_schemata()
-        self.log(f"schemata: {len(self.placed)} rows placed, {len(self.own)} on their own copy")
+        print(f"schemata: {len(self.placed)} rows placed, {len(self.own)} on their own copy")
         for row_id, reason in sorted(self.own.items()):
-            self.log(f"  {row_id} on its own copy: {reason}")
+            print(f"  {row_id} on its own copy: {reason}")
         live = [r for r in self.rows if r["id"] not in self.results]
         names = sorted({n for r in live for n in r["tests"]})
         for bench in sorted({b for n in names for b in benches(self.tests[n][1])}):
@@ -350,7 +348,7 @@ def renumber(path):
     for k, row in ((k, dict(zip(COLUMNS, e.split("\t")))) for k, e in enumerate(text) if e and e[0] != "#"):
         number, note = locate(source(row["file"]), int(row["line"]), row["old"])
         if number is None:
-            lost.append(f"mutants: {row['id']}: {note} in {row['file']}")
+            lost.append(f"mutants: {row['id']} {row['file']}: {note}")
         elif note:
             text[k] = "\t".join(str(number) if c == "line" else row[c] for c in COLUMNS)
             print(f"{row['id']}: {note.rstrip('; ')}")
@@ -369,6 +367,7 @@ def main():
     parser.add_argument("--wrap", default="", help="command that every testbench build runs under")
     parser.add_argument("--renumber", action="store_true", help="rewrite the lines of moved rows, run nothing")
     args = parser.parse_args()
+    sys.stdout.reconfigure(line_buffering=True)
     args.jobs = args.jobs if args.jobs > 0 else (os.cpu_count() or 1)
     args.bdir = args.bdir or f"build/{args.build}"
     if args.renumber:
@@ -389,8 +388,7 @@ def main():
     runner.work.mkdir(parents=True, exist_ok=True)
     for old in (path for path in runner.work.iterdir() if path.name != "ccache"):
         shutil.rmtree(old) if old.is_dir() else old.unlink()
-    print(f"mutants: {len(rows)} rows, {args.build} build, {args.jobs} simulations at once, in {runner.work}",
-          flush=True)
+    print(f"mutants: {len(rows)} rows, {args.build} build, {args.jobs} simulations at once, in {runner.work}")
     runner.run()
 
     # REPORT

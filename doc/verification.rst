@@ -269,22 +269,26 @@ The draw
 ~~~~~~~~
 
 ``dv/mutants/draw.py`` lists the candidate lines of every unit file
-(``rtl/tvr_*.sv`` except the packages and ``tvr_top``). Comments, blank lines,
-declarations, ports, instances, ``begin`` and ``end`` lines, loop headers, the
-reset condition itself and everything in the assertion section are skipped.
-Each remaining line is classed as control or datapath:
+(``rtl/tvr_*.sv`` except the packages and ``tvr_top``). A candidate is an
+``if`` header, an assignment or a ``return`` that stands whole on one line.
+Lines inside an ``ifdef SYNTHESIS`` or ``ifndef SYNTHESIS`` block, everything
+after the ``// ASSERTIONS`` label, the reset condition itself and assignments
+to ``unused_*`` sinks are skipped. Only the condition of an ``if`` header, or
+the right-hand side of an assignment or ``return``, is open to a fault. Each
+line is classed as control or datapath:
 
-- control: an ``if`` condition, a comparison, a logical operator, a ternary
+- control: an ``if`` header, a comparison, a logical operator, a ternary
   select, a constant assignment (reset values and defaults), or an assignment
   to a state, valid, enable, count or select signal;
 - datapath: every other line, which is arithmetic or a data move.
 
 The candidates of each class are put in a fixed order and shuffled by
 ``shuf --random-source``, with the random bytes taken from SHA-256 of a fixed
-seed, so the same RTL and seed always give the same draw. Lines are then taken
-in shuffled order, at most an even share per unit at first, until there are 15
-of each class. A unit is a file, except that the five ``tvr_dpwm*`` files form
-the DPWM and ``tvr_regs_read`` belongs to the register block.
+seed, so the same RTL, table and seed always give the same draw. Lines are then
+taken in shuffled order, at most an even share per unit at first, until the
+asked number of each class is reached (15 and 15 for a first draw). A unit is
+a file, except that the five ``tvr_dpwm*`` files form the DPWM and
+``tvr_regs_read`` belongs to the register block.
 
 Each drawn line gets the first operator of its class list that changes it:
 
@@ -309,8 +313,8 @@ Each drawn line gets the first operator of its class list that changes it:
      - 3
      -
    * - ``invert``
-     - ``if`` condition inverted, else the select of a ternary, else a ``!``
-       removed
+     - ``if`` condition inverted, else the select of a ternary at the top
+       level, else a ``!`` removed
      - 4
      -
    * - ``reset``
@@ -332,12 +336,12 @@ Each drawn line gets the first operator of its class list that changes it:
      - 3
    * - ``drop``
      - last operand of the first binary operator removed, or the whole
-       right-hand side replaced by ``'0``
+       right-hand side of an assignment replaced by ``'0``
      - 7
      - 4
 
-Operators skip cast widths, replication counts and the assignment operator,
-and an enum target takes no operator that would write a plain number to it.
+Operators skip cast widths and replication counts, and an enum target takes
+no operator that would write a plain number to it.
 
 Each row names the test that must catch its fault. The unit's own test is used
 where one exists, otherwise top-level tests with status ``pass`` on both builds
@@ -379,20 +383,38 @@ The table has one row per fault with its id, unit, file, line, class, operator,
 test, old text, new text and waiver. It is committed before any run. Later
 draws take a new seed and only add rows, and lines already in the table are not
 drawn again. A row leaves the table only when its fault does not build or its
-line is gone.
+line is gone, and a later draw keeps half of the whole table in control logic.
 
-Run with the first seed on the RTL of the first draw (``f4d3f88``),
-``draw.py --dry-run`` prints rows M01 to M30 of the table with the same lines,
-operators and new texts.
+Each draw note in the table names its seed and the RTL revision it was drawn
+at. Rows M01 to M33 were drawn by the former script, which also took case
+items, one-line ``if`` statements and the lines of expressions that span
+several lines. That script as of ``68a3462``, run with ``--dry-run`` on the RTL
+of each draw note and the table as it stood before that draw, prints the same
+lines, operators and new texts as the table. The present script gives the same
+schemata rewrite as the former one for every row of the table.
+
+When the RTL moves a row's line, ``python3 dv/mutants/run.py --renumber``
+rewrites the line column of every row whose old text it finds elsewhere, by the
+rule of the run below, and lists the rows it cannot place.
 
 The run
 ~~~~~~~
 
 ``make mutants BUILD=small`` runs every row, and ``make check`` runs it in
-full. ``UNITS`` and ``ONLY`` select rows by unit or id, for a shorter run while
-a unit's tests are brought up. In ``make check`` the mutation check starts once
-the small build's testbenches are built, so it shares the machine with at most
-one other testbench build.
+full. ``ONLY`` selects rows by id, for a shorter run while a unit's tests are
+brought up. On a shared machine ``MUTANT_WRAP`` names a command that every
+testbench build runs under (a wait for a build slot, for example), and
+``MUTANT_JOBS`` limits the simulations at once. Each build holds its slot only
+while it runs. Because the wait counts against a build's time limit, a wrapped
+build gets three times the limit.
+
+Each row's old text is looked for on the row's line first. When it is not
+there, the row takes the one line within 100 lines that holds it, and failing
+that the one line of the whole file that holds it. Whitespace and comments are
+ignored. A row that moved is run, and its detail names the old and new line. A
+row whose text is nowhere in its file is ``gone``, and a row whose text is on
+several other lines is ``ambiguous``. Both fail the check with the row named,
+so a row is never skipped.
 
 The rows share one build. ``dv/mutants/run.py`` copies ``rtl/`` and ``dv/``
 once and rewrites the line of every row so that a selection made at run time
@@ -400,9 +422,8 @@ picks the row's new text or its old text. The selection is the row number held i
 package of the copy (``tvr_mutant_pkg``), which reads it from the plusarg
 ``+MUTANT=M<n>`` at time zero and holds 0 when the plusarg is absent. The
 package is listed ahead of the RTL in every file list of the copy, so the top,
-DPWM and compensator testbenches all carry it. The repository RTL never carries
-a selection. The old text must still be on the row's line, or on exactly one
-other line if the line has moved. Each rewrite is derived from the old and new
+DPWM, phase manager and compensator testbenches all carry it. The repository
+RTL never carries a selection. Each rewrite is derived from the old and new
 text and keeps the line on one line:
 
 - an ``if`` condition that holds the change becomes
@@ -419,15 +440,13 @@ text and keeps the line on one line:
 
 Each form is used only when putting the new text in place of the selection
 gives back the new line, and the old text the old line, after whitespace is
-normalized. The target fails if any other line of the copy changed. The copy is
-then linted with Verilator. A row with no form that fits, or with a lint or
-build error on its line, goes back to its old text in the schemata copy and
-gets a copy of its own with the fault applied as text and its own testbench
-build. These copies are built one at a time. The report names such rows in its
-``run`` column. ``MUTANT_COPY`` sends chosen rows (or ``all``) that way too,
-which shows that both ways agree. The target fails when the schemata copy does
-not lint on a line that carries no row, or when a schemata testbench does not
-build once the rows on its error lines have left.
+normalized. The target fails if any other line of the copy changed. A row with
+no form that fits, or with a build error on its line, goes back to its old text
+in the schemata copy and gets a copy of its own with the fault applied as text
+and its own testbench build. These copies run one at a time. The report names
+such rows in its ``run`` column. ``MUTANT_COPY`` sends chosen rows (or ``all``)
+that way too, which shows that both ways agree. The target fails when a
+schemata testbench does not build once the rows on its error lines have left.
 
 The testbenches of the schemata copy are built one after another, and every
 named test then runs there with no row selected. This is the baseline: a test
@@ -435,9 +454,10 @@ that fails in it leaves its rows not run, and the target fails. Once every
 baseline has finished, each row runs its tests in order with ``+MUTANT=<id>``
 added, and the first failing test kills it. The compensator test script builds
 its own testbench and writes its reference vectors, so the baseline runs the
-script whole and a row runs only the script's simulation line, judged by the
-script's rule. A test of a row may take 5 times its baseline time, and at least
-2 minutes, of wall clock.
+script whole under ``MUTANT_WRAP`` and a row runs only the script's simulation
+line, judged by the script's rule. A test of a row may take 5 times its
+baseline time, and at least 2 minutes, of wall clock. A process past its limit
+is ended with its whole process group.
 
 .. list-table::
    :header-rows: 1
@@ -449,40 +469,40 @@ script's rule. A test of a row may take 5 times its baseline time, and at least
      - a test failed, by an error count, an assertion or the cycle watchdog
    * - ``equivalent``
      - every test passed, and the eqy proof of the row passed
-   * - ``survived``
-     - every test passed, and there is no passing proof
    * - ``waived``
      - survived, with a reason in the waiver column
+   * - ``survived``
+     - every test passed, and there is no passing proof or waiver
+   * - ``gone``, ``ambiguous``
+     - the old text is in no line, or in several lines, of the file
    * - ``build-error``
      - the fault does not build, which is no kill
    * - ``timeout``
      - a build or test ran past its wall-clock limit, which is no kill
-   * - ``gone``
-     - the line is no longer in the file
    * - ``not-run``
      - the test is missing, not ``pass`` on this build, or fails without the
        fault
 
 A survivor with a file ``dv/mutants/equiv/<id>.eqy`` gets an equivalence
-proof. The runner copies ``rtl/`` twice, applies the fault as text to the
-second copy, writes the file with ``@GOLD@`` and ``@GATE@`` replaced by the
-two copies' roots and runs ``eqy`` on it. The row is ``equivalent`` if eqy
-exits with 0 and reports ``PASS``, and it then counts as killed, not as a
-waiver. Any other eqy result leaves the row ``survived``, with the end of the
-eqy log in the detail.
+proof. The runner copies ``rtl/`` with the fault applied as text, writes the
+file with ``@GOLD@`` replaced by the repository root and ``@GATE@`` by the
+copy's root, and runs ``eqy`` on it. The row is ``equivalent`` if eqy exits
+with 0 and reports ``PASS``, and it then counts as killed, not as a waiver. Any
+other eqy result leaves the row ``survived``, with the end of the eqy log in
+the detail.
 
-The target fails on any unwaived survivor, any ``timeout`` or ``not-run`` row,
-more than two waivers, or a waiver without its reason. A survivor needs a new test, or a proof of
-equivalence by eqy or mcy. At most two survivors may be waived, each with its
-reason. ``gone`` and ``build-error`` rows are listed so that they can be taken
-out of the table.
+Only ``killed``, ``equivalent`` and ``waived`` pass. The target fails on every
+other result, on more than two waivers, on a waiver without its reason, and
+when ``make``, ``verilator`` or (with a proof among the rows) ``eqy`` is
+missing. A survivor needs a new test, or a proof of equivalence by eqy or mcy.
+At most two survivors may be waived, each with its reason. A ``gone`` or
+``build-error`` row leaves the table in a commit of its own, and an
+``ambiguous`` row gets its line by hand.
 
-Simulations run in parallel, up to ``MUTANT_JOBS`` at once, one per core by
-default. Testbench C++ goes through ccache with the precompiled header left
-out, because gcc writes a different header on every compile and that would miss
-the cache for every file that reads it. An error in the runner while it handles
-a row leaves that row not run, and a missing tool or file stops the target with
-a failure.
+Testbench C++ goes through ccache with the precompiled header left out,
+because gcc writes a different header on every compile and that would miss the
+cache for every file that reads it. An error in the runner while it handles a
+row leaves that row not run.
 
 Results
 ~~~~~~~

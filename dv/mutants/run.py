@@ -339,7 +339,6 @@ class Runner:
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(names), len(live))) as pool:
             list(pool.map(self.run_baseline, names))
             self.results.update(pool.map(self.run_one, live))
-        shutil.rmtree(self.home / "build", ignore_errors=True)
 
 
 def renumber(path):

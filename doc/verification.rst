@@ -509,11 +509,10 @@ Results
 
 Every row runs on the small build, and every row took a run-time selection in
 the schemata copy, so no row needed a copy of its own. The table gives the
-result of ``make mutants BUILD=small`` within ``make check`` on the RTL before
-the two-edge rule of the output stage, the UVP arming and the braking. On the
-present RTL the clean-clone ``make check`` gave 25 killed, M09 and M25
-equivalent and none survived, and M04, M24 and M31 are ``gone``, because those
-changes rewrote their lines. Their replacement rows have not been drawn.
+result of ``make mutants BUILD=small MUTANT_JOBS=1`` on the present RTL, run
+under a shared build slot that it held from its first build to its last row.
+It gave 27 killed, M09 and M25 equivalent and M33 survived. M33 was then
+given the phase manager's unit test, which kills it (see below).
 
 .. list-table::
    :header-rows: 1
@@ -528,10 +527,9 @@ changes rewrote their lines. Their replacement rows have not been drawn.
    * - M03, M20
      - killed
      - ``comp_unit``
-   * - M04, M21, M22, M31
+   * - M21, M22, M31
      - killed
-     - ``dpwm_unit`` (M04 by an assertion of ``tvr_dpwm_pulse``, M31 by the
-       cycle watchdog)
+     - ``dpwm_unit`` (M31 by the cycle watchdog)
    * - M06, M23
      - killed
      - ``sys_auto_ph``
@@ -562,24 +560,27 @@ changes rewrote their lines. Their replacement rows have not been drawn.
    * - M28
      - killed
      - ``ref_ramp``
-   * - M32
+   * - M32, M33
      - killed
      - ``phase_mgr_unit``
    * - M09, M25
      - equivalent
      - eqy proof, see below
 
-In a clean-clone ``make check`` on an idle 8-core machine the mutation step
-took 569 seconds. Most of it was the build of the schemata testbenches, which
-ran beside the large build's own. The rows took 347 seconds in sum, 98 of
-them in their tests. On an earlier RTL, M04 was killed by the same assertion on
-a copy of its own (``MUTANT_COPY``) as in the schemata build.
+That run took 1129 seconds once it held the slot. The schemata testbenches took
+965 seconds to build (856 of them for the top testbench at ``BUILD_JOBS=2``),
+and the baselines, rows and the two eqy proofs the rest.
 
-The two-file scripts gave the same result for every row, with the same failing
-test, in ``make mutants BUILD=small MUTANT_JOBS=3`` on the RTL before the
-DPWM's low-side runt change: 28 killed, M09 and M25 equivalent, none waived and
-no survivor. On a shared machine that run took 54 minutes, 44 of them for the
-build of the schemata top testbench beside other builds.
+M33 inverts the load condition of the phase manager's table registers, so they
+follow the count and period in every cycle except the load cycle. The table
+then takes its first product from the inputs one cycle before the load. In
+auto mode the count changes in the load cycle, which only moves the low half of
+the running sum and so an offset by one LSB. Neither ``sys_auto_ph`` nor
+``sys_add_drop_low`` checks the offsets to the LSB, and both passed.
+``phase_mgr_unit`` compares every offset with its own model and failed with
+M33 selected on the schemata testbench of that run (84561 errors, the first an
+offset of 332650 where 332651 was expected for P 31186 and N 3). The row now
+names that test, as M32 does.
 
 The new tests check rules that no test checked before:
 
@@ -654,11 +655,16 @@ after the search began. The ramp then started from 0 into an output charged
 to 705 mV, and OVP tripped at the first code step. The settle count now starts
 at the search entry, and the test passes on both builds.
 
-Later RTL changes removed the lines of two rows. M02 (the operation sequence of
-the compensator) and M05 (the valid bit of a pulse engine event, now on two
-lines) are ``gone`` and have left the table. A second draw (seed
-``tuvalu-vrc-mutants-2``, two control lines) added M31 in the DPWM output stage
-and M32 in the phase manager.
+Later RTL changes removed the lines of three rows. M02 (the operation sequence
+of the compensator), M05 (the valid bit of a pulse engine event, now on two
+lines) and M04 (a low-side block of the DPWM edge stage) are ``gone`` and have
+left the table. A second draw (seed ``tuvalu-vrc-mutants-2``, two control
+lines) added M31 in the DPWM output stage and M32 in the phase manager, and a
+third (seed ``tuvalu-vrc-mutants-3``, one control line) added M33 in the phase
+manager, so the table holds 15 control and 15 datapath rows. The old texts of
+M24 and M31 are each on two lines of their files. Both rows were set by hand to
+the line that holds their original statement (341 and 504), and the rows whose
+text moved to a single line were set by ``--renumber``.
 
 Sign-off flow
 -------------

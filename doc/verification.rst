@@ -510,9 +510,11 @@ Results
 Every row runs on the small build, and every row took a run-time selection in
 the schemata copy, so no row needed a copy of its own. The table gives the
 result of ``make mutants BUILD=small MUTANT_JOBS=1`` on the present RTL, run
-under a shared build slot that it held from its first build to its last row.
-It gave 27 killed, M09 and M25 equivalent and M33 survived. M33 was then
-given the phase manager's unit test, which kills it (see below).
+under a shared build slot that it held from its first build to its last row:
+28 killed, M09 and M25 equivalent, none waived, no survivor and no row gone,
+ambiguous, not built, timed out or not run. The run before it, with M33 still
+naming the two top-level tests of its draw, gave the same result for every
+other row and M33 survived.
 
 .. list-table::
    :header-rows: 1
@@ -567,9 +569,11 @@ given the phase manager's unit test, which kills it (see below).
      - equivalent
      - eqy proof, see below
 
-That run took 1129 seconds once it held the slot. The schemata testbenches took
-965 seconds to build (856 of them for the top testbench at ``BUILD_JOBS=2``),
-and the baselines, rows and the two eqy proofs the rest.
+The first of the two runs took 1129 seconds once it held the slot. The schemata
+testbenches took 965 seconds to build (856 of them for the top testbench at
+``BUILD_JOBS=2``), and the baselines, rows and the two eqy proofs the rest. The
+second run found every object file in its ccache and took 184 seconds, 61 of
+them for the top testbench.
 
 M33 inverts the load condition of the phase manager's table registers, so they
 follow the count and period in every cycle except the load cycle. The table
@@ -577,10 +581,9 @@ then takes its first product from the inputs one cycle before the load. In
 auto mode the count changes in the load cycle, which only moves the low half of
 the running sum and so an offset by one LSB. Neither ``sys_auto_ph`` nor
 ``sys_add_drop_low`` checks the offsets to the LSB, and both passed.
-``phase_mgr_unit`` compares every offset with its own model and failed with
-M33 selected on the schemata testbench of that run (84561 errors, the first an
-offset of 332650 where 332651 was expected for P 31186 and N 3). The row now
-names that test, as M32 does.
+``phase_mgr_unit`` compares every offset with its own model and fails with M33
+selected (84561 errors, the first an offset of 332650 where 332651 was
+expected for P 31186 and N 3). The row now names that test, as M32 does.
 
 The new tests check rules that no test checked before:
 

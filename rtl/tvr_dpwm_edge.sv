@@ -82,6 +82,7 @@ module tvr_dpwm_edge
   logic        [NUM_ENGINES-1:0] ls_block;
   logic        [NUM_ENGINES-1:0] ls_yield;
   logic        [NUM_ENGINES-1:0] lead_req;
+  logic        [NUM_ENGINES-1:0] lead_seen_r;  // leading edge due since the engine's arming
   gate_evt_t   [NUM_ENGINES-1:0] eng_hs;
   gate_evt_t   [NUM_ENGINES-1:0] eng_ls;
 
@@ -208,9 +209,19 @@ module tvr_dpwm_edge
   assign hs_block[1] = latest_r && hs_req[0];
   assign ls_block[0] = !latest_r && ls_req[1];
   assign ls_block[1] = latest_r && ls_req[0];
-  // An older low-side turn-on in the cycle of the younger leading edge is left out instead.
-  assign ls_yield[0] = latest_r && lead_req[1];
-  assign ls_yield[1] = !latest_r && lead_req[0];
+  // An older low-side turn-on in the cycle of the younger leading edge or after it is left out
+  // instead, so a trailing-edge pulse followed by a dual-edge one after a mode change never
+  // turns its low side on after the younger pulse has turned it off.
+  assign ls_yield[0] = latest_r && (lead_req[1] || lead_seen_r[1]);
+  assign ls_yield[1] = !latest_r && (lead_req[0] || lead_seen_r[0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_seen_r <= '0;
+    end else begin
+      lead_seen_r <= (lead_seen_r | lead_req) & ~arm;
+    end
+  end
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     tvr_dpwm_pulse u_pulse (

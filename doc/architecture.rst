@@ -390,13 +390,20 @@ again. A phase that is not active, and every phase while
 the rail is not switching, is tri-stated.
 
 A dropped phase is parked from the low-side turn-off that ends its last pulse
-until it is added again. Cycle-by-cycle OCP still truncates that last pulse, and
+until its first leading edge after it is added again.
+Cycle-by-cycle OCP still truncates that last pulse, and
 the low side comes on after ``DT_FALL`` for the rest of it as usual. Once the
 phase is parked, tri-state outranks OCP and transient blank, so a comparator
 flag that stays high, or a high side held off by an override, never turns its
 low side on again. Only an overlap in auto mode, which covers every built phase,
 switches a parked phase. A built phase that has not switched since the rail
 started is treated the same way.
+
+In dual-edge mode the first pulse of a phase added back can be left out for
+lack of room (see On-time), for instance when the phase is added back at a long
+period and the next commit shortens ``PERIOD``. That pulse issues no leading
+edge, so the phase stays parked and tri-stated until the leading edge of the
+pulse after it, which then finds the low side off and changes nothing.
 
 With dither, the low-side edge paired with a dithered high-side edge takes the
 same step, so the dead time at the pins is that of the rounded codes. The

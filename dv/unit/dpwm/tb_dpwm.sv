@@ -762,6 +762,26 @@ module tb_dpwm;
     end
   end
 
+  // RE-ADDED PHASES
+  // From the commit that adds a parked phase back until its first high-side turn-on, its low
+  // side must stay off, also across a first pulse left out for lack of room.
+  bit readd_watch[NP];
+  longint readd_first_on[NP];  // edge of the first high-side turn-on after the add
+
+  always @(negedge clk) begin
+    for (int k = 0; k < NP; k++) begin
+      if (readd_watch[k] && rst_n) begin
+        if (hs_en[k]) begin
+          readd_watch[k] = 1'b0;
+          readd_first_on[k] = n;
+        end else if (ls_en[k]) begin
+          fail($sformatf("phase %0d low side on before its first pulse after the add", k));
+          readd_watch[k] = 1'b0;
+        end
+      end
+    end
+  end
+
   // STIMULUS
   task automatic step(input int c);
     repeat (c) @(posedge clk);
@@ -900,6 +920,8 @@ module tb_dpwm;
       ovl_edges[k] = 0;
       trunc_in_pulse[k] = 0;
       tb_tri[k] = 1'b1;
+      readd_watch[k] = 1'b0;
+      readd_first_on[k] = -1;
       off_err_sum[k] = 0.0;
       off_err_cnt = 0;
       cur_set[k] = act;
@@ -1336,6 +1358,47 @@ module tb_dpwm;
     s = defaults();
     new_settings(s);
     resync();
+
+    // A parked dual-edge phase added back at a long period, with PERIOD cut at the next commit:
+    // the late phases' first pulse has its centre past the next start and is left out, so they
+    // stay tri-stated until the leading edge of the pulse after it.
+    phase_name = "add before a period shrink";
+    begin
+      int low = NP / 2;
+      int left_out = 0;
+      longint shrink_tick;
+      loose();
+      s = defaults();
+      s.dual = 1'b1;
+      s.period = 54400;
+      s.cnt = low;
+      duty_ol = duty_t'(duty_of(0.05));
+      new_settings(s);
+      periods(3);
+      for (int k = low; k < NP; k++) begin
+        if (ls_en[k] || hs_en[k]) fail($sformatf("phase %0d not parked before the add", k));
+        readd_watch[k] = 1'b1;
+        readd_first_on[k] = -1;
+      end
+      s.cnt = NP;
+      new_settings(s);
+      s.period = 6800;
+      new_settings(s);
+      periods(1);
+      shrink_tick = n;
+      periods(3);
+      for (int k = low; k < NP; k++) begin
+        if (readd_watch[k]) fail($sformatf("phase %0d never switched after the add", k));
+        // the pulse after a left-out one turns on after its own start in the short period
+        if (readd_first_on[k] > shrink_tick + longint'(k * 6800 / (32 * NP)) + 1) left_out++;
+        readd_watch[k] = 1'b0;
+      end
+      $display("re-added phases whose first pulse was left out: %0d", left_out);
+      if (left_out == 0) fail("no re-added phase had its first pulse left out");
+      s = defaults();
+      new_settings(s);
+      resync();
+    end
 
     phase_name = "overrides";
     loose();

@@ -3,18 +3,20 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below came with a worked failing case.
-The plan and the specification carry every fix. The last column names the test,
-assertion or run that covers the finding, or says that it has not landed.
+The plan and the specification carry every fix. The test column names the test,
+assertion, proof or run that covers the finding, and the status is that of its
+rows in ``dv/tests.list`` on the two builds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 30 8 30 28
+   :widths: 4 24 7 25 24 16
 
    * - #
-     - Failing case
+     - Fault
      - Severity
      - Fix
-     - Covered by
+     - Test or run
+     - Status
    * - 1
      - A smaller on-time moves a trailing edge behind its commit cycle, so an
        equality match never fires and the high side stays on.
@@ -23,6 +25,7 @@ assertion or run that covers the finding, or says that it has not landed.
        ``COMMIT_LEAD``, place a late edge at commit plus ``COMMIT_LEAD``.
      - ``dpwm_unit`` and ``ref_duty_steps`` (101 edges placed at
        ``c + COMMIT_LEAD``), maximum on-time assertion
+     - pass
    * - 2
      - ``COMMIT_LEAD`` of about 4 against 9 stages behind the commit, so edges
        reach the gate 5 cycles late.
@@ -30,12 +33,14 @@ assertion or run that covers the finding, or says that it has not landed.
      - Everything up to the absolute edge time runs ahead of the commit.
        ``COMMIT_LEAD`` is the stage count from commit to output register.
      - lead assertion in the DPWM, ``ref_edge_ol_*``
+     - pass
    * - 3
      - A period change scales a pulse in flight by the new period, doubling or
        halving it.
      - medium
      - A pulse in flight keeps the last on-time of its own period.
      - ``dpwm_unit`` period change, ``ref_period_change``
+     - pass
    * - 4
      - Adding a phase at high duty delayed the new leading edge, and the phase
        never regained its offset.
@@ -43,14 +48,17 @@ assertion or run that covers the finding, or says that it has not landed.
      - Leading edges sit exactly on the new offset. The old pulse's trailing
        edge is clamped to keep the minimum off-time.
      - ``dpwm_unit`` drop and add at high duty, ``ref_period_change`` (S'
-       clamp), ``sys_add_drop_*``, ``a_lead_per_period``, the bounded
-       one-pulse proof ``tvr_one_pulse``
+       clamp), ``sys_add_drop_*``, ``a_lead_per_period``, proof
+       ``tvr_one_pulse``
+     - pass, proof bounded (two periods in ``make formal``, three in
+       ``make formal-deep``)
    * - 5
      - A 12 to 6 drop halves the summed current, steps the load-line
        reference and trips the transient responder.
      - high
      - The total sums every built phase, and shed phases stay sampled.
      - ``sys_drop_loadline``
+     - pass
    * - 6
      - A restart into a charged output starts the reference at 0, trips OVP
        and blanks the high sides, so every retry fails.
@@ -58,14 +66,16 @@ assertion or run that covers the finding, or says that it has not landed.
      - Soft start searches for the output level with phases tri-stated and
        ramps from it, with OVP, transient and synchronous rectification masked
        until the first step.
-     - ``main_prebias``, ``prot_hiccup_restart`` (known issue on the restart
-       duty, see the README)
+     - ``main_prebias``, ``main_prebias_search``, ``prot_hiccup_restart``
+     - pass, with a thin current margin in ``prot_hiccup_restart`` on the
+       small build (see the README)
    * - 7
      - A blank or fault that ends inside a scheduled pulse leaves a runt pulse.
      - medium
      - After an override that turned the high side off, the phase waits for
        its next scheduled leading edge.
-     - ``dpwm_unit`` override release, ``prot_ocp_cycle``
+     - ``dpwm_unit`` override release, ``prot_ocp_cycle``, ``gate_release``
+     - pass
    * - 8
      - Whole-count calibration and whole-step offsets spend the one-step edge
        budget before the delay line.
@@ -73,18 +83,21 @@ assertion or run that covers the finding, or says that it has not landed.
      - Lines of 40 to 63 taps per clock, counts with 6 fraction bits, 4
        sub-fine bits down to the tap conversion, a drift bound between visits.
      - ``ref_edge_ol_40``, ``_63``, ``_frac``, ``_mixed``, ``sys_cal_drift``
+     - pass
    * - 9
      - OVP took 5 flops from capture to gate, one over budget.
      - high
      - The latch sets straight from the qualified condition on the first
        capture register. The log is captured in parallel.
-     - ``prot_uvp_timing``, ``prot_otp_timing``, ``prot_ocp_count``, proof
-       ``tvr_fault_off``
+     - ``prot_ovp_timing``, ``prot_uvp_timing``, ``prot_otp_timing``,
+       ``prot_ocp_count``, proof ``tvr_fault_off``
+     - pass, proof unbounded
    * - 10
      - A transposed compensator with 24-bit state misses the 2 LSB target.
      - high
      - Direct form I with 24-bit output history and one rounding per sample.
      - ``comp_unit`` against SciPy, including a pole at 0.999
+     - pass
 
 Second review
 -------------
@@ -94,45 +107,51 @@ specification.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 30 8 30 28
+   :widths: 4 24 7 25 24 16
 
    * - #
-     - Failing case
+     - Fault
      - Severity
      - Fix
-     - Covered by
+     - Test or run
+     - Status
    * - 11
      - The compensator integrates while the rail is off, so a restart begins at
        full duty.
      - high
      - The compensator is cleared while the rail is off, searching, waiting for
-       calibration or in a fault. Its input history is then zero and its output
-       history holds the start-up duty from ``FF_GAIN`` and the start level.
+       calibration or in a fault, and holds the start-up duty (Start-up state
+       in :doc:`architecture`).
      - ``comp_unit`` clear case, ``prot_windup``, ``prot_hiccup_restart``
+     - pass
    * - 12
      - Before its first calibration a line runs at scale 32, so real dead time
        is up to half the programmed value.
      - high
      - The rail waits until every built line has an in-range scale.
      - ``prot_cal_wait``
+     - pass
    * - 13
      - In auto mode a full-load step from one phase cannot be met, and UVP
        trips.
      - high
      - A step-up in auto mode overlaps every built phase and sets the pending
        count to ``N_PH`` at once.
-     - ``prot_auto_step`` (known issue on the small build, see the README)
+     - ``prot_auto_step``, ``sys_step_up_auto``
+     - pass
    * - 14
      - A bank switch mixes old-bank history products with a new-bank ``b0``.
      - high
      - The bank is sampled when the partial sum starts and serves every term.
      - ``comp_unit`` bank switch cases, ``prot_coef_transient``
+     - pass
    * - 15
      - The early commit cancels old-period pulses that start after it.
      - high
      - Committed values apply only to pulses whose leading edge is in the new
        period.
      - ``dpwm_unit``, ``a_lead_per_period`` in every simulation
+     - pass
    * - 16
      - A restart above ``BOOT_VID`` ramps down and never leaves pre-bias, so
        OVP stays masked.
@@ -140,79 +159,151 @@ specification.
      - Pre-bias ends at the ramp's first step in either direction, or at once
        with no step.
      - ``prot_prebias_high``
+     - pass
 
 Review of the integrated block
 ------------------------------
 
 A code review of the integrated block and its random tests found these cases.
-Each fix is in the specification, the RTL and the reference model together.
+Each fix is in the specification, the RTL and the reference model together,
+except where the status says otherwise. Rows 23 to 27 are the causes of the
+failing seeds of finding 18 and take its severity.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 30 8 30 28
+   :widths: 4 24 7 25 24 16
 
    * - #
-     - Failing case
+     - Fault
      - Severity
      - Fix
-     - Covered by
+     - Test or run
+     - Status
    * - 17
      - The last pulse of a phase dropped in dual-edge mode with ``DT_FALL``
        above half of ``TOFF_MIN`` turns its low side on after its own
        turn-off at ``S + 16*P``, a low-side pulse under one clock.
      - high
-     - The shortest on and off interval of each switch is specified for every
-       mode and event (Shortest switch intervals in :doc:`architecture`). The
-       output stage keeps two changes of one enable at least two edges apart,
-       leaves a scheduled one-edge pulse out and holds any other change one
-       edge, with immediate turn-offs (fault, OCP, blank) as the only
-       exception. The legal register combinations are in :doc:`interface`.
-     - interval and two-edge checks of the edge checker in every top-level
-       test, ``a_hs_two_edge``, ``a_ls_two_edge`` and the interval assertions
-       of ``tvr_dpwm_phase``, ``sys_random_mix_2``, ``gate_dual_drop_de``,
-       ``gate_dual_drop_sync``, ``gate_release``, ``gate_limits_te`` and
-       ``gate_limits_dual`` (known, see the README)
+     - The shortest on and off interval of each switch is given for every
+       mode and event, with the two-edge rule of the output stage (Shortest
+       switch intervals in :doc:`architecture`). No register combination is
+       refused for being short (Legal register combinations in
+       :doc:`interface`).
+     - the edge checker's interval and two-edge checks on every pulse of every
+       top-level test, ``a_hs_two_edge``, ``a_ls_two_edge``,
+       ``a_hs_on_min``, ``a_hs_off_min``, ``a_ls_on_min`` and
+       ``a_ls_off_min`` in ``tvr_dpwm_phase``, the reference model,
+       ``sys_random_mix_2``, ``gate_dual_drop_de``, ``gate_dual_drop_sync``,
+       ``gate_release``, ``gate_limits_te``, ``gate_limits_dual``
+     - pass, but ``gate_dual_drop_*`` known on the large build (finding 23).
+       ``gate_limits_*`` run without the reference model
    * - 18
-     - Further seeds of the random tests: a high-side pulse at ``TON_MIN``
-       below two clocks and a dual-edge low-side pulse under one clock leave
-       on neighbouring edges with one tap code, and a restart after OVP into
-       an output above the target latches OVP again.
+     - Further seeds of the random tests fail on cases that the fixed seeds
+       do not reach.
      - high
-     - The first two are settled by the two-edge rule of finding 17. The
-       restart has no rule yet (see the README).
-     - ``sys_random_mix_s4``, ``_s8``, ``_s10``, ``sys_random_faults_s11``,
-       ``_s22``, ``_any_s6``, ``_any_s13``; ``make test SEEDS=3-22``
+     - ``sys_random_mix``, ``sys_random_faults`` and ``main_rst_random`` run
+       on 20 further seeds per build outside CI. A failing seed is kept as a
+       named ``known`` row with its cause.
+     - ``make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random
+       SEEDS=3-22`` on both builds, and seeds 23 to 36
+     - run. The list keeps one or two seeds per cause (findings 23 to 27),
+       not every failing seed
    * - 19
      - An overload that holds the output below the power-good window after
        soft start never arms UVP.
      - high
-     - UVP arms at the first in-window sample or ``1024*UVP_ARM`` cycles
-       after the rail enters run, whichever comes first.
-     - ``uvp_arm_overload``, ``uvp_arm_timer``, ``uvp_arm_zero``,
-       ``uvp_arm_write``, ``uvp_arm_window``, ``uvp_arm_start_250k``,
-       ``uvp_arm_start_2m``, ``main_ss_matrix``
+     - UVP arms in run at the first in-window sample or at the end of the
+       arming time, whichever comes first (Protection in
+       :doc:`architecture`). ``UVP_ARM`` sets the time and resets to 42.
+     - ``uvp_arm_overload``, ``uvp_arm_start_250k`` and
+       ``uvp_arm_start_2m`` (one phase and every phase, from 0 V and from
+       0.5 V), ``uvp_arm_timer``, ``uvp_arm_zero``, ``uvp_arm_write``,
+       ``uvp_arm_window``, ``main_ss_matrix``
+     - pass
    * - 20
      - The output sags 23 to 32 mV below the reference about 10 us after soft
        start at 3 A per phase.
      - medium
-     - No RTL fault. The end of the soft-start charging current acts as a load
-       release, and the shipped test compensators ring at about 50 kHz with a
-       damping of 0.4 (Start-up state in :doc:`architecture`).
-     - ``sag_softstart`` (known), ``main_ss_settle``
+     - Traced with no RTL fault. The end of the soft-start charging current
+       acts as a load release for the testbench compensators (Start-up state
+       in :doc:`architecture`).
+     - ``sag_softstart`` (3 A and 15 A per phase from ``RAMP_DONE``),
+       ``main_ss_settle``
+     - ``sag_softstart`` known on both builds. It holds the 10 mV band of
+       ``main_bringup`` from ``RAMP_DONE`` on, and the specification sets no
+       band for the first 40 us
    * - 21
      - A full-load release in 2 us reaches OVP, because the blanked phases
        keep their low sides on and each current falls at Vout/L.
      - high
-     - Body braking: with ``TR_CTRL.BRAKE`` (on after reset) a blank
-       tri-states the blanked phases, so a positive current falls through the
-       body diode at (Vout + Vdiode)/L and stops at zero.
-     - ``prot_load_step``, ``prot_tr_chatter``, ``resp_brake``
+     - Body braking: with ``TR_CTRL.BRAKE`` set (the reset value) a release
+       blank turns both switches of every phase off (Body braking in
+       :doc:`architecture`).
+     - ``prot_load_step`` (braking off and on), ``resp_brake``,
+       ``prot_tr_chatter``, ``gate_release``
+     - pass, but ``prot_load_step`` known on the large build: without
+       braking the output is not back within 10 mV in 60 us, not traced
    * - 22
      - The reset step-up level lies 17 mV above the error after soft start on
        twelve phases, and a DVFS ramp at the fastest slew triggers the
        responder.
      - medium
-     - New reset levels, rates and widths, a slope check over the last sample
-       spacing, and no detection while the setpoint ramps.
-     - ``resp_no_false_start``, ``resp_no_false_dvfs``,
-       ``resp_no_false_phase``, ``resp_detect``, ``prot_tr_chatter``
+     - New reset levels, rates and widths, a rise over the last sample spacing
+       and over the last two, and no arming while the setpoint ramps
+       (Transient responder, Arming and Reset settings in
+       :doc:`architecture`). ``CTRL.TR_EN`` is clear after reset.
+     - ``resp_no_false_start``, ``resp_no_false_dvfs`` and
+       ``resp_no_false_phase`` with ``TR_EN`` set from the enable,
+       ``resp_detect`` (60 A step within two samples), ``prot_tr_chatter``
+     - pass, but ``resp_no_false_dvfs`` known on both builds, not traced.
+       The tests run part of the cases of Reset settings: no start at 30 A,
+       no ramp at 25 A and none to 600 mV
+   * - 23
+     - A pulse of one edge (a high-side pulse at ``TON_MIN`` below 65, a
+       low-side pulse between two dual-edge pulses with ``TOFF_MIN -
+       DT_RISE - DT_FALL`` below 65) is left out by the block and expected
+       by the reference model.
+     - high
+     - The runt-pair rule of finding 17. The reference model applies it
+       only to the last pulse of a dropped phase so far.
+     - ``sys_random_mix_s4``, ``_s10``, ``_s27``, ``gate_dual_drop_de``,
+       ``gate_dual_drop_sync``
+     - known (model)
+   * - 24
+     - The first pulse of a parked phase added back in dual-edge mode is left
+       out when the next commit shortens ``PERIOD``, and the reference model
+       expects the next leading edge to turn a low side off.
+     - high
+     - The phase stays tri-stated until the leading edge of the pulse after
+       it (Output stage in :doc:`architecture`). The reference model does not
+       follow this yet.
+     - ``sys_random_mix_s8``
+     - known (model)
+   * - 25
+     - A commit from trailing edge with diode emulation to dual edge puts the
+       last trailing pulse's low-side turn-on one edge after the leading
+       low-side turn-off of the first dual-edge pulse, and the period loses
+       its high-side pulse.
+     - high
+     - The pulse engines leave that turn-on out. The specification states
+       the rule only for the change from dual to trailing edge so far.
+     - ``sys_random_mix_s34``
+     - known, not run since the RTL fix
+   * - 26
+     - A restart after OVP, or after a reset in run, into an output still at
+       820 to 950 mV latches OVP again during soft start, or enters run from
+       zero start-up duty, sinks current and trips UVP.
+     - high
+     - No rule yet.
+     - ``sys_random_faults_s11``, ``_s22``, ``_s25``, ``_s29``, ``_s35``,
+       ``_s36``, ``main_rst_random_s23``
+     - known
+   * - 27
+     - With the faults injected at half the phase count, the restart misses
+       the 20 mV settling band or reaches UVP.
+     - high
+     - None in the block. The testbench compensators are tuned for one error
+       sample per built phase, so ``sys_random_faults`` brings every phase in
+       before a fault unless ``+FAULT_ANY_COUNT`` is given.
+     - ``sys_random_faults_any_s6``, ``_any_s13``
+     - known

@@ -162,7 +162,7 @@ lists them all). "All" means every test that brings the rail up.
      - ``main_bringup``, ``sys_drop_loadline``
    * - ``c_strobe_skip``
      - a period start gets no error strobe
-     - excluded on both builds
+     - excluded on both builds (see Coverage in :doc:`architecture`)
    * - ``c_sample_drop``
      - the compensator drops a sample (``SAMPLE_DROP``)
      - ``ref_latency``, ``ref_sample_replace``
@@ -182,9 +182,8 @@ lists them all). "All" means every test that brings the rail up.
      - a calibrated line's scale changes
      - all
 
-On the small build ``make coverage BUILD=small`` hits all 51 points that are
-not excluded, with lines at 99.3% (2,213 of 2,229) and branches at 97.1% (728
-of 750).
+The line, branch and cover-point figures of the last ``make coverage
+BUILD=small`` are in the results table of the README.
 
 ``prot_fault_phase_change`` writes ``PHASE_CNT`` clear of the table time before
 a commit point and aims its fault just after that commit, while the dropped
@@ -199,63 +198,93 @@ outside the converter's latency range. It runs the replacement and expiry rules 
 compensator's inputs and outputs and checks which samples reach the duty, the
 latency bound and ``SAMPLE_DROP_CNT``.
 
-``c_strobe_skip`` is excluded on both builds. The skip rule is a guard that no
-specified period and count reaches (see Error sampling in :doc:`architecture`).
-
 Gate, start-up and responder tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests cover the findings of the review of the integrated block (see
-:doc:`design_review`). The edge checker also measures every on and off
-interval of both switches of every phase in every top-level test, against the
-floor of one clock less one tap, the two-edge rule and the scheduled bounds of
+These tests cover the findings of the review of the integrated block, with
+the numbers of :doc:`design_review`, where each finding's status is kept. The
+edge checker also measures every on and off interval of both switches of every
+phase in every top-level test against the bounds and the two-edge rule of
 Shortest switch intervals in :doc:`architecture`, and checks each dead time
-from the real turn-off of the other switch.
+from the real turn-off of the other switch. The assertions named in that
+section run in every simulation.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 58 12
 
    * - Test
      - Scenario
+     - Finding
+   * - every top-level test, ``sys_random_mix_2``
+     - the interval and two-edge checks on every pulse, random traffic on
+       seed 2
+     - 17
    * - ``gate_dual_drop_de``, ``gate_dual_drop_sync``
      - dual edge at full duty with ``DT_FALL`` from below to above half of
        ``TOFF_MIN``, drops and add-backs, every edge against the reference
        model
+     - 17, 23
    * - ``gate_limits_te``, ``gate_limits_dual``
      - nine dead-time and minimum-time combinations at the limits of the
        legal ranges, synchronous, diode emulation and dither, three duties,
        drops and add-backs, with the interval checks only
+     - 17
    * - ``gate_release``
      - OCP flag pulses, blanks with and without braking, overlaps and fault
        clears at random points inside a pulse
+     - 7, 17, 21
+   * - ``sys_random_mix``, ``sys_random_faults``, ``main_rst_random``
+     - random traffic. ``make test-run
+       ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=3-22``
+       runs them on further seeds outside CI
+     - 18
+   * - ``sys_random_mix_s*``, ``sys_random_faults_s*``,
+       ``sys_random_faults_any_s*``, ``main_rst_random_s23``
+     - failing seeds, one or two per cause, each with its cause in
+       ``dv/tests.list``
+     - 23 to 27
    * - ``uvp_arm_overload``
      - soft start into an overload held by cycle-by-cycle OCP below the
        window, UVP within the arming time plus the debounce, with its log
+     - 19
    * - ``uvp_arm_start_250k``, ``uvp_arm_start_2m``
-     - starts on one phase and on every phase, from 0 V and from a prebias,
-       with no fault for twice the arming time
+     - starts on one phase and on every phase, from 0 V and from 0.5 V, with
+       no fault for twice the arming time
+     - 19
    * - ``uvp_arm_timer``, ``uvp_arm_zero``, ``uvp_arm_write``,
        ``uvp_arm_window``
      - the arming capture for ``UVP_ARM`` 4, 0 and a write while the time
        runs, a hiccup restart with its own arming time, and arming on an
        in-window sample
-   * - ``sag_softstart``, ``main_ss_settle``, ``main_ss_matrix``
-     - output against the reference from ``RAMP_DONE`` at 3 A per phase and
-       at half load, and starts over period, count and prebias
-   * - ``resp_no_false_start``, ``resp_no_false_dvfs``,
-       ``resp_no_false_phase``
-     - no responder action through soft start, prebias starts, DVFS ramps at
-       the fastest slew, a bank switch and every pair of phase counts
-   * - ``resp_detect``
-     - a 60 A step and its release acted on within two error samples, dip
-       and overshoot with the responder off and on
+     - 19
+   * - ``main_ss_matrix``
+     - starts at ``PERIOD`` 6800 and 54400, one phase and every phase, from
+       0 V and from 0.6 V, at the reset settings, with no fault
+     - 19
+   * - ``sag_softstart``, ``main_ss_settle``
+     - output against the reference from ``RAMP_DONE`` on, at 3 A and 15 A
+       per phase (``sag_softstart``) and at 3 A and 1.5 A per phase with the
+       band from 40 us on (``main_ss_settle``)
+     - 20
    * - ``resp_brake``, ``prot_load_step``
      - full-load release in 2 us with braking off and on, gates during the
        blank, runts and the compensator handback
-   * - ``sys_random_mix``, ``sys_random_faults``, ``main_rst_random``
-     - random traffic; ``make test-run ONLY=... SEEDS=3-22`` runs them on
-       further seeds, and each failing seed is kept as a named row
+     - 21
+   * - ``prot_tr_chatter``
+     - at most two actions on a full-load step and release and on two
+       half-load steps
+     - 21, 22
+   * - ``resp_no_false_start``, ``resp_no_false_dvfs``,
+       ``resp_no_false_phase``
+     - ``TR_EN`` set from the enable, no responder action through soft start,
+       prebias starts, DVFS ramps at the fastest slew, a bank switch and
+       every pair of phase counts
+     - 22
+   * - ``resp_detect``
+     - a 60 A step and its release acted on within two error samples, dip
+       and overshoot with the responder off and on
+     - 22
 
 Mutation testing
 ----------------

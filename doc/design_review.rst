@@ -206,8 +206,8 @@ failing seeds of finding 18 and take its severity.
        named ``known`` row with its cause.
      - ``make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random
        SEEDS=3-22`` on both builds, and seeds 23 to 36
-     - run. The list keeps one or two seeds per cause (findings 23 to 27),
-       not every failing seed
+     - run on both builds. The list keeps one or two seeds per cause
+       (findings 23 to 27), not every failing seed
    * - 19
      - An overload that holds the output below the power-good window after
        soft start never arms UVP.

@@ -229,6 +229,14 @@ from the real turn-off of the other switch.
    * - ``gate_release``
      - OCP flag pulses, blanks with and without braking, overlaps and fault
        clears at random points inside a pulse
+   * - ``gate_mode_sweep``
+     - every change between trailing and dual edge, with and without diode
+       emulation, at three duties and four timing sets from well inside the
+       exact-placement bounds to the three-way limit, many with a ``PERIOD``
+       change, one high-side pulse per period and the low-side order at the pins
+   * - ``gate_mode_phases``
+     - the same mode changes with a drop and add-back in the commit of the
+       mode change or the one next to it
    * - ``uvp_arm_overload``
      - soft start into an overload held by cycle-by-cycle OCP below the
        window, UVP within the arming time plus the debounce, with its log

@@ -362,12 +362,13 @@ module tvr_tb_top;
   `include "tests_resp.svh"
   `include "tests_uvp.svh"
   `include "tests_sag.svh"
+  `include "tests_mode.svh"
   `include "ref_hook.svh"
 
   // DISPATCH
   // Each test family runs from its own process. Verilator inlines every task a process calls,
   // and one process holding all tests compiles for many minutes.
-  localparam int unsigned NUM_FAMILIES = 10;
+  localparam int unsigned NUM_FAMILIES = 11;
 
   event tests_start;
   bit [NUM_FAMILIES-1:0] family_missed;
@@ -445,6 +446,13 @@ module tvr_tb_top;
     @(tests_start);
     run_sag_test(test_name, found);
     family_done(9, found);
+  end
+
+  initial begin : dispatch_mode
+    bit found;
+    @(tests_start);
+    run_mode_test(test_name, found);
+    family_done(10, found);
   end
 
   initial begin : dispatch

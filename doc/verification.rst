@@ -231,7 +231,7 @@ from the real turn-off of the other switch.
        clears at random points inside a pulse
    * - ``gate_mode_sweep``
      - every change between trailing and dual edge, with and without diode
-       emulation, at three duties and four timing sets from well inside the
+       emulation, at three duties and five timing sets from well inside the
        exact-placement bounds to the three-way limit, many with a ``PERIOD``
        change, one high-side pulse per period and the low-side order at the pins
    * - ``gate_mode_phases``

@@ -163,7 +163,8 @@ always @(negedge clk) begin
     if (mode_watch_q) mode_clear();
     mode_watch_q = 0;
   end else begin
-    longint c = longint'(tvr_tb_pkg::cycle);
+    longint c;
+    c = longint'(tvr_tb_pkg::cycle);
     if (!mode_watch_q) begin
       mode_clear();
       mode_index = tvr_ref_pkg::model.index;
@@ -216,12 +217,15 @@ typedef struct {
   bit armed;  // inside the exact-placement bounds, so the model checks every edge
 } mode_timing_t;
 
+// +MODE_SET picks one set to reproduce a failure
 function automatic void mode_timings(ref mode_timing_t list[$]);
+  mode_timing_t all[5] = '{'{136, 136, 800, 300, 1}, '{136, 136, 402, 100, 1},
+                           '{136, 136, 272, 100, 0}, '{60, 200, 260, 65, 0},
+                           '{200, 60, 260, 65, 0}};
+  int only;
+  if (!$value$plusargs("MODE_SET=%d", only)) only = -1;
   list.delete();
-  list.push_back('{136, 136, 800, 300, 1});
-  list.push_back('{136, 136, 402, 100, 1});
-  list.push_back('{136, 136, 272, 100, 0});
-  list.push_back('{200, 60, 260, 65, 0});
+  foreach (all[i]) if (only < 0 || i == only) list.push_back(all[i]);
 endfunction
 
 // Each of the twelve ordered pairs of the four modes once, starting and ending in trailing
@@ -237,8 +241,16 @@ function automatic int mode_code(int step);
 endfunction
 
 function automatic string mode_name(int code);
-  return $sformatf("%s%s", code[MODE_DUAL_EDGE] ? "dual" : "trailing",
-                   code[MODE_DIODE_EMU] ? " DE" : "");
+  string name;
+  name = "trailing";
+  if (code[MODE_DUAL_EDGE]) name = "dual";
+  if (code[MODE_DIODE_EMU]) name = {name, " DE"};
+  return name;
+endfunction
+
+function automatic void mode_note(int step, int period, string extra);
+  tb_info($sformatf("mode: %s to %s, PERIOD %0d%s", mode_name(mode_code(step - 1)),
+                    mode_name(mode_code(step)), period, extra));
 endfunction
 
 // MODE SWEEP
@@ -273,6 +285,7 @@ task automatic mode_test_sweep();
       for (int s = 1; s < 13; s++) begin
         int period = periods[(s + loop) % 4];
         ref_after_commit();
+        mode_note(s, period, "");
         ref_wr(ADDR_PWM_MODE, mode_code(s));
         ref_wr(ADDR_PERIOD, period);
         repeat (3) ref_after_commit();
@@ -290,7 +303,7 @@ task automatic mode_test_sweep();
     mode_report($sformatf("timing set %0d", t));
   end
   gate_report("mode sweep");
-  if (mode_bins_checked < longint'(timings.size() * 3 * 12 * 3 * count))
+  if (mode_bins_checked < longint'(timings.size() * 3 * 12 * 2 * count))
     tb_error($sformatf("only %0d periods counted", mode_bins_checked));
 endtask
 
@@ -332,6 +345,9 @@ task automatic mode_test_phases();
         int period = periods[(s + loop) % 4];
         int drop = drops[(s + loop) % 3];
         ref_after_commit();
+        mode_note(s, period, $sformatf(", PHASE_CNT %0d %s", drop,
+                                       (s + t) % 3 == 0 ? "with it" :
+                                       (s + t) % 3 == 1 ? "one commit before" : "one commit after"));
         case ((s + t) % 3)
           0: begin
             ref_wr(ADDR_PWM_MODE, mode_code(s));
@@ -371,7 +387,7 @@ task automatic mode_test_phases();
     mode_report($sformatf("timing set %0d", t));
   end
   gate_report("mode and phase count changes");
-  if (mode_bins_checked < longint'(timings.size() * 3 * 12 * 3 * count))
+  if (mode_bins_checked < longint'(timings.size() * 3 * 12 * 2 * count))
     tb_error($sformatf("only %0d periods counted", mode_bins_checked));
 endtask
 

@@ -244,6 +244,16 @@ section run in every simulation.
      - failing seeds, one or two per cause, each with its cause in
        ``dv/tests.list``
      - 23 to 27
+   * - ``gate_mode_sweep``
+     - every change between trailing and dual edge, with and without diode
+       emulation, at three duties and five timing sets from well inside the
+       exact-placement bounds to the three-way limit, many with a ``PERIOD``
+       change, one high-side pulse per period and the low-side order at the pins
+     - 17
+   * - ``gate_mode_phases``
+     - the same mode changes with a drop and add-back in the commit of the
+       mode change or the one next to it
+     - 17
    * - ``uvp_arm_overload``
      - soft start into an overload held by cycle-by-cycle OCP below the
        window, UVP within the arming time plus the debounce, with its log

@@ -81,6 +81,7 @@ module tvr_dpwm_edge
   logic        [NUM_ENGINES-1:0] hs_block;
   logic        [NUM_ENGINES-1:0] ls_block;
   logic        [NUM_ENGINES-1:0] ls_yield;
+  logic        [NUM_ENGINES-1:0] tail_yield;
   logic        [NUM_ENGINES-1:0] lead_req;
   logic        [NUM_ENGINES-1:0] lead_seen_r;  // leading edge due since the engine's arming
   gate_evt_t   [NUM_ENGINES-1:0] eng_hs;
@@ -205,15 +206,17 @@ module tvr_dpwm_edge
   // PULSE ENGINES
   // The older engine owns a gate channel when both want it in one cycle, so the pulse in
   // flight ends before the next one starts. latest_r names the engine armed last, the younger.
-  assign hs_block[0] = !latest_r && hs_req[1];
-  assign hs_block[1] = latest_r && hs_req[0];
-  assign ls_block[0] = !latest_r && ls_req[1];
-  assign ls_block[1] = latest_r && ls_req[0];
+  assign hs_block[0]   = !latest_r && hs_req[1];
+  assign hs_block[1]   = latest_r && hs_req[0];
+  assign ls_block[0]   = !latest_r && ls_req[1];
+  assign ls_block[1]   = latest_r && ls_req[0];
   // An older low-side turn-on in the cycle of the younger leading edge or after it is left out
   // instead, so a trailing-edge pulse followed by a dual-edge one after a mode change never
   // turns its low side on after the younger pulse has turned it off.
-  assign ls_yield[0] = latest_r && (lead_req[1] || lead_seen_r[1]);
-  assign ls_yield[1] = !latest_r && (lead_req[0] || lead_seen_r[0]);
+  assign ls_yield[0]   = latest_r && (lead_req[1] || lead_seen_r[1]);
+  assign ls_yield[1]   = !latest_r && (lead_req[0] || lead_seen_r[0]);
+  assign tail_yield[0] = latest_r && lead_seen_r[1];
+  assign tail_yield[1] = !latest_r && lead_seen_r[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -242,6 +245,7 @@ module tvr_dpwm_edge
         .i_hs_block   (hs_block[e]),
         .i_ls_block   (ls_block[e]),
         .i_ls_yield   (ls_yield[e]),
+        .i_tail_yield (tail_yield[e]),
         .o_busy       (busy[e]),
         .o_cfg        (eng_cfg[e]),
         .o_hs_req     (hs_req[e]),
@@ -345,6 +349,27 @@ module tvr_dpwm_edge
   a_iso_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       iso_push |-> ((iso_load & iso_valid_r & ~iso_due) == '0));
+
+  // no low-side event of the older pulse follows the younger pulse's leading edge
+  logic [NUM_ENGINES-1:0] lead_out_r;  // leading edge issued since the engine's arming
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_out_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (arm[e]) begin
+          lead_out_r[e] <= 1'b0;
+        end else if (eng_ls[e].lead) begin
+          lead_out_r[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_older_ls_before_lead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eng_ls[!latest_r].valid |-> !lead_out_r[latest_r]);
 `endif
 
 endmodule

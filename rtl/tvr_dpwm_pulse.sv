@@ -20,6 +20,7 @@ module tvr_dpwm_pulse
     input  logic       i_hs_block,
     input  logic       i_ls_block,
     input  logic       i_ls_yield,     // the younger pulse's leading edge is due in this cycle
+    input  logic       i_tail_yield,   // or was due at an earlier edge
     output logic       o_busy,
     output pulse_cfg_t o_cfg,
     output logic       o_hs_req,
@@ -243,9 +244,12 @@ module tvr_dpwm_pulse
   assign ls_on_fire = ls_on_req && !succ_close && !tail_close && !i_ls_yield && !i_ls_block;
 
   // DROPPED PHASE: low side off a period after the start
+  // A phase added back later whose first leading edge comes before S + 16*P (dual edge mode
+  // with DT_RISE above TOFF_MIN/2) has already turned the low side off. The turn-off is then
+  // left out, so it cannot park the phase under the new pulse.
   assign tail_due = ready && ls_on_done_r && succ_known_r && !succ_active_r && !tail_done_r &&
       (tail_dist <= dist_r);
-  assign tail_fire = tail_due && !i_ls_block;
+  assign tail_fire = tail_due && !i_ls_block && !i_tail_yield;
 
   // A phase added back no later than the cycle of this dropped pulse's S + 16*P takes the new
   // pulse as its successor. The new leading edge then turns the low side off, and the engine
@@ -404,7 +408,7 @@ module tvr_dpwm_pulse
           hs_off_done_r <= 1'b1;
           ls_on_done_r  <= 1'b1;
         end
-        if (tail_fire) begin
+        if (tail_fire || (tail_due && i_tail_yield)) begin
           tail_done_r <= 1'b1;
         end
         if (done) begin
@@ -445,7 +449,8 @@ module tvr_dpwm_pulse
   assign o_cfg = cfg_r;
   assign o_hs_req = (hs_on_due && !(skip_now && !hs_on_pend_r) && !drop_now) || hs_off_due;
   assign o_ls_req = (lead_due && !drop_now) ||
-      ((ls_now_due || ls_pend_due) && !succ_close && !tail_close && !i_ls_yield) || tail_due;
+      ((ls_now_due || ls_pend_due) && !succ_close && !tail_close && !i_ls_yield) ||
+      (tail_due && !i_tail_yield);
   assign o_lead_req = lead_due && !drop_now;
 
   // ASSERTIONS

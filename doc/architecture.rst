@@ -205,9 +205,12 @@ its next one, as though the phase had never been dropped:
 - the engine is released after the dropped pulse's own last edge.
 
 A phase added back later is parked by then, and its first pulse starts from
-tri-state. In both cases the dropped pulse ends by the start of the re-added
-one plus the two dead times, so the rule above holds and no arming waits into
-the next commit.
+tri-state. In dual-edge mode with ``DT_RISE`` above ``TOFF_MIN/2`` the first
+leading edge of that pulse can come before ``S + 16*P``. The turn-off at
+``S + 16*P`` is then left out when it comes in a later cycle than that leading
+edge, so it never parks the phase under its new pulse. In both cases the
+dropped pulse ends by the start of the re-added one plus the two dead times, so
+the rule above holds and no arming waits into the next commit.
 
 In dual-edge mode a pulse is centred half its own period after its start, so a
 commit that shortens ``PERIOD`` can start the phase's next pulse before the
@@ -344,6 +347,9 @@ one cycle, the older pulse's edge is committed and the younger one's waits:
 - a low-side turn-on of the older pulse in the cycle of the younger pulse's
   leading edge is left out instead (both fall on one change edge, a runt pair,
   see Shortest switch intervals), and the leading edge is committed as usual;
+- a low-side turn-on of the older pulse in a later cycle than the younger
+  pulse's leading edge is left out as well, because the low side must not turn
+  on again after that edge has turned it off (see Which rule wins);
 - any other edge of the younger pulse is committed at the next edge as
   ``(c + 1 + COMMIT_LEAD, 0, 0)``, and a turn-on or turn-off paired with it by
   a dead time follows it as usual.
@@ -510,11 +516,13 @@ With one setting in force these give ``Toff`` for the high side off and
 ``Toff - Tr - Tf`` for the low side on in both modes, and for a dropped phase
 ``Toff - Tr - Tf`` (trailing edge) or ``Toff/2 - Tf`` (dual edge). After a
 change from dual-edge to trailing-edge mode they are ``Toff/2 + Tr'`` and
-``Toff/2 - Tf``. Within one pulse, in trailing-edge mode, the high side is on
-for at least ``min(Ton, 16*(P - TOFF_MIN))`` and the low side is off from the
-leading edge to the low-side turn-on for at least ``Tr`` plus that plus
-``Tf``. A low-side on interval that comes out at or below zero is a turn-on at
-or after the turn-off that ends it. An on interval whose two change edges are
+``Toff/2 - Tf``. After a change from trailing-edge to dual-edge mode they are
+``3*Toff/2 - Tr`` and ``3*Toff/2 - 2*Tr - Tf``. Within one pulse, in
+trailing-edge mode, the high side is on for at least
+``min(Ton, 16*(P - TOFF_MIN))`` and the low side is off from the leading edge
+to the low-side turn-on for at least ``Tr`` plus that plus ``Tf``. A low-side
+on interval that comes out at or below zero is a turn-on at or after the
+turn-off that ends it. An on interval whose two change edges are
 the same or neighbours is left out by the runt pair rule, and an off interval
 that short is lengthened to two edges by the hold rule, so neither reaches the
 pins.
@@ -555,6 +563,13 @@ end it otherwise.
      - ``Toff/2 - Tf``
      - as the mode
      - runt pair and hold rules where these are below two clocks
+   * - Change of ``PWM_MODE`` from trailing to dual edge
+     - as the mode
+     - ``3*Toff/2 - Tr``
+     - ``3*Toff/2 - 2*Tr - Tf``
+     - as the mode
+     - runt pair and hold rules where these are below two clocks. A low-side
+       turn-on at or after the first dual-edge leading edge is left out
    * - Diode emulation (both modes)
      - ``Ton``
      - ``Toff``
@@ -650,14 +665,18 @@ the schedule, over diode emulation and over the overlap: a scheduled pulse of
 neighbouring change edges is left out, and any other change is held one edge.
 The high-side turn-off bound wins over the minimum on-time, as given in Edge
 schedule. Where the dead times and ``TOFF_MIN`` place a low-side turn-on at or
-after the turn-off that ends it (the last pulse of a dropped phase in
-dual-edge mode with ``DT_FALL > TOFF_MIN/2``, or the change from dual-edge to
-trailing-edge mode with the same values), the order of the two is not kept:
-the turn-on is left out, the turn-off finds the low side off (it still parks a
-dropped phase, and is committed no earlier than the edge after the left-out
-turn-on would have been), and the phase is tri-stated from
-the high-side turn-off of that pulse until its next leading edge or, for a
-dropped phase, until it is added again.
+after the turn-off that ends it, the order of the two is not kept. This
+happens for the last pulse of a dropped phase in dual-edge mode with
+``DT_FALL > TOFF_MIN/2``, at a change from dual-edge to trailing-edge mode with
+the same values, and at a change from trailing-edge to dual-edge mode with
+``1.5*TOFF_MIN <= 2*DT_RISE + DT_FALL``. The turn-on is left out, the turn-off
+finds the low side off, and the phase is tri-stated from the high-side
+turn-off of that pulse until its next leading edge or, for a dropped phase,
+until it is added again. The turn-off at ``S + 16*P`` still parks a dropped
+phase and is committed no earlier than the edge after the left-out turn-on
+would have been. A dual-edge leading edge is committed at its own time, and
+the turn-on of the older pulse is left out when it comes in the cycle of that
+edge or later, so the high side of the new pulse turns on as scheduled.
 
 ``a_hs_two_edge`` and ``a_ls_two_edge`` check the two-edge rule at the gate
 enables, and ``a_hs_on_min``, ``a_hs_off_min``, ``a_ls_on_min`` and

@@ -533,6 +533,9 @@ left out and no edge held by the two-edge rule, when, in fine steps,
    TOFF_MIN >= 2*DT_FALL + 130        only for a phase drop in dual-edge mode and
                                       for a change from dual-edge to trailing-edge
                                       mode
+   3*TOFF_MIN >= 4*DT_RISE + 2*DT_FALL + 130
+                                      only for a change from trailing-edge to
+                                      dual-edge mode
 
 65 fine steps are two clocks and one fine step: two edges plus the margin for
 an edge whose rounded tap code of 64 moves it one edge later. A ``PERIOD``
@@ -553,6 +556,17 @@ block does the following, and the reference model does the same:
   from its last high-side turn-off. At a change from dual-edge to
   trailing-edge mode the last dual-edge pulse's low-side pulse is left out in
   the same way against the first trailing-edge leading edge.
+- ``3*TOFF_MIN`` below ``4*DT_RISE + 2*DT_FALL + 130`` at a change from
+  trailing-edge to dual-edge mode: the low-side pulse between the last
+  trailing-edge pulse and the first dual-edge one lasts at least
+  ``1.5*TOFF_MIN - 2*DT_RISE - DT_FALL``, and exactly that with the on-time at
+  its bound. Where its change edges are neighbours it is left out as above. Where
+  ``1.5*TOFF_MIN <= 2*DT_RISE + DT_FALL`` the turn-on lies at or after the
+  first dual-edge leading edge. The block then leaves the turn-on out and
+  commits the leading edge at its own time, so the phase is tri-stated from the
+  last trailing-edge high-side turn-off and the dual-edge pulse turns its high
+  side on as scheduled. ``TOFF_MIN`` 459, ``DT_RISE`` 289 and ``DT_FALL`` 136
+  (on-time at its bound) is an example.
 - A scheduled change one edge after a change of the same switch that is not a
   runt pair (a high-side turn-on one edge after the previous turn-off, with
   ``TOFF_MIN`` below 65 or at a change of mode) is held to the second edge and

@@ -700,7 +700,9 @@ module tvr_dpwm_phase
   /* verilator lint_off UNUSEDSIGNAL */  // each check reads the settings it needs
   ivl_cfg_t hs_off_cfg_r;  // settings of the pulse of the last high-side turn-off
   ivl_cfg_t ls_on_cfg_r;  // and of the last low-side turn-on
+  ivl_cfg_t cfg_before_r;  // settings in force before the last leading edge
   /* verilator lint_on UNUSEDSIGNAL */
+  logic hs_before_r;  // the high side has been on since before the last leading edge
   ivl_cfg_t cfg_now;
   logic hs_son_now;
   logic hs_soff_now;
@@ -756,7 +758,16 @@ module tvr_dpwm_phase
       ls_soff_lead_r <= 1'b0;
       hs_iage_r      <= IAGE_SAT;
       ls_iage_r      <= IAGE_SAT;
+      hs_before_r    <= 1'b0;
     end else begin
+      // A dual-edge leading edge can come before the high-side turn-off of the trailing-edge
+      // pulse before it (DT_RISE above 3*TOFF_MIN/4), so that turn-off keeps its own settings.
+      if (lead) begin
+        cfg_before_r <= cfg_now;
+        hs_before_r  <= hs_en_r && hs_nxt;
+      end else if (hs_chg) begin
+        hs_before_r <= 1'b0;
+      end
       if (hs_chg) begin
         hs_son_r  <= hs_son_now;
         hs_soff_r <= hs_soff_now;
@@ -766,7 +777,7 @@ module tvr_dpwm_phase
         end
         if (hs_soff_now) begin
           hs_soff_t_r  <= hs_chg_t;
-          hs_off_cfg_r <= cfg_now;
+          hs_off_cfg_r <= hs_before_r ? cfg_before_r : cfg_now;
         end
       end else if (hs_iage_r != IAGE_SAT) begin
         hs_iage_r <= hs_iage_r + IAGE_W'(1);

@@ -216,6 +216,31 @@ module tb_dpwm;
   endfunction
 
   int tails_left_out = 0;  // last low-side pulses of dropped phases left out
+  int late_ls_left_out = 0;  // older low-side turn-ons after the younger leading edge
+  longint tail_t[NP][$];  // turn-offs at S + 16*P still to come
+
+  // A younger leading edge committed at change edge c leaves out every older low-side turn-on at
+  // c or later, and the turn-off at S + 16*P of a dropped phase after c.
+  function automatic void yield_to_lead(input int k, input longint e);
+    for (int i = xq[k][0].size() - 1; i >= 0; i--) begin
+      if (xq[k][0][i].level && cyc_of(xq[k][0][i].t) >= cyc_of(e)) begin
+        if (cyc_of(xq[k][0][i].t) > cyc_of(e)) late_ls_left_out++;
+        xq[k][0].delete(i);
+      end
+    end
+    for (int i = tail_t[k].size() - 1; i >= 0; i--) begin
+      if (cyc_of(tail_t[k][i]) > cyc_of(e)) begin
+        xq_remove(k, 0, tail_t[k][i], 1'b0);
+        tail_t[k].delete(i);
+      end else if (cyc_of(tail_t[k][i]) < cyc_of(e)) begin
+        tail_t[k].delete(i);
+      end
+    end
+    for (int i = 0; i < pulses[k].size(); i++) begin
+      if (pulses[k][i].lson_pend && cyc_of(pulses[k][i].lson) >= cyc_of(e))
+        pulses[k][i].lson_pend = 1'b0;
+    end
+  endfunction
 
   // arm every phase for the period starting at t0_next with the settings just committed
   function automatic void model_arm();
@@ -238,6 +263,7 @@ module tb_dpwm;
         end
         if (!active) begin
           xq_insert(k, 0, pulses[k][last].s + 16 * pulses[k][last].p, 1'b0);
+          tail_t[k].push_back(pulses[k][last].s + 16 * pulses[k][last].p);
           // a low-side turn-on at, after or one edge before the turn-off at S + 16*P goes
           if (pulses[k][last].lson_pend && (cyc_of(
                   pulses[k][last].s + 16 * pulses[k][last].p
@@ -304,6 +330,7 @@ module tb_dpwm;
             e = c - hh - 16 * pulses[k][i].dtr;
             if (cyc_of(e) <= n + 4) begin
               if (e < (n + 4) * CYC) e = (n + 4) * CYC;
+              yield_to_lead(k, e);
               pulses[k][i].lead_done = 1'b1;
               pulses[k][i].on_n = n + cyc_of(e + 16 * pulses[k][i].dtr) - cyc_of(e);
               xq_insert(k, 0, e, 1'b0);
@@ -357,7 +384,7 @@ module tb_dpwm;
                   l
               ) + 1 &&
               ++tails_left_out
-              > 0)) begin
+              > 0) && !(i + 1 < pulses[k].size() && pulses[k][i+1].lead_done)) begin
             xq_insert(k, 0, l, 1'b1);
             pulses[k][i].lson_pend = 1'b1;
             pulses[k][i].lson = l;
@@ -1395,6 +1422,68 @@ module tb_dpwm;
       end
       $display("re-added phases whose first pulse was left out: %0d", left_out);
       if (left_out == 0) fail("no re-added phase had its first pulse left out");
+      s = defaults();
+      new_settings(s);
+      resync();
+    end
+
+    // Trailing edge with diode emulation to dual edge with dither on one phase, the on-time at
+    // its bound. The last trailing-edge low-side turn-on falls on or after the first dual-edge
+    // leading edge and must be left out, so the low side stays off until the high side turns on.
+    phase_name = "trailing to dual edge";
+    begin
+      int late_before;
+      late_before = late_ls_left_out;
+      duty_ol = duty_t'(16'hF5F8);
+      s = defaults();
+      s.cnt = 1;
+      s.period = 6942;
+      s.dt_rise = 289;
+      s.dt_fall = 136;
+      s.ton_min = 679;
+      s.toff_min = 459;
+      for (int i = 0; i < 8; i++) begin
+        int edges;
+        bit ls_on_seen;
+        s.dual = 1'b0;
+        s.dither = 1'b0;
+        s.diode_emu = 1'b1;
+        new_settings(s);
+        periods(2);
+        s.dual = 1'b1;
+        s.dither = 1'b1;
+        s.diode_emu = 1'b0;
+        new_settings(s);
+
+        // last trailing-edge pulse
+        edges = 0;
+        while (!hs_en[0] && edges < 48) begin
+          step(1);
+          edges++;
+        end
+        while (hs_en[0] && edges < 96) begin
+          step(1);
+          edges++;
+        end
+        if (hs_en[0]) fail("phase 0 high side still on after the mode change");
+
+        // gap up to the first dual-edge turn-on
+        edges = 0;
+        ls_on_seen = 1'b0;
+        while (!hs_en[0] && edges < 6942 / 32 + 8) begin
+          if (ls_en[0]) ls_on_seen = 1'b1;
+          step(1);
+          edges++;
+        end
+        if (ls_on_seen)
+          fail("phase 0 low side on between the last trailing-edge pulse and the next");
+        if (!hs_en[0]) fail("phase 0 lost its high-side pulse after the change to dual edge");
+        periods(1);
+      end
+      $display("low-side turn-ons left out after a dual-edge leading edge: %0d",
+               late_ls_left_out - late_before);
+      if (late_ls_left_out == late_before)
+        fail("no low-side turn-on fell after the first dual-edge leading edge");
       s = defaults();
       new_settings(s);
       resync();

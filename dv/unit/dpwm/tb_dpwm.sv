@@ -218,10 +218,11 @@ module tb_dpwm;
   int tails_left_out = 0;  // last low-side pulses of dropped phases left out
   int late_ls_left_out = 0;  // older low-side turn-ons after the younger leading edge
   longint tail_t[NP][$];  // turn-offs at S + 16*P still to come
+  longint tail_s[NP][$];  // and the start S of their pulses
 
   // A younger leading edge committed at change edge c leaves out every older low-side turn-on at
   // c or later, and the turn-off at S + 16*P of a dropped phase after c.
-  function automatic void yield_to_lead(input int k, input longint e);
+  function automatic void yield_to_lead(input int k, input longint s, input longint e);
     for (int i = xq[k][0].size() - 1; i >= 0; i--) begin
       if (xq[k][0][i].level && cyc_of(xq[k][0][i].t) >= cyc_of(e)) begin
         if (cyc_of(xq[k][0][i].t) > cyc_of(e)) late_ls_left_out++;
@@ -229,11 +230,11 @@ module tb_dpwm;
       end
     end
     for (int i = tail_t[k].size() - 1; i >= 0; i--) begin
-      if (cyc_of(tail_t[k][i]) > cyc_of(e)) begin
-        xq_remove(k, 0, tail_t[k][i], 1'b0);
+      if (tail_s[k][i] >= s) continue;
+      if (cyc_of(tail_t[k][i]) > cyc_of(e)) xq_remove(k, 0, tail_t[k][i], 1'b0);
+      if (cyc_of(tail_t[k][i]) != cyc_of(e)) begin
         tail_t[k].delete(i);
-      end else if (cyc_of(tail_t[k][i]) < cyc_of(e)) begin
-        tail_t[k].delete(i);
+        tail_s[k].delete(i);
       end
     end
     for (int i = 0; i < pulses[k].size(); i++) begin
@@ -264,6 +265,7 @@ module tb_dpwm;
         if (!active) begin
           xq_insert(k, 0, pulses[k][last].s + 16 * pulses[k][last].p, 1'b0);
           tail_t[k].push_back(pulses[k][last].s + 16 * pulses[k][last].p);
+          tail_s[k].push_back(pulses[k][last].s);
           // a low-side turn-on at, after or one edge before the turn-off at S + 16*P goes
           if (pulses[k][last].lson_pend && (cyc_of(
                   pulses[k][last].s + 16 * pulses[k][last].p
@@ -330,7 +332,7 @@ module tb_dpwm;
             e = c - hh - 16 * pulses[k][i].dtr;
             if (cyc_of(e) <= n + 4) begin
               if (e < (n + 4) * CYC) e = (n + 4) * CYC;
-              yield_to_lead(k, e);
+              yield_to_lead(k, pulses[k][i].s, e);
               pulses[k][i].lead_done = 1'b1;
               pulses[k][i].on_n = n + cyc_of(e + 16 * pulses[k][i].dtr) - cyc_of(e);
               xq_insert(k, 0, e, 1'b0);

@@ -681,7 +681,9 @@ edge or later, so the high side of the new pulse turns on as scheduled.
 ``a_hs_two_edge`` and ``a_ls_two_edge`` check the two-edge rule at the gate
 enables, and ``a_hs_on_min``, ``a_hs_off_min``, ``a_ls_on_min`` and
 ``a_ls_off_min`` check the scheduled bounds above (the within-pulse ones in
-trailing-edge mode), in every simulation.
+trailing-edge mode), in every simulation. ``a_older_ls_before_lead`` checks
+that the edge unit issues no low-side event of a pulse after the leading edge
+of the next pulse of its phase.
 
 Tap codes
 ---------

@@ -29,6 +29,12 @@ package tvr_ref_pkg;
     bit          dither;
     bit          diode_emu;
     bit          dithered;   // placed by the sigma-delta or by the interlock after it
+    longint      change;     // change edge of the enable
+    longint      commit;     // edge that commits it
+    int          order;      // place among the pulse's changes of this switch
+    bit          tail;       // turn-off at S + 16P that parks a dropped phase
+    bit          moved;      // made later than scheduled, by the two-edge rule or the interlock
+    bit          blind;      // turn-off at a time the model does not know, kept as state only
   } ref_event_t;
 
   // PER-EDGE SAMPLE OF THE DUT INPUTS
@@ -67,6 +73,7 @@ package tvr_ref_pkg;
     longint ls_off;
     bit from_tri;  // the phase was tri-stated before this pulse
     longint ton_on;  // dual edge: on-time of the turn-on decision
+    longint off_from;  // first edge that may decide the high-side turn-off
   } ref_pulse_t;
 
   // Active configuration from a commit edge on
@@ -200,6 +207,22 @@ package tvr_ref_pkg;
     ref_pulse_t tails[$];  // dropped phases waiting for the low-side turn-off at S + 16P
     int unsigned tails_left_out;  // last low-side pulses of dropped phases left out
 
+    // OUTPUT STAGE
+    // Committed changes wait here, per phase and switch in schedule order, until every change
+    // that could pair with them by the two-edge rule is committed as well.
+    ref_event_t staged[NUM_PHASES][2][$];
+    bit os_level[NUM_PHASES][2];  // enable after the newest change made
+    longint os_edge[NUM_PHASES][2];  // change edge of that change
+    longint os_off[NUM_PHASES][2];  // turn-off time held by the interlock
+    bit os_drop_valid[NUM_PHASES];  // a high-side pulse was left out
+    int unsigned os_drop_index[NUM_PHASES];  // period of that pulse
+    int unsigned hs_left_out;  // high-side pulses of neighbouring change edges left out
+    int unsigned ls_left_out;  // low-side pulses between two pulses left out
+    int unsigned ls_follow_out;  // low-side turn-ons left out with their high-side pulse
+    int unsigned held_changes;  // turn-ons and turn-offs held to the second edge
+    int unsigned commit_waits;  // turn-ons committed one edge late behind an older turn-off
+    int unsigned interlock_moves;  // turn-ons moved by the interlock
+
     // SETPOINT
     bit sp_valid;
     bit sp_soft;
@@ -280,6 +303,22 @@ package tvr_ref_pkg;
       decisions.delete();
       tails.delete();
       tails_left_out = 0;
+      for (int k = 0; k < NUM_PHASES; k++) begin
+        for (int hs = 0; hs < 2; hs++) begin
+          staged[k][hs].delete();
+          os_level[k][hs] = 0;
+          os_edge[k][hs]  = -1000;
+          os_off[k][hs]   = -1000 * UNITS_PER_CYCLE;
+        end
+        os_drop_valid[k] = 0;
+        os_drop_index[k] = 0;
+      end
+      hs_left_out = 0;
+      ls_left_out = 0;
+      ls_follow_out = 0;
+      held_changes = 0;
+      commit_waits = 0;
+      interlock_moves = 0;
       sp_valid = 0;
       sp_soft = 0;
       sp_done.delete();
@@ -312,7 +351,7 @@ package tvr_ref_pkg;
       return (longint'(duty_used(c)) * period) >>> 12;
     endfunction
 
-    function void push_event(ref_pulse_t p, bit hs, bit level, longint t, longint dead);
+    function ref_event_t make_event(ref_pulse_t p, bit hs, bit level, longint t, longint dead);
       ref_event_t e;
       e.phase = p.phase;
       e.hs = hs;
@@ -328,6 +367,185 @@ package tvr_ref_pkg;
       e.dither = p.cfg.dither;
       e.diode_emu = p.cfg.diode_emu;
       e.dithered = p.cfg.dither && ((hs && !level) || (!hs && level) || (p.cfg.dual_edge && hs));
+      e.change = change_edge(p.phase, t, level);
+      e.commit = n;
+      // a dual-edge turn-on is committed COMMIT_LEAD ahead of its own edge
+      if (hs && level && p.cfg.dual_edge && (t >>> 9) - LEAD > n) e.commit = (t >>> 9) - LEAD;
+      e.order = hs ? (level ? 0 : 1) : (level ? 1 : 0);
+      e.tail  = 0;
+      e.moved = 0;
+      e.blind = 0;
+      return e;
+    endfunction
+
+    function void push_event(ref_pulse_t p, bit hs, bit level, longint t, longint dead);
+      stage(make_event(p, hs, level, t, dead));
+    endfunction
+
+    // The on-time was not known when the high-side turn-off was due, so the output stage
+    // takes the high side as off and the low side as on, with no edge to pair against.
+    function void push_blind(ref_pulse_t p);
+      ref_event_t e;
+      e = make_event(p, 1, 0, (n + LEAD) * UNITS_PER_CYCLE, 0);
+      e.blind = 1;
+      stage(e);
+      e = make_event(p, 0, 1, (n + LEAD) * UNITS_PER_CYCLE, 0);
+      e.blind = 1;
+      stage(e);
+    endfunction
+
+    // Clock edge at which a gate event changes its enable: the next one when its rounded tap
+    // code is 64. The line scale is that of a calibrated line.
+    function longint change_edge(int k, longint t, bit level);
+      longint scale = longint'($floor(64.0 * tvr_tb_pkg::dl_tpc[k]));
+      longint fine = t & 511;
+      longint tap = level ? (fine * scale + (64'sd1 <<< 15) - 1) >>> 15 : (fine * scale) >>> 15;
+      return (t >>> 9) + (tap >= 64 ? 1 : 0);
+    endfunction
+
+    // Unscheduled change at edge c with tap code 0
+    function void move_to_edge(ref ref_event_t e, input longint c);
+      e.change = c;
+      e.t = c * UNITS_PER_CYCLE;
+      e.moved = 1;
+      e.dithered = 0;
+    endfunction
+
+    // COMMIT OF ONE SWITCH
+    // A switch takes one committed edge per cycle. Where an older pulse's high-side turn-off
+    // and the next pulse's turn-on are committed at one edge, the turn-on waits for the next
+    // edge with fine code 0. The same case on the low side is a runt pair, which the output
+    // stage leaves out.
+    function void stage(ref_event_t e);
+      int k = e.phase;
+      int pos;
+      if (e.hs && !e.blind) begin
+        foreach (staged[k][1][i]) begin
+          if (staged[k][1][i].blind || staged[k][1][i].level == e.level ||
+              staged[k][1][i].commit != e.commit)
+            continue;
+          if (e.level && staged[k][1][i].index < e.index) begin
+            e.commit++;
+            move_to_edge(e, e.commit + LEAD);
+            commit_waits++;
+          end else if (!e.level && staged[k][1][i].index > e.index) begin
+            staged[k][1][i].commit++;
+            move_to_edge(staged[k][1][i], staged[k][1][i].commit + LEAD);
+            commit_waits++;
+          end
+        end
+      end
+      pos = staged[k][e.hs].size();
+      while (pos > 0 && (staged[k][e.hs][pos-1].index > e.index ||
+                         (staged[k][e.hs][pos-1].index == e.index &&
+                          staged[k][e.hs][pos-1].order > e.order)))
+      pos--;
+      staged[k][e.hs].insert(pos, e);
+    endfunction
+
+    // OUTPUT STAGE, applied to changes whose pairing is settled
+    // A change committed at edge c changes its enable at c + COMMIT_LEAD or later, so after
+    // edge n every change up to edge n + COMMIT_LEAD is known.
+    function void output_stage(longint c);
+      longint settled = c + LEAD - 1;
+      for (int k = 0; k < NUM_PHASES; k++) begin
+        forever begin
+          bit ready[2];
+          bit hs;
+          for (int s = 0; s < 2; s++)
+          ready[s] = staged[k][s].size() > 0 && staged[k][s][0].change <= settled;
+          if (!ready[0] && !ready[1]) break;
+          if (ready[0] && ready[1]) begin
+            ref_event_t a = staged[k][0][0];
+            ref_event_t b = staged[k][1][0];
+            // turn-offs first, so that the interlock sees them
+            if (a.change != b.change) hs = a.change < b.change ? 0 : 1;
+            else if (a.level != b.level) hs = a.level ? 1 : 0;
+            else hs = 0;
+          end else begin
+            hs = ready[1] ? 1 : 0;
+          end
+          make_change(k, hs, staged[k][hs].pop_front());
+        end
+      end
+    endfunction
+
+    // Next scheduled turn-off of a switch after its head, or none.
+    function bit next_off(int k, bit hs, output ref_event_t f);
+      foreach (staged[k][hs][i]) begin
+        if (!staged[k][hs][i].level) begin
+          f = staged[k][hs][i];
+          return !f.blind;
+        end
+      end
+      return 0;
+    endfunction
+
+    function void make_change(int k, bit hs, ref_event_t e);
+      ref_event_t f;
+      bit have_next;
+      bit refused;
+      if (e.blind) begin
+        os_level[k][hs] = e.level;
+        os_edge[k][hs]  = -1000;
+        if (hs) os_drop_valid[k] = 0;
+        return;
+      end
+
+      // TURN-OFF: one that finds the switch off changes nothing
+      if (!e.level) begin
+        if (!os_level[k][hs]) return;
+        if (e.change <= os_edge[k][hs] + 1) begin
+          move_to_edge(e, os_edge[k][hs] + 2);
+          held_changes++;
+          os_off[k][hs] = (e.change + 1) * UNITS_PER_CYCLE;
+        end else begin
+          os_off[k][hs] = e.t;
+        end
+        os_level[k][hs] = 0;
+        os_edge[k][hs]  = e.change;
+        events.push_back(e);
+        return;
+      end
+
+      // TURN-ON
+      // the low-side turn-on of a high-side pulse left out
+      if (!hs && os_drop_valid[k] && os_drop_index[k] == e.index) begin
+        os_drop_valid[k] = 0;
+        ls_follow_out++;
+        return;
+      end
+      // runt pair: a turn-on at or before the change edge of the turn-off before it, or one
+      // whose own turn-off follows at the same or the next edge
+      have_next = next_off(k, hs, f);
+      refused   = !os_level[k][hs] && os_edge[k][hs] >= e.change;
+      if (!refused && !os_level[k][hs] && os_edge[k][hs] + 1 == e.change) begin
+        move_to_edge(e, os_edge[k][hs] + 2);
+        held_changes++;
+      end
+      if (!refused && have_next) refused = f.change <= e.change + 1;
+      if (refused) begin
+        if (hs) begin
+          os_drop_valid[k] = 1;
+          os_drop_index[k] = e.index;
+          hs_left_out++;
+        end else if (have_next && f.tail) begin
+          tails_left_out++;
+        end else begin
+          ls_left_out++;
+          chk_short_low++;
+        end
+        return;
+      end
+      // interlock, after both rules
+      if (e.t < os_off[k][!hs] + e.dead) begin
+        e.t = os_off[k][!hs] + e.dead;
+        e.change = change_edge(k, e.t, 1);
+        e.moved = 1;
+        interlock_moves++;
+      end
+      os_level[k][hs] = 1;
+      os_edge[k][hs]  = e.change;
       events.push_back(e);
     endfunction
 
@@ -354,6 +572,7 @@ package tvr_ref_pkg;
         p.next_start = 0;
         p.stage = 0;
         p.ls_off = 0;
+        p.off_from = 0;
         p.from_tri = k >= prev_cnt;
         // added back no later than the cycle of its dropped pulse's S + 16P: that pulse takes
         // this one as its next, and this leading edge turns the low side off instead
@@ -422,7 +641,12 @@ package tvr_ref_pkg;
           i++;
           continue;
         end
-        if (!skip_tri[p.phase]) push_event(p, 0, 0, t, 0);
+        if (!skip_tri[p.phase]) begin
+          ref_event_t e = make_event(p, 0, 0, t, 0);
+          e.tail  = 1;
+          e.order = 2;
+          stage(e);
+        end
         tails.delete(i);
       end
     endfunction
@@ -478,8 +702,15 @@ package tvr_ref_pkg;
           push_event(p, 1, 1, p.start + 16 * p.cfg.dt_rise, 16 * p.cfg.dt_rise);
           p.stage = 2;
           pending[i].stage = 2;
+          pending[i].off_from = c + 1;
+          i++;
+          continue;
         end
         if (p.stage != 2) begin
+          i++;
+          continue;
+        end
+        if (c < p.off_from) begin
           i++;
           continue;
         end
@@ -492,16 +723,16 @@ package tvr_ref_pkg;
             clamped_to_lead++;
           end
           push_event(p, 1, 0, h, 0);
-          if (!tail_runt(p, h + 16 * p.cfg.dt_fall))
-            push_event(p, 0, 1, h + 16 * p.cfg.dt_fall, 16 * p.cfg.dt_fall);
+          push_event(p, 0, 1, h + 16 * p.cfg.dt_fall, 16 * p.cfg.dt_fall);
           pending.delete(i);
         end else if ((e >>> 9) <= c + LEAD) begin
+          push_blind(p);
           pending.delete(i);
         end else begin
           i++;
         end
       end
-      // after the turn-offs, which can leave a tail out
+      // low-side turn-offs that park dropped phases
       decide_tails(c);
     endfunction
 
@@ -515,10 +746,16 @@ package tvr_ref_pkg;
       longint e;
       longint bound;
       longint floor_time = (c + LEAD) * UNITS_PER_CYCLE;
-      if (!duty_known(c)) return 0;
       bound = p.start + 16 * p.cfg.period;
       if (p.next_known && p.next_start < bound) bound = p.next_start;
       bound -= 8 * p.cfg.toff_min;
+      // with the on-time unknown the pulse ends unseen once its bound, or for the leading edge
+      // the centre, is in the commit window
+      if (!duty_known(c)) begin
+        if (((p.stage == 0 && centre < bound ? centre : bound) >>> 9) > c + LEAD) return 0;
+        push_blind(p);
+        return 1;
+      end
       if (p.stage == 0) begin
         // A pulse whose turn-on would fall at or after its turn-off bound is left out, and the
         // low side stays on for the next leading edge. A bound that enters the commit window
@@ -543,8 +780,9 @@ package tvr_ref_pkg;
         // From tri-state the low side is already off. A dithered turn-on takes its low-side
         // turn-off with it, one tap early. A skipped pulse keeps its leading edge.
         if (!p.from_tri && !skip_tri[p.phase]) begin
-          push_event(p, 0, 0, e, 0);
-          events[$].dithered = p.cfg.dither;
+          ref_event_t lead = make_event(p, 0, 0, e, 0);
+          lead.dithered = p.cfg.dither;
+          stage(lead);
         end
         if (skip_at(c, p)) begin
           decide_on(p, 1);
@@ -552,8 +790,11 @@ package tvr_ref_pkg;
         end
         decide_on(p, 0);
         push_event(p, 1, 1, e + 16 * p.cfg.dt_rise, 16 * p.cfg.dt_rise);
+        pending[i].off_from = ((e + 16 * p.cfg.dt_rise) >>> 9) - LEAD + 1;
+        if (pending[i].off_from <= c) pending[i].off_from = c + 1;
         return 0;
       end
+      if (c < p.off_from) return 0;
       e = centre + ton - half;
       if (e > bound) e = bound;
       if ((e >>> 9) > c + LEAD) return 0;
@@ -565,8 +806,7 @@ package tvr_ref_pkg;
         clamped_to_lead++;
       end
       push_event(p, 1, 0, e, 0);
-      if (!tail_runt(p, e + 16 * p.cfg.dt_fall))
-        push_event(p, 0, 1, e + 16 * p.cfg.dt_fall, 16 * p.cfg.dt_fall);
+      push_event(p, 0, 1, e + 16 * p.cfg.dt_fall, 16 * p.cfg.dt_fall);
       return 1;
     endfunction
 
@@ -585,30 +825,6 @@ package tvr_ref_pkg;
       cfg_marks.push_back(mark);
       while (cfg_marks.size() > 2 && cfg_marks[1].edge_index < c - 4 * longint'(PERIOD_MAX) / 32)
       void'(cfg_marks.pop_front());
-    endfunction
-
-    // Clock edge at which a turn-on changes its enable: the next one when its rounded-up tap
-    // code is 64. The line scale is that of a calibrated line.
-    function longint on_change_edge(int k, longint t);
-      longint scale = longint'($floor(64.0 * tvr_tb_pkg::dl_tpc[k]));
-      longint fine = t & 511;
-      longint tap = (fine * scale + (64'sd1 <<< 15) - 1) >>> 15;
-      return (t >>> 9) + (tap >= 64 ? 1 : 0);
-    endfunction
-
-    // The last low-side pulse of a dropped phase is left out, with the turn-off at S + 16P that
-    // ends it, when its turn-on changes the enable at, after or one edge before that turn-off.
-    // The phase is then tri-stated from the high-side turn-off.
-    function bit tail_runt(ref_pulse_t p, longint ls_on);
-      foreach (tails[i]) begin
-        if (tails[i].phase == p.phase && tails[i].index == p.index) begin
-          if (on_change_edge(p.phase, ls_on) < ((p.start + 16 * p.cfg.period) >>> 9) - 1) return 0;
-          tails.delete(i);
-          tails_left_out++;
-          return 1;
-        end
-      end
-      return 0;
     endfunction
 
     function void commit(longint c);
@@ -794,6 +1010,7 @@ package tvr_ref_pkg;
       else if (open_since < 0) open_since = n;
 
       decide(n);
+      output_stage(n);
       if (n == commit_cycle) commit(n);
 
       // setpoint uses the slews of the previous edge

@@ -122,25 +122,6 @@ module tvr_edge_checker
     return 1;
   endfunction
 
-  // A low-side turn-on at most one clock before the next pulse's low-side turn-off is not
-  // issued, and neither is that turn-off. Called with the missing edge already taken off the
-  // queue, whose new head is the other edge of the pair.
-  function automatic bit short_low_pair(ref_event_t e);
-    ref_event_t f;
-    ref_event_t on_edge;
-    ref_event_t off_edge;
-    if (e.hs || e.dual_edge || expect_q[e.phase][0].size() == 0) return 0;
-    f = expect_q[e.phase][0][0];
-    if (f.level == e.level || f.dual_edge) return 0;
-    on_edge  = e.level ? e : f;
-    off_edge = e.level ? f : e;
-    if (off_edge.index != on_edge.index + 1) return 0;
-    if ((off_edge.t >>> 9) > (on_edge.t >>> 9) + 1) return 0;
-    void'(expect_q[e.phase][0].pop_front());
-    chk_short_low++;
-    return 1;
-  endfunction
-
   // EXPECTED EDGES, kept in time order per phase and switch
   function automatic void take_event(ref_event_t e);
     int pos;
@@ -183,7 +164,7 @@ module tvr_edge_checker
       error = t - real'(e.t) / UNITS_PER_CYCLE;
       if (error > tolerance(e) + 1.0e-9) begin
         void'(expect_q[k][p.hs].pop_front());
-        if (de_absorbed(e) || short_low_pair(e)) continue;
+        if (de_absorbed(e)) continue;
         fail($sformatf(
              "phase %0d %s %s missing at %.4f (period %0d)",
              k,
@@ -297,8 +278,8 @@ module tvr_edge_checker
 
     // Spacing of the leading edges, taken from the high-side turn-on so that a phase added
     // from tri-state, which has no low side to turn off, is measured too. In dual-edge mode
-    // the pulse moves with the on-time.
-    if (p.level && p.hs && !e.dual_edge) begin
+    // the pulse moves with the on-time, and a turn-on held by the output stage has moved.
+    if (p.level && p.hs && !e.dual_edge && !e.moved) begin
       lead_time[k]  = t - real'(e.dead) / UNITS_PER_CYCLE;
       lead_index[k] = e.index;
       lead_valid[k] = 1;
@@ -331,7 +312,7 @@ module tvr_edge_checker
             expect_q[k][hs][0]
         ) - 1.0e-9) begin
           ref_event_t e = expect_q[k][hs].pop_front();
-          if (de_absorbed(e) || short_low_pair(e)) continue;
+          if (de_absorbed(e)) continue;
           fail($sformatf(
                "phase %0d %s %s missing at %.4f (period %0d)",
                k,

@@ -68,8 +68,8 @@ endtask
 // REGISTER LIMITS
 // Dead times and minimum times at the edges of the legal range, in each switching mode, at
 // full, zero and middle duty, with a phase drop and add-back for each. The interval check
-// judges every pulse; the model is not armed, because outside the exact-placement bounds the
-// schedule is shaped by the two-edge rule.
+// judges every pulse, and the model checks every edge, with the pulses that the two-edge rule
+// leaves out or holds.
 typedef struct {
   int dt_rise;
   int dt_fall;
@@ -84,6 +84,7 @@ task automatic gate_test_limits(input bit dual);
   int count = int'(NUM_PHASES);
   int only_limit;
   int only_mode;
+  longint expected = 0;
   // +GATE_LIMIT and +GATE_MODE pick one combination to reproduce a failure
   if (!$value$plusargs("GATE_LIMIT=%d", only_limit)) only_limit = -1;
   if (!$value$plusargs("GATE_MODE=%d", only_mode)) only_mode = -1;
@@ -101,6 +102,7 @@ task automatic gate_test_limits(input bit dual);
   modes[2] = modes[0] | (1 << MODE_DITHER);
   ref_start_open_loop(6800, count, 'h0800);
   if (ref_failed) return;
+  ref_arm();
   foreach (modes[m]) begin
     if (only_mode >= 0 && m != only_mode) continue;
     ref_wr(ADDR_PWM_MODE, modes[m]);
@@ -125,9 +127,16 @@ task automatic gate_test_limits(input bit dual);
         ref_wr(ADDR_PHASE_CNT, count);
         repeat (2) ref_after_commit();
       end
+      expected += longint'(8 * count);
     end
   end
   ref_cycles(2 * ref_period_cycles(13600));
+  ref_disarm(expected);
+  $display(
+      "gate: left out %0d high-side pulses, %0d low-side pulses between pulses, %0d tails; %0d changes held, %0d turn-ons committed late, %0d moved by the interlock",
+      tvr_ref_pkg::model.hs_left_out, tvr_ref_pkg::model.ls_left_out,
+      tvr_ref_pkg::model.tails_left_out, tvr_ref_pkg::model.held_changes,
+      tvr_ref_pkg::model.commit_waits, tvr_ref_pkg::model.interlock_moves);
   gate_report(dual ? "dual-edge limits" : "trailing-edge limits");
   if (only_limit < 0 && only_mode < 0 && tvr_ref_pkg::gate_spans_plain < longint'(1000 * count))
     tb_error($sformatf(

@@ -269,22 +269,26 @@ The draw
 ~~~~~~~~
 
 ``dv/mutants/draw.py`` lists the candidate lines of every unit file
-(``rtl/tvr_*.sv`` except the packages and ``tvr_top``). Comments, blank lines,
-declarations, ports, instances, ``begin`` and ``end`` lines, loop headers, the
-reset condition itself and everything in the assertion section are skipped.
-Each remaining line is classed as control or datapath:
+(``rtl/tvr_*.sv`` except the packages and ``tvr_top``). A candidate is an
+``if`` header, an assignment or a ``return`` that stands whole on one line.
+Lines inside an ``ifdef SYNTHESIS`` or ``ifndef SYNTHESIS`` block, everything
+after the ``// ASSERTIONS`` label, the reset condition itself and assignments
+to ``unused_*`` sinks are skipped. Only the condition of an ``if`` header, or
+the right-hand side of an assignment or ``return``, is open to a fault. Each
+line is classed as control or datapath:
 
-- control: an ``if`` condition, a comparison, a logical operator, a ternary
+- control: an ``if`` header, a comparison, a logical operator, a ternary
   select, a constant assignment (reset values and defaults), or an assignment
   to a state, valid, enable, count or select signal;
 - datapath: every other line, which is arithmetic or a data move.
 
 The candidates of each class are put in a fixed order and shuffled by
 ``shuf --random-source``, with the random bytes taken from SHA-256 of a fixed
-seed, so the same RTL and seed always give the same draw. Lines are then taken
-in shuffled order, at most an even share per unit at first, until there are 15
-of each class. A unit is a file, except that the five ``tvr_dpwm*`` files form
-the DPWM and ``tvr_regs_read`` belongs to the register block.
+seed, so the same RTL, table and seed always give the same draw. Lines are then
+taken in shuffled order, at most an even share per unit at first, until the
+asked number of each class is reached (15 and 15 for a first draw). A unit is
+a file, except that the five ``tvr_dpwm*`` files form the DPWM and
+``tvr_regs_read`` belongs to the register block.
 
 Each drawn line gets the first operator of its class list that changes it:
 
@@ -309,8 +313,8 @@ Each drawn line gets the first operator of its class list that changes it:
      - 3
      -
    * - ``invert``
-     - ``if`` condition inverted, else the select of a ternary, else a ``!``
-       removed
+     - ``if`` condition inverted, else the select of a ternary at the top
+       level, else a ``!`` removed
      - 4
      -
    * - ``reset``
@@ -332,12 +336,12 @@ Each drawn line gets the first operator of its class list that changes it:
      - 3
    * - ``drop``
      - last operand of the first binary operator removed, or the whole
-       right-hand side replaced by ``'0``
+       right-hand side of an assignment replaced by ``'0``
      - 7
      - 4
 
-Operators skip cast widths, replication counts and the assignment operator,
-and an enum target takes no operator that would write a plain number to it.
+Operators skip cast widths and replication counts, and an enum target takes
+no operator that would write a plain number to it.
 
 Each row names the test that must catch its fault. The unit's own test is used
 where one exists, otherwise top-level tests with status ``pass`` on both builds
@@ -379,20 +383,38 @@ The table has one row per fault with its id, unit, file, line, class, operator,
 test, old text, new text and waiver. It is committed before any run. Later
 draws take a new seed and only add rows, and lines already in the table are not
 drawn again. A row leaves the table only when its fault does not build or its
-line is gone.
+line is gone, and a later draw keeps half of the whole table in control logic.
 
-Run with the first seed on the RTL of the first draw (``f4d3f88``),
-``draw.py --dry-run`` prints rows M01 to M30 of the table with the same lines,
-operators and new texts.
+Each draw note in the table names its seed and the RTL revision it was drawn
+at. Rows M01 to M33 were drawn by the former script, which also took case
+items, one-line ``if`` statements and the lines of expressions that span
+several lines. That script as of ``68a3462``, run with ``--dry-run`` on the RTL
+of each draw note and the table as it stood before that draw, prints the same
+lines, operators and new texts as the table. The present script gives the same
+schemata rewrite as the former one for every row of the table.
+
+When the RTL moves a row's line, ``python3 dv/mutants/run.py --renumber``
+rewrites the line column of every row whose old text it finds elsewhere, by the
+rule of the run below, and lists the rows it cannot place.
 
 The run
 ~~~~~~~
 
 ``make mutants BUILD=small`` runs every row, and ``make check`` runs it in
-full. ``UNITS`` and ``ONLY`` select rows by unit or id, for a shorter run while
-a unit's tests are brought up. In ``make check`` the mutation check starts once
-the small build's testbenches are built, so it shares the machine with at most
-one other testbench build.
+full. ``ONLY`` selects rows by id, for a shorter run while a unit's tests are
+brought up. On a shared machine ``MUTANT_WRAP`` names a command that every
+testbench build runs under (a wait for a build slot, for example), and
+``MUTANT_JOBS`` limits the simulations at once. Each build holds its slot only
+while it runs. Because the wait counts against a build's time limit, a wrapped
+build gets three times the limit.
+
+Each row's old text is looked for on the row's line first. When it is not
+there, the row takes the one line within 100 lines that holds it, and failing
+that the one line of the whole file that holds it. Whitespace and comments are
+ignored. A row that moved is run, and its detail names the old and new line. A
+row whose text is nowhere in its file is ``gone``, and a row whose text is on
+several other lines is ``ambiguous``. Both fail the check with the row named,
+so a row is never skipped.
 
 The rows share one build. ``dv/mutants/run.py`` copies ``rtl/`` and ``dv/``
 once and rewrites the line of every row so that a selection made at run time
@@ -400,9 +422,8 @@ picks the row's new text or its old text. The selection is the row number held i
 package of the copy (``tvr_mutant_pkg``), which reads it from the plusarg
 ``+MUTANT=M<n>`` at time zero and holds 0 when the plusarg is absent. The
 package is listed ahead of the RTL in every file list of the copy, so the top,
-DPWM and compensator testbenches all carry it. The repository RTL never carries
-a selection. The old text must still be on the row's line, or on exactly one
-other line if the line has moved. Each rewrite is derived from the old and new
+DPWM, phase manager and compensator testbenches all carry it. The repository
+RTL never carries a selection. Each rewrite is derived from the old and new
 text and keeps the line on one line:
 
 - an ``if`` condition that holds the change becomes
@@ -419,15 +440,13 @@ text and keeps the line on one line:
 
 Each form is used only when putting the new text in place of the selection
 gives back the new line, and the old text the old line, after whitespace is
-normalized. The target fails if any other line of the copy changed. The copy is
-then linted with Verilator. A row with no form that fits, or with a lint or
-build error on its line, goes back to its old text in the schemata copy and
-gets a copy of its own with the fault applied as text and its own testbench
-build. These copies are built one at a time. The report names such rows in its
-``run`` column. ``MUTANT_COPY`` sends chosen rows (or ``all``) that way too,
-which shows that both ways agree. The target fails when the schemata copy does
-not lint on a line that carries no row, or when a schemata testbench does not
-build once the rows on its error lines have left.
+normalized. The target fails if any other line of the copy changed. A row with
+no form that fits, or with a build error on its line, goes back to its old text
+in the schemata copy and gets a copy of its own with the fault applied as text
+and its own testbench build. These copies run one at a time. The report names
+such rows in its ``run`` column. ``MUTANT_COPY`` sends chosen rows (or ``all``)
+that way too, which shows that both ways agree. The target fails when a
+schemata testbench does not build once the rows on its error lines have left.
 
 The testbenches of the schemata copy are built one after another, and every
 named test then runs there with no row selected. This is the baseline: a test
@@ -435,9 +454,10 @@ that fails in it leaves its rows not run, and the target fails. Once every
 baseline has finished, each row runs its tests in order with ``+MUTANT=<id>``
 added, and the first failing test kills it. The compensator test script builds
 its own testbench and writes its reference vectors, so the baseline runs the
-script whole and a row runs only the script's simulation line, judged by the
-script's rule. A test of a row may take 5 times its baseline time, and at least
-2 minutes, of wall clock.
+script whole under ``MUTANT_WRAP`` and a row runs only the script's simulation
+line, judged by the script's rule. A test of a row may take 5 times its
+baseline time, and at least 2 minutes, of wall clock. A process past its limit
+is ended with its whole process group.
 
 .. list-table::
    :header-rows: 1
@@ -449,51 +469,52 @@ script's rule. A test of a row may take 5 times its baseline time, and at least
      - a test failed, by an error count, an assertion or the cycle watchdog
    * - ``equivalent``
      - every test passed, and the eqy proof of the row passed
-   * - ``survived``
-     - every test passed, and there is no passing proof
    * - ``waived``
      - survived, with a reason in the waiver column
+   * - ``survived``
+     - every test passed, and there is no passing proof or waiver
+   * - ``gone``, ``ambiguous``
+     - the old text is in no line, or in several lines, of the file
    * - ``build-error``
      - the fault does not build, which is no kill
    * - ``timeout``
      - a build or test ran past its wall-clock limit, which is no kill
-   * - ``gone``
-     - the line is no longer in the file
    * - ``not-run``
      - the test is missing, not ``pass`` on this build, or fails without the
        fault
 
 A survivor with a file ``dv/mutants/equiv/<id>.eqy`` gets an equivalence
-proof. The runner copies ``rtl/`` twice, applies the fault as text to the
-second copy, writes the file with ``@GOLD@`` and ``@GATE@`` replaced by the
-two copies' roots and runs ``eqy`` on it. The row is ``equivalent`` if eqy
-exits with 0 and reports ``PASS``, and it then counts as killed, not as a
-waiver. Any other eqy result leaves the row ``survived``, with the end of the
-eqy log in the detail.
+proof. The runner copies ``rtl/`` with the fault applied as text, writes the
+file with ``@GOLD@`` replaced by the repository root and ``@GATE@`` by the
+copy's root, and runs ``eqy`` on it. The row is ``equivalent`` if eqy exits
+with 0 and reports ``PASS``, and it then counts as killed, not as a waiver. Any
+other eqy result leaves the row ``survived``, with the end of the eqy log in
+the detail.
 
-The target fails on any unwaived survivor, any ``timeout`` or ``not-run`` row,
-more than two waivers, or a waiver without its reason. A survivor needs a new test, or a proof of
-equivalence by eqy or mcy. At most two survivors may be waived, each with its
-reason. ``gone`` and ``build-error`` rows are listed so that they can be taken
-out of the table.
+Only ``killed``, ``equivalent`` and ``waived`` pass. The target fails on every
+other result, on more than two waivers, on a waiver without its reason, and
+when ``make``, ``verilator`` or (with a proof among the rows) ``eqy`` is
+missing. A survivor needs a new test, or a proof of equivalence by eqy or mcy.
+At most two survivors may be waived, each with its reason. A ``gone`` or
+``build-error`` row leaves the table in a commit of its own, and an
+``ambiguous`` row gets its line by hand.
 
-Simulations run in parallel, up to ``MUTANT_JOBS`` at once, one per core by
-default. Testbench C++ goes through ccache with the precompiled header left
-out, because gcc writes a different header on every compile and that would miss
-the cache for every file that reads it. An error in the runner while it handles
-a row leaves that row not run, and a missing tool or file stops the target with
-a failure.
+Testbench C++ goes through ccache with the precompiled header left out,
+because gcc writes a different header on every compile and that would miss the
+cache for every file that reads it. An error in the runner while it handles a
+row leaves that row not run.
 
 Results
 ~~~~~~~
 
 Every row runs on the small build, and every row took a run-time selection in
 the schemata copy, so no row needed a copy of its own. The table gives the
-result of ``make mutants BUILD=small`` within ``make check`` on the RTL before
-the two-edge rule of the output stage, the UVP arming and the braking. On the
-present RTL the clean-clone ``make check`` gave 25 killed, M09 and M25
-equivalent and none survived, and M04, M24 and M31 are ``gone``, because those
-changes rewrote their lines. Their replacement rows have not been drawn.
+result of ``make mutants BUILD=small MUTANT_JOBS=1`` on the present RTL, run
+under a shared build slot that it held from its first build to its last row:
+28 killed, M09 and M25 equivalent, none waived, no survivor and no row gone,
+ambiguous, not built, timed out or not run. The run before it, with M33 still
+naming the two top-level tests of its draw, gave the same result for every
+other row and M33 survived.
 
 .. list-table::
    :header-rows: 1
@@ -508,10 +529,9 @@ changes rewrote their lines. Their replacement rows have not been drawn.
    * - M03, M20
      - killed
      - ``comp_unit``
-   * - M04, M21, M22, M31
+   * - M21, M22, M31
      - killed
-     - ``dpwm_unit`` (M04 by an assertion of ``tvr_dpwm_pulse``, M31 by the
-       cycle watchdog)
+     - ``dpwm_unit`` (M31 by the cycle watchdog)
    * - M06, M23
      - killed
      - ``sys_auto_ph``
@@ -542,24 +562,28 @@ changes rewrote their lines. Their replacement rows have not been drawn.
    * - M28
      - killed
      - ``ref_ramp``
-   * - M32
+   * - M32, M33
      - killed
      - ``phase_mgr_unit``
    * - M09, M25
      - equivalent
      - eqy proof, see below
 
-In a clean-clone ``make check`` on an idle 8-core machine the mutation step
-took 569 seconds. Most of it was the build of the schemata testbenches, which
-ran beside the large build's own. The rows took 347 seconds in sum, 98 of
-them in their tests. On an earlier RTL, M04 was killed by the same assertion on
-a copy of its own (``MUTANT_COPY``) as in the schemata build.
+The first of the two runs took 1129 seconds once it held the slot. The schemata
+testbenches took 965 seconds to build (856 of them for the top testbench at
+``BUILD_JOBS=2``), and the baselines, rows and the two eqy proofs the rest. The
+second run found every object file in its ccache and took 184 seconds, 61 of
+them for the top testbench.
 
-The two-file scripts gave the same result for every row, with the same failing
-test, in ``make mutants BUILD=small MUTANT_JOBS=3`` on the RTL before the
-DPWM's low-side runt change: 28 killed, M09 and M25 equivalent, none waived and
-no survivor. On a shared machine that run took 54 minutes, 44 of them for the
-build of the schemata top testbench beside other builds.
+M33 inverts the load condition of the phase manager's table registers, so they
+follow the count and period in every cycle except the load cycle. The table
+then takes its first product from the inputs one cycle before the load. In
+auto mode the count changes in the load cycle, which only moves the low half of
+the running sum and so an offset by one LSB. Neither ``sys_auto_ph`` nor
+``sys_add_drop_low`` checks the offsets to the LSB, and both passed.
+``phase_mgr_unit`` compares every offset with its own model and fails with M33
+selected (84561 errors, the first an offset of 332650 where 332651 was
+expected for P 31186 and N 3). The row now names that test, as M32 does.
 
 The new tests check rules that no test checked before:
 
@@ -634,11 +658,16 @@ after the search began. The ramp then started from 0 into an output charged
 to 705 mV, and OVP tripped at the first code step. The settle count now starts
 at the search entry, and the test passes on both builds.
 
-Later RTL changes removed the lines of two rows. M02 (the operation sequence of
-the compensator) and M05 (the valid bit of a pulse engine event, now on two
-lines) are ``gone`` and have left the table. A second draw (seed
-``tuvalu-vrc-mutants-2``, two control lines) added M31 in the DPWM output stage
-and M32 in the phase manager.
+Later RTL changes removed the lines of three rows. M02 (the operation sequence
+of the compensator), M05 (the valid bit of a pulse engine event, now on two
+lines) and M04 (a low-side block of the DPWM edge stage) are ``gone`` and have
+left the table. A second draw (seed ``tuvalu-vrc-mutants-2``, two control
+lines) added M31 in the DPWM output stage and M32 in the phase manager, and a
+third (seed ``tuvalu-vrc-mutants-3``, one control line) added M33 in the phase
+manager, so the table holds 15 control and 15 datapath rows. The old texts of
+M24 and M31 are each on two lines of their files. Both rows were set by hand to
+the line that holds their original statement (341 and 504), and the rows whose
+text moved to a single line were set by ``--renumber``.
 
 Sign-off flow
 -------------
@@ -674,16 +703,19 @@ period and a minimum of 50 ps, a maximum output delay of 40% and a minimum of
 -50 ps, with a ``BUFx2`` driver and a 2 fF load. The comparator flags
 (``i_ocp_flag`` at the top, ``i_d`` of ``tvr_sync``) have zero delays and a
 false path, because they are asynchronous and only the two-flop synchronizer
-samples them. There is no other exception. The flow repairs setup with 20 ps
-and hold with 30 ps of margin, because it repairs on estimated wires and the
-extracted ones differ. With a hold margin of 5 ps, registered outputs of
-``tvr_balance``, ``tvr_adc_fe`` and ``tvr_dpwm_edge`` came out of routing 5 to
-20 ps short of their output minimum at the fast corner. Every registered unit
-output needs hold delay against that minimum, so the repair of a small unit
-reached the flow's cap of hold buffers, a fifth of its cells, before hold was
-met. ``syn/hold_repair.tcl`` raises the cap of the clock-tree and global-route
-repairs to the largest the tool takes, as many buffers as the unit has cells.
-No budget was moved.
+samples them. There is no other exception.
+
+The flow repairs setup with 20 ps and hold with 5 ps of margin inside a unit,
+and port paths get 25 ps more hold margin, because the flow repairs on
+estimated wires and the extracted ones differ. With 5 ps everywhere, registered
+outputs of ``tvr_balance``, ``tvr_adc_fe`` and ``tvr_dpwm_edge`` came out of
+routing 5 to 20 ps short of their output minimum at the fast corner. With 30 ps
+everywhere, the hold repair of the DPWM buffered 5,377 endpoints with 14,611
+buffers and congested the router. ``syn/hold_repair.tcl`` wraps the repairs of
+the clock-tree and global-route steps: it lowers the port minimum delays by the
+extra margin for one more hold repair and sets them back, and it raises the
+cap on hold buffers to the largest the tool takes, as many as the unit has
+cells. No budget was moved.
 
 Unit port budgets
 ^^^^^^^^^^^^^^^^^
@@ -717,6 +749,25 @@ controller output is one more load of the net that drives it, so the unit
 output behind it shares the board budget's slack with the wiring to the pin. A
 module built more than once (``tvr_dpwm_edge``, ``tvr_dpwm_phase``) takes the
 largest budget over its instances.
+
+Once a unit has its clock tree, its ports are timed against the tree
+(``syn/unit_ports.tcl``, used by the repairs of the flow and by the final
+timing of ``syn/pnr_sta.tcl``). The trees reach from about 90 ps in the small
+units to about 300 ps in the DPWM, so a fixed 50 ps does not stand for them.
+The clock distribution of the block balances the trees of all units, so a
+launch in the unit driving a port and a capture in the unit receiving it happen
+at the same latency as the unit's own registers. Every port between two units
+is therefore timed against the clock pin of the unit's register with the median
+latency, with the 50 ps taken back out of its budget. Relative to that clock an
+input arrives at (A + R) / 2 and an output must be done by the same point, so
+the two sides still add up to the period. Ports on a net of a controller port
+(``i_rst_n``, the gate drives) keep their budgets against ``i_clk``, because
+the board times them at the controller's clock pin. The budget file marks these
+ports, and ``figures.txt`` of each unit gives its tree latency. The earlier runs
+timed every port against ``i_clk``, so each unit output lost its tree's latency
+beyond 50 ps, which caused the setup failures on the port paths of
+``tvr_adc_fe`` (tree 150 ps) and ``tvr_transient``, and every unit input of the
+DPWM needed about 250 ps of hold delay.
 
 The minimum delays are those of the board moved by the same 50 ps, so 100 ps at
 a unit input and -100 ps at a unit output, because the earliest change at a

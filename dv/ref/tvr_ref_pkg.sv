@@ -481,6 +481,20 @@ package tvr_ref_pkg;
       return 0;
     endfunction
 
+    // A refused turn-on, with the counts. A high-side one takes its low-side turn-on along.
+    function void leave_out(int k, bit hs, ref_event_t e, bit tail);
+      if (hs) begin
+        os_drop_valid[k] = 1;
+        os_drop_index[k] = e.index;
+        hs_left_out++;
+      end else if (tail) begin
+        tails_left_out++;
+      end else begin
+        ls_left_out++;
+        chk_short_low++;
+      end
+    endfunction
+
     function void make_change(int k, bit hs, ref_event_t e);
       ref_event_t f;
       bit have_next;
@@ -525,16 +539,7 @@ package tvr_ref_pkg;
       end
       if (!refused && have_next) refused = f.change <= e.change + 1;
       if (refused) begin
-        if (hs) begin
-          os_drop_valid[k] = 1;
-          os_drop_index[k] = e.index;
-          hs_left_out++;
-        end else if (have_next && f.tail) begin
-          tails_left_out++;
-        end else begin
-          ls_left_out++;
-          chk_short_low++;
-        end
+        leave_out(k, hs, e, have_next && f.tail);
         return;
       end
       // interlock, after both rules
@@ -543,6 +548,11 @@ package tvr_ref_pkg;
         e.change = change_edge(k, e.t, 1);
         e.moved = 1;
         interlock_moves++;
+      end
+      // A turn-on that the interlock moves onto or next to its own turn-off is not made either.
+      if (e.moved && have_next && f.change <= e.change + 1) begin
+        leave_out(k, hs, e, f.tail);
+        return;
       end
       os_level[k][hs] = 1;
       os_edge[k][hs]  = e.change;

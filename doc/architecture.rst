@@ -1080,6 +1080,10 @@ and ``t2[n]`` the number of cycles from the capture edge of ``e[n-1]`` and of
   or ``fall2[n] >= limit(TR_DN_SLOPE, t2[n])``, and the sample does not meet
   the step-up rule.
 
+The two level terms start no action during the level hold-off after an
+action (see Level hold-off below). They still count everywhere else a rule is
+met, in the arming band and in the step-up test of a release.
+
 The last spacing alone catches a step that starts between two captures at
 the second capture after it, which two spacings do not on twelve phases. Its
 limit takes 1 mV more than the rate gives, because the 1 mV rounding of the
@@ -1165,8 +1169,58 @@ adds charge that the output no longer needs. The band and the time are in
 error and in time, not in samples, so the hold-off is the same on both
 builds. After an overlap the samples of the step still under way lie inside
 the release band, so an overlap that overshoots can be followed by a blank
-from 1 us after it ends, and the reverse. Every sample captured while a rule is
-disarmed goes to the compensator as usual.
+from 1 us after it ends, and the reverse, through a rate limit (a level only
+after the hold-off below). Every sample captured while a rule is disarmed goes
+to the compensator as usual.
+
+Level hold-off
+~~~~~~~~~~~~~~
+
+For 20 us (8500 cycles) after the last cycle of every action, ``TR_UP_LVL``
+and ``TR_DN_LVL`` start no action, and only the rate limits over one and two
+spacings can. The hold-off restarts with every action and runs in every rail
+state. Arming is unchanged.
+
+The hold-off is there because the loop swings past the reference while it
+recovers from an action. After a full-load release in 2 us with braking off,
+the held duty and the 5.3 A/us that each phase loses through its low side
+leave an overshoot of about 175 mV. The compensator then drives the output
+below the reference. On the small build the swing reached 66 mV about 10 us
+after the blank ended, met ``TR_UP_LVL`` and drew an overlap of 17 A per
+phase into an output that needed none, which left a 47 mV overshoot behind
+it. On the large build the exchange ran to seven actions and kept the output
+outside 10 mV for the whole 60 us. With the hold-off the loop takes the swing
+alone, 74 mV deep on the small build and 84 mV deep on the large build about
+5 us after the blank. The swing moves the error at 20 to 27 mV/us, below
+the reset rates of 40 mV/us, while the load steps of the reset settings meet
+a rate limit at the first or second capture. So the hold-off leaves their detection as it was. A load step slow
+enough to reach a level without meeting a rate inside the hold-off is left
+to the loop and to UVP and OVP. The hold-off covers the first swing of the
+reference compensators, which ring at about 50 kHz with a damping of 0.4, so
+the next swing is about a quarter of the first.
+
+With the hold-off the release takes one action on both builds. We measured
+these with ``make test-run ONLY=prot_load_step`` (full-load release, 30 to
+5 A per phase in 2 us):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Responder off
+     - On, braking off
+     - On, braking on
+   * - small
+     - 210.7 mV, 27.03 us
+     - 175.5 mV, 25.77 us
+     - 84.1 mV, 17.96 us
+   * - large
+     - 208.6 mV, 23.12 us
+     - 175.5 mV, 22.52 us
+     - 83.3 mV, 19.28 us
+
+Each entry is the overshoot and the time until the output stays within
+10 mV of its level before the release.
 
 With the reset settings a load step must give at most 2 actions, the first one
 on the first sample that meets a rule. ``prot_tr_chatter`` checks this on both

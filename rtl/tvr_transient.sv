@@ -31,12 +31,15 @@ module tvr_transient
   localparam logic [LIMIT_W-1:0] LIMIT_MAX = LIMIT_W'(1) << (LIMIT_W - 1);  // 256 mV
   localparam int unsigned SETTLE_CYCLES = 425;  // 1 us inside the band before a rule arms
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+  localparam int unsigned HOLDOFF_CYCLES = 8500;  // 20 us after an action with the levels off
+  localparam int unsigned HOLDOFF_W = $clog2(HOLDOFF_CYCLES + 1);
 
   typedef logic signed [COMPARE_W-1:0] compare_t;
   typedef logic [WIDTH_W-1:0] width_t;
   typedef logic [RATE_W-1:0] rate_t;
   typedef logic [LIMIT_W-1:0] limit_t;
   typedef logic [SETTLE_W-1:0] settle_t;
+  typedef logic [HOLDOFF_W-1:0] holdoff_t;
 
   // ERROR HISTORY
   err_t     err1_r;
@@ -75,8 +78,14 @@ module tvr_transient
   compare_t down_slope;
   compare_t up_step;
   compare_t down_step;
+  logic     up_rate_hit;
+  logic     down_rate_hit;
   logic     up_hit;
   logic     down_hit;
+  holdoff_t holdoff_r;
+  logic     level_on;
+  logic     up_fire;
+  logic     down_fire;
   logic     step_up;
   logic     release_hit;
   ph_mask_t active_mask;
@@ -165,8 +174,25 @@ module tvr_transient
   assign up_level = $signed(COMPARE_W'(i_cfg.up_lvl));
   assign down_level = $signed(COMPARE_W'(i_cfg.dn_lvl));
 
-  assign up_hit = (err_wide >= up_level) || (rise >= up_slope) || (rise_last >= up_step);
-  assign down_hit = (err_wide <= -down_level) || (fall >= down_slope) || (fall_last >= down_step);
+  assign up_rate_hit = (rise >= up_slope) || (rise_last >= up_step);
+  assign down_rate_hit = (fall >= down_slope) || (fall_last >= down_step);
+  assign up_hit = (err_wide >= up_level) || up_rate_hit;
+  assign down_hit = (err_wide <= -down_level) || down_rate_hit;
+
+  // LEVEL HOLD-OFF
+  // The loop swings past the reference while it recovers from an action, slowly enough to pass
+  // the rates but far enough to reach a level. A level acting on that swing starts the opposite
+  // action, whose own recovery then does the same, so the levels stay off for HOLDOFF_CYCLES
+  // after every action. A load step is still caught by its rate.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) holdoff_r <= '0;
+    else if (acting) holdoff_r <= holdoff_t'(HOLDOFF_CYCLES);
+    else if (holdoff_r != '0) holdoff_r <= holdoff_r - 1'b1;
+  end
+
+  assign level_on = (holdoff_r == '0);
+  assign up_fire = up_rate_hit || (level_on && (err_wide >= up_level));
+  assign down_fire = down_rate_hit || (level_on && (err_wide <= -down_level));
 
   // ARMING
   // The soft-start ramp leaves a tracking error that would pass for a load step, and the error
@@ -180,8 +206,8 @@ module tvr_transient
   assign dn_inside = !down_hit && ((err_wide <<< 1) > -down_level);
   assign up_settled = (up_settle_r == settle_t'(SETTLE_CYCLES));
   assign dn_settled = (dn_settle_r == settle_t'(SETTLE_CYCLES));
-  assign step_up = detect && up_armed_r && up_hit;
-  assign release_hit = detect && dn_armed_r && down_hit && !up_hit;
+  assign step_up = detect && up_armed_r && up_fire;
+  assign release_hit = detect && dn_armed_r && down_fire && !up_hit;
   assign up_armed_nxt = live && !acting && !step_up && !release_hit
       && (up_armed_r || (up_settled && !(i_err_valid && !up_inside)));
   assign dn_armed_nxt = live && !acting && !step_up && !release_hit
@@ -328,6 +354,13 @@ module tvr_transient
 
   a_no_arm_while_acting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |=> !up_armed_r && !dn_armed_r);
+
+  a_held_level_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (step_up || release_hit) && !level_on |-> up_rate_hit || down_rate_hit);
+
+  a_holdoff_from_action :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |=> !level_on);
 
   a_limit_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

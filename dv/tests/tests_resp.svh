@@ -117,8 +117,9 @@ always @(negedge clk) begin
         resp_ls_fall_open[k] = -1;
       end
       if (!ls_en[k] && resp_ls_q[k]) resp_ls_fall_open[k] = c;
+      // A fault latched by now turned the gates off itself, and resp_quiet reports it.
       if (resp_ls_fall_open[k] >= 0 && c - resp_ls_fall_open[k] > RESP_LEAD_EDGES) begin
-        if (resp_sync_on)
+        if (resp_sync_on && fault !== 1'b1)
           for (int j = 0; j < NUM_PHASES; j++)
           if (j != k && resp_ls_fall_open[k] - resp_unfollowed_last[j] <= 2)
             resp_blank_sig.push_back(resp_ls_fall_open[k]);
@@ -314,10 +315,37 @@ task automatic test_resp_no_false_start();
 endtask
 
 // NO FALSE TRIGGER: DVFS AND BANK SWITCH
+// No plant of the testbench follows these ramps inside the 100 mV of OVP and UVP. A ramp up
+// at 212 mV/us asks 53 A per phase on top of the load, and on a ramp down the inductor current
+// falls only at Vout / L, so 200 mV down leaves the output about 170 mV high. OVP and UVP are
+// masked from the request until the output has settled, so the rail keeps switching and the
+// responder is judged over every ramp and its recovery. The other protections stay on.
 task automatic resp_dvfs(input int code, inout int mark);
+  wr("PROT_EN", PROT_EN_RESET & ~((32'h1 << PROT_OVP) | (32'h1 << PROT_UVP)));
   u_dvfs.request(12'(code));
   wait_us(30.0);
+  wr("PROT_EN", PROT_EN_RESET);
   resp_quiet(mark, $sformatf("DVFS to %0d at VID_SLEW %0d", code, SLEW_MAX));
+endtask
+
+// A forced release sample starts a braked blank, which the gate detector must see.
+task automatic resp_blank_seen(inout int mark);
+  int e0;
+  prot_inject(-int'(TR_DN_LVL_RESET), 1, e0);
+  wait_us(5.0);
+  tb_info($sformatf(
+          "resp: forced release at edge %0d: %0d actions, %0d braked-blank signatures",
+          e0,
+          prot_action_edge.size() - mark,
+          resp_blank_sig.size()
+          ));
+  if (prot_action_edge.size() != mark + 1 || prot_action_up[mark])
+    tb_error("forced release: no single blank");
+  if (resp_blank_sig.size() == 0) tb_error("forced release: braked blank not seen at the gates");
+  mark = prot_action_edge.size();
+  wr("IRQ_STATUS", 1 << IRQ_TRANSIENT);
+  resp_sig_clear();
+  resp_stats_clear();
 endtask
 
 task automatic test_resp_no_false_dvfs();
@@ -351,6 +379,7 @@ task automatic test_resp_no_false_dvfs();
   wr("COEF_SEL", 1);
   wait_us(30.0);
   resp_quiet(mark, "bank switch from 0 to 1");
+  resp_blank_seen(mark);
 endtask
 
 // NO FALSE TRIGGER: PHASE COUNTS

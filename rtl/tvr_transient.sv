@@ -258,13 +258,87 @@ module tvr_transient
     end
   end
 
+  // HOLD OUTPUT
+  // The hold reaches the compensator in the cycle of the sample, so it is a path through this
+  // unit from the error port. Its hit tests therefore compare the sample against slope
+  // thresholds registered a cycle ahead from the next history and limits, in place of the
+  // subtract and compare of the detection above. An assertion keeps both tests equal.
+  err_t     err1_nxt;
+  err_t     err2_nxt;
+  limit_t   up_since_nxt;
+  limit_t   up_window_nxt;
+  limit_t   dn_since_nxt;
+  limit_t   dn_window_nxt;
+  compare_t up_thr_two;  // rise over two spacings
+  compare_t up_thr_last;  // rise over the last spacing
+  compare_t dn_thr_two;
+  compare_t dn_thr_last;
+  compare_t up_thr_nxt;
+  compare_t dn_thr_nxt;
+  compare_t up_thr_r;  // lowest sample that meets a step-up slope
+  compare_t dn_thr_r;  // highest sample that meets a release slope
+  logic     up_hit_hold;
+  logic     down_hit_hold;
+  logic     hold_step_up;
+  logic     hold_release;
+
+  function automatic compare_t whole_mv(input limit_t limit);
+    return compare_t'(limit[LIMIT_W-1:RATE_FRAC]) + compare_t'(|limit[RATE_FRAC-1:0]);
+  endfunction
+
+  function automatic compare_t not_below_zero(input err_t err);
+    return (err < 0) ? '0 : compare_t'(err);
+  endfunction
+
+  function automatic compare_t not_above_zero(input err_t err);
+    return (err > 0) ? '0 : compare_t'(err);
+  endfunction
+
+  always_comb begin
+    err1_nxt = i_err_valid ? i_err : err1_r;
+    err2_nxt = i_err_valid ? err1_r : err2_r;
+    if (i_err_valid) begin
+      up_since_nxt  = LIMIT_W'(up_rate_r);
+      up_window_nxt = limit_add(up_since_r, up_rate_r);
+      dn_since_nxt  = LIMIT_W'(dn_rate_r);
+      dn_window_nxt = limit_add(dn_since_r, dn_rate_r);
+    end else begin
+      up_since_nxt  = limit_add(up_since_r, up_rate_r);
+      up_window_nxt = limit_add(up_window_r, up_rate_r);
+      dn_since_nxt  = limit_add(dn_since_r, dn_rate_r);
+      dn_window_nxt = limit_add(dn_window_r, dn_rate_r);
+    end
+  end
+
+  assign up_thr_two  = whole_mv(up_window_nxt) + not_below_zero(err2_nxt);
+  assign up_thr_last = whole_mv(up_since_nxt) + compare_t'(1) + not_below_zero(err1_nxt);
+  assign dn_thr_two  = not_above_zero(err2_nxt) - whole_mv(dn_window_nxt);
+  assign dn_thr_last = not_above_zero(err1_nxt) - whole_mv(dn_since_nxt) - compare_t'(1);
+  assign up_thr_nxt  = (up_thr_last < up_thr_two) ? up_thr_last : up_thr_two;
+  assign dn_thr_nxt  = (dn_thr_last > dn_thr_two) ? dn_thr_last : dn_thr_two;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_thr_r <= '0;
+      dn_thr_r <= '0;
+    end else begin
+      up_thr_r <= up_thr_nxt;
+      dn_thr_r <= dn_thr_nxt;
+    end
+  end
+
+  assign up_hit_hold = (err_wide >= up_level) || (err_wide >= up_thr_r);
+  assign down_hit_hold = (err_wide <= -down_level) || (err_wide <= dn_thr_r);
+  assign hold_step_up = detect && up_armed_r && up_hit_hold;
+  assign hold_release = detect && dn_armed_r && down_hit_hold && !up_hit_hold;
+
   assign o_overlap_mask = mask_r;
   assign o_blank = blank_r;
   // taken at the release, so a TR_CTRL write lands at the next blank
   assign o_brake = brake_r;
   // The detecting sample is held back as well, because the jump it carries would otherwise
   // sit in the compensator history and kick the duty when the hold ends.
-  assign o_comp_hold = acting || step_up || release_hit;
+  assign o_comp_hold = acting || hold_step_up || hold_release;
   assign o_step_up_evt = step_up_evt_r;
   assign o_event_evt = event_evt_r;
 
@@ -338,6 +412,10 @@ module tvr_transient
 
   a_width_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |-> act_len_r <= act_width_r);
+
+  a_hold_hits_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (up_hit_hold == up_hit) && (down_hit_hold == down_hit));
 
   a_width_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(

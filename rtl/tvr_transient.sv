@@ -275,8 +275,10 @@ module tvr_transient
   compare_t dn_thr_last;
   compare_t up_thr_nxt;
   compare_t dn_thr_nxt;
-  compare_t up_thr_r;  // lowest sample that meets a step-up slope
-  compare_t dn_thr_r;  // highest sample that meets a release slope
+  err_t     up_thr_r;  // lowest sample that meets a step-up slope
+  logic     up_thr_none_r;  // no sample meets it
+  err_t     dn_thr_r;  // highest sample that meets a release slope
+  logic     dn_thr_none_r;
   logic     up_hit_hold;
   logic     down_hit_hold;
   logic     hold_step_up;
@@ -317,18 +319,35 @@ module tvr_transient
   assign up_thr_nxt  = (up_thr_last < up_thr_two) ? up_thr_last : up_thr_two;
   assign dn_thr_nxt  = (dn_thr_last > dn_thr_two) ? dn_thr_last : dn_thr_two;
 
+  // Thresholds are kept in the range of a sample, so the tests are as wide as the sample.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      up_thr_r <= '0;
-      dn_thr_r <= '0;
+      up_thr_r      <= '0;
+      up_thr_none_r <= 1'b0;
+      dn_thr_r      <= '0;
+      dn_thr_none_r <= 1'b0;
     end else begin
-      up_thr_r <= up_thr_nxt;
-      dn_thr_r <= dn_thr_nxt;
+      up_thr_none_r <= (up_thr_nxt > compare_t'(ERR_SAT_HI));
+      dn_thr_none_r <= (dn_thr_nxt < compare_t'(ERR_SAT_LO));
+      if (up_thr_nxt < compare_t'(ERR_SAT_LO)) begin
+        up_thr_r <= ERR_SAT_LO;
+      end else begin
+        up_thr_r <= up_thr_nxt[ERR_W-1:0];
+      end
+      if (dn_thr_nxt > compare_t'(ERR_SAT_HI)) begin
+        dn_thr_r <= ERR_SAT_HI;
+      end else begin
+        dn_thr_r <= dn_thr_nxt[ERR_W-1:0];
+      end
     end
   end
 
-  assign up_hit_hold = (err_wide >= up_level) || (err_wide >= up_thr_r);
-  assign down_hit_hold = (err_wide <= -down_level) || (err_wide <= dn_thr_r);
+  assign up_hit_hold = (i_err >= $signed(
+      {1'b0, i_cfg.up_lvl}
+  )) || (!up_thr_none_r && (i_err >= up_thr_r));
+  assign down_hit_hold = (i_err <= -$signed(
+      {1'b0, i_cfg.dn_lvl}
+  )) || (!dn_thr_none_r && (i_err <= dn_thr_r));
   assign hold_step_up = detect && up_armed_r && up_hit_hold;
   assign hold_release = detect && dn_armed_r && down_hit_hold && !up_hit_hold;
 

@@ -279,6 +279,12 @@ module tvr_transient
   logic     up_thr_none_r;  // no sample meets it
   err_t     dn_thr_r;  // highest sample that meets a release slope
   logic     dn_thr_none_r;
+  err_t     up_level_err;
+  err_t     down_level_err;
+  logic     up_level_hit;
+  logic     up_slope_hit;
+  logic     down_level_hit;
+  logic     down_slope_hit;
   logic     up_hit_hold;
   logic     down_hit_hold;
   logic     hold_step_up;
@@ -294,6 +300,26 @@ module tvr_transient
 
   function automatic compare_t not_above_zero(input err_t err);
     return (err > 0) ? '0 : compare_t'(err);
+  endfunction
+
+  // Signed value >= limit as a tree of bit groups. Synthesis builds a compare operator as a
+  // carry chain, which is too slow on this path.
+  function automatic logic at_least(input err_t value, input err_t limit);
+    logic [ERR_W-1:0] above;
+    logic [ERR_W-1:0] level;
+    logic [ERR_W-1:0] value_offset;
+    logic [ERR_W-1:0] limit_offset;
+    value_offset = value ^ (ERR_W'(1) << (ERR_W - 1));
+    limit_offset = limit ^ (ERR_W'(1) << (ERR_W - 1));
+    above = value_offset & ~limit_offset;
+    level = ~(value_offset ^ limit_offset);
+    for (int span = 1; span < ERR_W; span = 2 * span) begin
+      for (int low = 0; low + span < ERR_W; low = low + 2 * span) begin
+        above[low] = above[low+span] || (level[low+span] && above[low]);
+        level[low] = level[low+span] && level[low];
+      end
+    end
+    return above[0] || level[0];
   endfunction
 
   always_comb begin
@@ -342,12 +368,14 @@ module tvr_transient
     end
   end
 
-  assign up_hit_hold = (i_err >= $signed(
-      {1'b0, i_cfg.up_lvl}
-  )) || (!up_thr_none_r && (i_err >= up_thr_r));
-  assign down_hit_hold = (i_err <= -$signed(
-      {1'b0, i_cfg.dn_lvl}
-  )) || (!dn_thr_none_r && (i_err <= dn_thr_r));
+  assign up_level_err = $signed({1'b0, i_cfg.up_lvl});
+  assign down_level_err = -$signed({1'b0, i_cfg.dn_lvl});
+  assign up_level_hit = at_least(i_err, up_level_err);
+  assign up_slope_hit = !up_thr_none_r && at_least(i_err, up_thr_r);
+  assign down_level_hit = at_least(down_level_err, i_err);
+  assign down_slope_hit = !dn_thr_none_r && at_least(dn_thr_r, i_err);
+  assign up_hit_hold = up_level_hit || up_slope_hit;
+  assign down_hit_hold = down_level_hit || down_slope_hit;
   assign hold_step_up = detect && up_armed_r && up_hit_hold;
   assign hold_release = detect && dn_armed_r && down_hit_hold && !up_hit_hold;
 

@@ -37,10 +37,15 @@ module tvr_transient
   typedef logic [RATE_W-1:0] rate_t;
   typedef logic [LIMIT_W-1:0] limit_t;
   typedef logic [SETTLE_W-1:0] settle_t;
+  typedef logic [$bits(i_cfg.up_lvl)-1:0] level_t;
 
   // ERROR HISTORY
   err_t     err1_r;
   err_t     err2_r;
+
+  // LEVELS
+  level_t   up_lvl_r;
+  level_t   dn_lvl_r;
 
   // SLOPE LIMITS
   rate_t    up_rate_r;
@@ -91,6 +96,19 @@ module tvr_transient
   ph_mask_t mask_r;
   logic     step_up_evt_r;
   logic     event_evt_r;
+
+  // LEVEL PORT REGISTERS
+  // The levels are taken a cycle late, as the slope rates are, so the hold masks can be
+  // registered from them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_lvl_r <= '0;
+      dn_lvl_r <= '0;
+    end else begin
+      up_lvl_r <= i_cfg.up_lvl;
+      dn_lvl_r <= i_cfg.dn_lvl;
+    end
+  end
 
   // History keeps moving while masked or acting.
   always_ff @(posedge i_clk) begin
@@ -162,8 +180,8 @@ module tvr_transient
   assign fall = ((err2_r > 0) ? '0 : COMPARE_W'(err2_r)) - err_wide;
   assign rise_last = err_wide - ((err1_r < 0) ? '0 : COMPARE_W'(err1_r));
   assign fall_last = ((err1_r > 0) ? '0 : COMPARE_W'(err1_r)) - err_wide;
-  assign up_level = $signed(COMPARE_W'(i_cfg.up_lvl));
-  assign down_level = $signed(COMPARE_W'(i_cfg.dn_lvl));
+  assign up_level = $signed(COMPARE_W'(up_lvl_r));
+  assign down_level = $signed(COMPARE_W'(dn_lvl_r));
 
   assign up_hit = (err_wide >= up_level) || (rise >= up_slope) || (rise_last >= up_step);
   assign down_hit = (err_wide <= -down_level) || (fall >= down_slope) || (fall_last >= down_step);
@@ -260,35 +278,40 @@ module tvr_transient
 
   // HOLD OUTPUT
   // The hold reaches the compensator in the cycle of the sample, so it is a path through this
-  // unit from the error port. Its hit tests therefore compare the sample against slope
-  // thresholds registered a cycle ahead from the next history and limits, in place of the
-  // subtract and compare of the detection above. An assertion keeps both tests equal.
-  err_t     err1_nxt;
-  err_t     err2_nxt;
-  limit_t   up_since_nxt;
-  limit_t   up_window_nxt;
-  limit_t   dn_since_nxt;
-  limit_t   dn_window_nxt;
-  compare_t up_thr_two;  // rise over two spacings
-  compare_t up_thr_last;  // rise over the last spacing
-  compare_t dn_thr_two;
-  compare_t dn_thr_last;
-  compare_t up_thr_nxt;
-  compare_t dn_thr_nxt;
-  err_t     up_thr_r;  // lowest sample that meets a step-up slope
-  logic     up_thr_none_r;  // no sample meets it
-  err_t     dn_thr_r;  // highest sample that meets a release slope
-  logic     dn_thr_none_r;
-  err_t     up_level_err;
-  err_t     down_level_err;
-  logic     up_level_hit;
-  logic     up_slope_hit;
-  logic     down_level_hit;
-  logic     down_slope_hit;
-  logic     up_hit_hold;
-  logic     down_hit_hold;
-  logic     hold_step_up;
-  logic     hold_release;
+  // unit from the error port. Its hit tests therefore look the sample up in masks registered
+  // a cycle ahead from the next levels, history and limits, in place of the subtract and
+  // compare of the detection above. A compare, however it is written, is built as a carry
+  // chain, and a lookup is not. An assertion keeps both tests equal.
+  localparam int unsigned LOW_W = ERR_W / 2;
+  localparam int unsigned HIGH_W = ERR_W - LOW_W;
+  localparam logic [ERR_W-1:0] SIGN_BIT = ERR_W'(1) << (ERR_W - 1);
+
+  typedef logic [(1 << HIGH_W)-1:0] high_mask_t;
+  typedef logic [(1 << LOW_W)-1:0] low_mask_t;
+  typedef struct packed {
+    high_mask_t beyond;  // high part past the threshold
+    high_mask_t equal;  // high part at the threshold
+    low_mask_t low;  // low part that meets the threshold
+  } hit_masks_t;
+
+  err_t       err1_nxt;
+  err_t       err2_nxt;
+  limit_t     up_since_nxt;
+  limit_t     up_window_nxt;
+  limit_t     dn_since_nxt;
+  limit_t     dn_window_nxt;
+  compare_t   up_thr_two;  // rise over two spacings
+  compare_t   up_thr_last;  // rise over the last spacing
+  compare_t   up_thr_nxt;  // lowest sample that meets a step-up rule
+  compare_t   dn_thr_two;
+  compare_t   dn_thr_last;
+  compare_t   dn_thr_nxt;  // highest sample that meets a release rule
+  hit_masks_t up_masks_r;
+  hit_masks_t dn_masks_r;
+  logic       up_hit_hold;
+  logic       down_hit_hold;
+  logic       hold_step_up;
+  logic       hold_release;
 
   function automatic compare_t whole_mv(input limit_t limit);
     return compare_t'(limit[LIMIT_W-1:RATE_FRAC]) + compare_t'(|limit[RATE_FRAC-1:0]);
@@ -302,24 +325,34 @@ module tvr_transient
     return (err > 0) ? '0 : compare_t'(err);
   endfunction
 
-  // Signed value >= limit as a tree of bit groups. Synthesis builds a compare operator as a
-  // carry chain, which is too slow on this path.
-  function automatic logic at_least(input err_t value, input err_t limit);
-    logic [ERR_W-1:0] above;
-    logic [ERR_W-1:0] level;
-    logic [ERR_W-1:0] value_offset;
-    logic [ERR_W-1:0] limit_offset;
-    value_offset = value ^ (ERR_W'(1) << (ERR_W - 1));
-    limit_offset = limit ^ (ERR_W'(1) << (ERR_W - 1));
-    above = value_offset & ~limit_offset;
-    level = ~(value_offset ^ limit_offset);
-    for (int span = 1; span < ERR_W; span = 2 * span) begin
-      for (int low = 0; low + span < ERR_W; low = low + 2 * span) begin
-        above[low] = above[low+span] || (level[low+span] && above[low]);
-        level[low] = level[low+span] && level[low];
-      end
+  // Masks of the samples at or above (upward) or at or below a threshold
+  function automatic hit_masks_t hit_masks(input compare_t threshold, input logic upward);
+    hit_masks_t              masks;
+    logic                    none;
+    logic                    all;
+    logic       [ ERR_W-1:0] offset;
+    logic       [HIGH_W-1:0] high;
+    logic       [ LOW_W-1:0] low;
+    none   = upward ? (threshold > compare_t'(ERR_SAT_HI)) : (threshold < compare_t'(ERR_SAT_LO));
+    all    = upward ? (threshold <= compare_t'(ERR_SAT_LO)) : (threshold >= compare_t'(ERR_SAT_HI));
+    offset = threshold[ERR_W-1:0] ^ SIGN_BIT;
+    high   = offset[ERR_W-1-:HIGH_W];
+    low    = offset[LOW_W-1:0];
+    for (int unsigned v = 0; v < (1 << HIGH_W); v++) begin
+      masks.beyond[v] = all || (!none && (upward ? (HIGH_W'(v) > high) : (HIGH_W'(v) < high)));
+      masks.equal[v]  = !all && !none && (HIGH_W'(v) == high);
     end
-    return above[0] || level[0];
+    for (int unsigned v = 0; v < (1 << LOW_W); v++) begin
+      masks.low[v] = upward ? (LOW_W'(v) >= low) : (LOW_W'(v) <= low);
+    end
+    return masks;
+  endfunction
+
+  function automatic logic masks_hit(input hit_masks_t masks, input err_t value);
+    logic [ERR_W-1:0] offset;
+    offset = value ^ SIGN_BIT;
+    return masks.beyond[offset[ERR_W-1-:HIGH_W]]
+        || (masks.equal[offset[ERR_W-1-:HIGH_W]] && masks.low[offset[LOW_W-1:0]]);
   endfunction
 
   always_comb begin
@@ -342,40 +375,29 @@ module tvr_transient
   assign up_thr_last = whole_mv(up_since_nxt) + compare_t'(1) + not_below_zero(err1_nxt);
   assign dn_thr_two  = not_above_zero(err2_nxt) - whole_mv(dn_window_nxt);
   assign dn_thr_last = not_above_zero(err1_nxt) - whole_mv(dn_since_nxt) - compare_t'(1);
-  assign up_thr_nxt  = (up_thr_last < up_thr_two) ? up_thr_last : up_thr_two;
-  assign dn_thr_nxt  = (dn_thr_last > dn_thr_two) ? dn_thr_last : dn_thr_two;
 
-  // Thresholds are kept in the range of a sample, so the tests are as wide as the sample.
+  always_comb begin
+    up_thr_nxt = $signed(compare_t'(i_cfg.up_lvl));
+    if (up_thr_two < up_thr_nxt) up_thr_nxt = up_thr_two;
+    if (up_thr_last < up_thr_nxt) up_thr_nxt = up_thr_last;
+    dn_thr_nxt = -$signed(compare_t'(i_cfg.dn_lvl));
+    if (dn_thr_two > dn_thr_nxt) dn_thr_nxt = dn_thr_two;
+    if (dn_thr_last > dn_thr_nxt) dn_thr_nxt = dn_thr_last;
+  end
+
+  // reset values are the masks of the reset state, levels and history at zero
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      up_thr_r      <= '0;
-      up_thr_none_r <= 1'b0;
-      dn_thr_r      <= '0;
-      dn_thr_none_r <= 1'b0;
+      up_masks_r <= hit_masks('0, 1'b1);
+      dn_masks_r <= hit_masks('0, 1'b0);
     end else begin
-      up_thr_none_r <= (up_thr_nxt > compare_t'(ERR_SAT_HI));
-      dn_thr_none_r <= (dn_thr_nxt < compare_t'(ERR_SAT_LO));
-      if (up_thr_nxt < compare_t'(ERR_SAT_LO)) begin
-        up_thr_r <= ERR_SAT_LO;
-      end else begin
-        up_thr_r <= up_thr_nxt[ERR_W-1:0];
-      end
-      if (dn_thr_nxt > compare_t'(ERR_SAT_HI)) begin
-        dn_thr_r <= ERR_SAT_HI;
-      end else begin
-        dn_thr_r <= dn_thr_nxt[ERR_W-1:0];
-      end
+      up_masks_r <= hit_masks(up_thr_nxt, 1'b1);
+      dn_masks_r <= hit_masks(dn_thr_nxt, 1'b0);
     end
   end
 
-  assign up_level_err = $signed({1'b0, i_cfg.up_lvl});
-  assign down_level_err = -$signed({1'b0, i_cfg.dn_lvl});
-  assign up_level_hit = at_least(i_err, up_level_err);
-  assign up_slope_hit = !up_thr_none_r && at_least(i_err, up_thr_r);
-  assign down_level_hit = at_least(down_level_err, i_err);
-  assign down_slope_hit = !dn_thr_none_r && at_least(dn_thr_r, i_err);
-  assign up_hit_hold = up_level_hit || up_slope_hit;
-  assign down_hit_hold = down_level_hit || down_slope_hit;
+  assign up_hit_hold = masks_hit(up_masks_r, i_err);
+  assign down_hit_hold = masks_hit(dn_masks_r, i_err);
   assign hold_step_up = detect && up_armed_r && up_hit_hold;
   assign hold_release = detect && dn_armed_r && down_hit_hold && !up_hit_hold;
 

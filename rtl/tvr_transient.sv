@@ -43,9 +43,10 @@ module tvr_transient
   err_t     err1_r;
   err_t     err2_r;
 
-  // LEVELS
+  // PORT REGISTERS
   level_t   up_lvl_r;
   level_t   dn_lvl_r;
+  logic     live_r;  // run, no fault and no ramp in the cycle before
 
   // SLOPE LIMITS
   rate_t    up_rate_r;
@@ -97,16 +98,19 @@ module tvr_transient
   logic     step_up_evt_r;
   logic     event_evt_r;
 
-  // LEVEL PORT REGISTERS
+  // PORT REGISTERS
   // The levels are taken a cycle late, as the slope rates are, so the hold masks can be
-  // registered from them.
+  // registered from them. The rail qualifiers are taken a cycle late as well, because the
+  // ramp flag is logic of the setpoint and would reach the compensator through the hold.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       up_lvl_r <= '0;
       dn_lvl_r <= '0;
+      live_r   <= 1'b0;
     end else begin
       up_lvl_r <= i_cfg.up_lvl;
       dn_lvl_r <= i_cfg.dn_lvl;
+      live_r   <= (i_rail_state == RAIL_RUN) && !i_fault && !i_ramping;
     end
   end
 
@@ -191,7 +195,7 @@ module tvr_transient
   // after an action still meets the rule that started it. So each rule arms only after its own
   // samples have stayed inside half its level, without meeting it, for SETTLE_CYCLES. Every
   // action disarms both rules and restarts both counts.
-  assign live = (i_rail_state == RAIL_RUN) && !i_fault && !i_ramping;
+  assign live = live_r;
   assign acting = overlap_r || blank_r;
   assign detect = i_err_valid && i_en && live && !acting;
   assign up_inside = !up_hit && ((err_wide <<< 1) < up_level);

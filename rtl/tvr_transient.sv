@@ -40,10 +40,16 @@ module tvr_transient
   typedef logic [LIMIT_W-1:0] limit_t;
   typedef logic [SETTLE_W-1:0] settle_t;
   typedef logic [HOLDOFF_W-1:0] holdoff_t;
+  typedef logic [$bits(i_cfg.up_lvl)-1:0] level_t;
 
   // ERROR HISTORY
   err_t     err1_r;
   err_t     err2_r;
+
+  // PORT REGISTERS
+  level_t   up_lvl_r;
+  level_t   dn_lvl_r;
+  logic     live_r;  // run, no fault and no ramp in the cycle before
 
   // SLOPE LIMITS
   rate_t    up_rate_r;
@@ -100,6 +106,22 @@ module tvr_transient
   ph_mask_t mask_r;
   logic     step_up_evt_r;
   logic     event_evt_r;
+
+  // PORT REGISTERS
+  // The levels are taken a cycle late, as the slope rates are, so the hold masks can be
+  // registered from them. The rail qualifiers are taken a cycle late as well, because the
+  // ramp flag is logic of the setpoint and would reach the compensator through the hold.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_lvl_r <= '0;
+      dn_lvl_r <= '0;
+      live_r   <= 1'b0;
+    end else begin
+      up_lvl_r <= i_cfg.up_lvl;
+      dn_lvl_r <= i_cfg.dn_lvl;
+      live_r   <= (i_rail_state == RAIL_RUN) && !i_fault && !i_ramping;
+    end
+  end
 
   // History keeps moving while masked or acting.
   always_ff @(posedge i_clk) begin
@@ -171,8 +193,8 @@ module tvr_transient
   assign fall = ((err2_r > 0) ? '0 : COMPARE_W'(err2_r)) - err_wide;
   assign rise_last = err_wide - ((err1_r < 0) ? '0 : COMPARE_W'(err1_r));
   assign fall_last = ((err1_r > 0) ? '0 : COMPARE_W'(err1_r)) - err_wide;
-  assign up_level = $signed(COMPARE_W'(i_cfg.up_lvl));
-  assign down_level = $signed(COMPARE_W'(i_cfg.dn_lvl));
+  assign up_level = $signed(COMPARE_W'(up_lvl_r));
+  assign down_level = $signed(COMPARE_W'(dn_lvl_r));
 
   assign up_rate_hit = (rise >= up_slope) || (rise_last >= up_step);
   assign down_rate_hit = (fall >= down_slope) || (fall_last >= down_step);
@@ -199,7 +221,7 @@ module tvr_transient
   // after an action still meets the rule that started it. So each rule arms only after its own
   // samples have stayed inside half its level, without meeting it, for SETTLE_CYCLES. Every
   // action disarms both rules and restarts both counts.
-  assign live = (i_rail_state == RAIL_RUN) && !i_fault && !i_ramping;
+  assign live = live_r;
   assign acting = overlap_r || blank_r;
   assign detect = i_err_valid && i_en && live && !acting;
   assign up_inside = !up_hit && ((err_wide <<< 1) < up_level);
@@ -284,13 +306,149 @@ module tvr_transient
     end
   end
 
+  // HOLD OUTPUT
+  // The hold reaches the compensator in the cycle of the sample, so it is a path through this
+  // unit from the error port. Its hit tests therefore look the sample up in masks registered
+  // a cycle ahead from the next levels, history and limits, in place of the subtract and
+  // compare of the detection above. A compare, however it is written, is built as a carry
+  // chain, and a lookup is not. The rate and level tests keep masks of their own, so the
+  // level hold-off gates a single bit. An assertion keeps both tests equal.
+  localparam int unsigned LOW_W = ERR_W / 2;
+  localparam int unsigned HIGH_W = ERR_W - LOW_W;
+  localparam logic [ERR_W-1:0] SIGN_BIT = ERR_W'(1) << (ERR_W - 1);
+
+  typedef logic [(1 << HIGH_W)-1:0] high_mask_t;
+  typedef logic [(1 << LOW_W)-1:0] low_mask_t;
+  typedef struct packed {
+    high_mask_t beyond;  // high part past the threshold
+    high_mask_t equal;  // high part at the threshold
+    low_mask_t low;  // low part that meets the threshold
+  } hit_masks_t;
+
+  err_t       err1_nxt;
+  err_t       err2_nxt;
+  limit_t     up_since_nxt;
+  limit_t     up_window_nxt;
+  limit_t     dn_since_nxt;
+  limit_t     dn_window_nxt;
+  compare_t   up_thr_two;  // rise over two spacings
+  compare_t   up_thr_last;  // rise over the last spacing
+  compare_t   up_thr_nxt;  // lowest sample that meets a step-up rate
+  compare_t   dn_thr_two;
+  compare_t   dn_thr_last;
+  compare_t   dn_thr_nxt;  // highest sample that meets a release rate
+  hit_masks_t up_masks_r;
+  hit_masks_t dn_masks_r;
+  hit_masks_t up_lvl_masks_r;
+  hit_masks_t dn_lvl_masks_r;
+  logic       up_rate_hold;
+  logic       down_rate_hold;
+  logic       up_level_hold;
+  logic       down_level_hold;
+  logic       up_hit_hold;
+  logic       up_fire_hold;
+  logic       down_fire_hold;
+  logic       hold_step_up;
+  logic       hold_release;
+
+  function automatic compare_t whole_mv(input limit_t limit);
+    return compare_t'(limit[LIMIT_W-1:RATE_FRAC]) + compare_t'(|limit[RATE_FRAC-1:0]);
+  endfunction
+
+  function automatic compare_t not_below_zero(input err_t err);
+    return (err < 0) ? '0 : compare_t'(err);
+  endfunction
+
+  function automatic compare_t not_above_zero(input err_t err);
+    return (err > 0) ? '0 : compare_t'(err);
+  endfunction
+
+  // Masks of the samples at or above (upward) or at or below a threshold
+  function automatic hit_masks_t hit_masks(input compare_t threshold, input logic upward);
+    hit_masks_t              masks;
+    logic                    none;
+    logic                    all;
+    logic       [ ERR_W-1:0] offset;
+    logic       [HIGH_W-1:0] high;
+    logic       [ LOW_W-1:0] low;
+    none   = upward ? (threshold > compare_t'(ERR_SAT_HI)) : (threshold < compare_t'(ERR_SAT_LO));
+    all    = upward ? (threshold <= compare_t'(ERR_SAT_LO)) : (threshold >= compare_t'(ERR_SAT_HI));
+    offset = threshold[ERR_W-1:0] ^ SIGN_BIT;
+    high   = offset[ERR_W-1-:HIGH_W];
+    low    = offset[LOW_W-1:0];
+    for (int unsigned v = 0; v < (1 << HIGH_W); v++) begin
+      masks.beyond[v] = all || (!none && (upward ? (HIGH_W'(v) > high) : (HIGH_W'(v) < high)));
+      masks.equal[v]  = !all && !none && (HIGH_W'(v) == high);
+    end
+    for (int unsigned v = 0; v < (1 << LOW_W); v++) begin
+      masks.low[v] = upward ? (LOW_W'(v) >= low) : (LOW_W'(v) <= low);
+    end
+    return masks;
+  endfunction
+
+  function automatic logic masks_hit(input hit_masks_t masks, input err_t value);
+    logic [ERR_W-1:0] offset;
+    offset = value ^ SIGN_BIT;
+    return masks.beyond[offset[ERR_W-1-:HIGH_W]]
+        || (masks.equal[offset[ERR_W-1-:HIGH_W]] && masks.low[offset[LOW_W-1:0]]);
+  endfunction
+
+  always_comb begin
+    err1_nxt = i_err_valid ? i_err : err1_r;
+    err2_nxt = i_err_valid ? err1_r : err2_r;
+    if (i_err_valid) begin
+      up_since_nxt  = LIMIT_W'(up_rate_r);
+      up_window_nxt = limit_add(up_since_r, up_rate_r);
+      dn_since_nxt  = LIMIT_W'(dn_rate_r);
+      dn_window_nxt = limit_add(dn_since_r, dn_rate_r);
+    end else begin
+      up_since_nxt  = limit_add(up_since_r, up_rate_r);
+      up_window_nxt = limit_add(up_window_r, up_rate_r);
+      dn_since_nxt  = limit_add(dn_since_r, dn_rate_r);
+      dn_window_nxt = limit_add(dn_window_r, dn_rate_r);
+    end
+  end
+
+  assign up_thr_two  = whole_mv(up_window_nxt) + not_below_zero(err2_nxt);
+  assign up_thr_last = whole_mv(up_since_nxt) + compare_t'(1) + not_below_zero(err1_nxt);
+  assign dn_thr_two  = not_above_zero(err2_nxt) - whole_mv(dn_window_nxt);
+  assign dn_thr_last = not_above_zero(err1_nxt) - whole_mv(dn_since_nxt) - compare_t'(1);
+
+  assign up_thr_nxt = (up_thr_last < up_thr_two) ? up_thr_last : up_thr_two;
+  assign dn_thr_nxt = (dn_thr_last > dn_thr_two) ? dn_thr_last : dn_thr_two;
+
+  // reset values are the masks of the reset state, levels and history at zero
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_masks_r     <= hit_masks('0, 1'b1);
+      dn_masks_r     <= hit_masks('0, 1'b0);
+      up_lvl_masks_r <= hit_masks('0, 1'b1);
+      dn_lvl_masks_r <= hit_masks('0, 1'b0);
+    end else begin
+      up_masks_r     <= hit_masks(up_thr_nxt, 1'b1);
+      dn_masks_r     <= hit_masks(dn_thr_nxt, 1'b0);
+      up_lvl_masks_r <= hit_masks($signed(compare_t'(i_cfg.up_lvl)), 1'b1);
+      dn_lvl_masks_r <= hit_masks(-$signed(compare_t'(i_cfg.dn_lvl)), 1'b0);
+    end
+  end
+
+  assign up_rate_hold = masks_hit(up_masks_r, i_err);
+  assign down_rate_hold = masks_hit(dn_masks_r, i_err);
+  assign up_level_hold = masks_hit(up_lvl_masks_r, i_err);
+  assign down_level_hold = masks_hit(dn_lvl_masks_r, i_err);
+  assign up_hit_hold = up_rate_hold || up_level_hold;
+  assign up_fire_hold = up_rate_hold || (level_on && up_level_hold);
+  assign down_fire_hold = down_rate_hold || (level_on && down_level_hold);
+  assign hold_step_up = detect && up_armed_r && up_fire_hold;
+  assign hold_release = detect && dn_armed_r && down_fire_hold && !up_hit_hold;
+
   assign o_overlap_mask = mask_r;
   assign o_blank = blank_r;
   // taken at the release, so a TR_CTRL write lands at the next blank
   assign o_brake = brake_r;
   // The detecting sample is held back as well, because the jump it carries would otherwise
   // sit in the compensator history and kick the duty when the hold ends.
-  assign o_comp_hold = acting || step_up || release_hit;
+  assign o_comp_hold = acting || hold_step_up || hold_release;
   assign o_step_up_evt = step_up_evt_r;
   assign o_event_evt = event_evt_r;
 
@@ -371,6 +529,18 @@ module tvr_transient
 
   a_width_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |-> act_len_r <= act_width_r);
+
+  a_hold_rates_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (up_rate_hold == up_rate_hit) && (down_rate_hold == down_rate_hit));
+
+  a_hold_levels_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (up_level_hold == (err_wide >= up_level)) && (down_level_hold == (err_wide <= -down_level)));
+
+  a_hold_matches_action :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hold_step_up == step_up) && (hold_release == release_hit));
 
   a_width_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(

@@ -414,8 +414,8 @@ module tvr_transient
   assign dn_thr_two  = not_above_zero(err2_nxt) - whole_mv(dn_window_nxt);
   assign dn_thr_last = not_above_zero(err1_nxt) - whole_mv(dn_since_nxt) - compare_t'(1);
 
-  assign up_thr_nxt = (up_thr_last < up_thr_two) ? up_thr_last : up_thr_two;
-  assign dn_thr_nxt = (dn_thr_last > dn_thr_two) ? dn_thr_last : dn_thr_two;
+  assign up_thr_nxt  = (up_thr_last < up_thr_two) ? up_thr_last : up_thr_two;
+  assign dn_thr_nxt  = (dn_thr_last > dn_thr_two) ? dn_thr_last : dn_thr_two;
 
   // reset values are the masks of the reset state, levels and history at zero
   always_ff @(posedge i_clk) begin

@@ -1119,6 +1119,24 @@ never takes, until the action ends, and on exit the loop resumes from the held
 state. Taking the detecting sample would leave the step in the history and kick
 the duty at the first sample after the hold.
 
+The rules judge a sample in the cycle of its capture, so a load step is acted
+on at the capture of the first sample that meets a rule, with no cycle added
+between the sample and the action or the hold. To keep the error port off
+long paths, the levels and the rail qualifiers are registered at the unit's
+ports:
+
+- a ``TR_UP_LVL`` or ``TR_DN_LVL`` write, like a rate write, takes effect in
+  the next cycle;
+- run, a fault and ``STATUS.RAMPING`` reach the rules one cycle after they
+  change, so a capture in the first cycle of a ramp or a fault is still judged
+  as in run. The fault override of the output stage outranks any action it
+  starts.
+
+The hold reaches the compensator in the cycle of the sample. Its copy of the
+rules looks the sample up in hit masks for the rates and for the levels, which
+are computed a cycle ahead from the next history, limits and levels. An
+assertion keeps both copies equal in every simulation.
+
 Body braking
 ~~~~~~~~~~~~
 

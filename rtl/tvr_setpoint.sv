@@ -64,6 +64,10 @@ module tvr_setpoint
   logic        [       ACC_W-1:0] acc_nxt;
   logic                           pre_bias_r;
   logic                           pre_bias_nxt;
+  logic                           from_above_r;  // start level above the target, synchronous
+  logic                           from_above_nxt;
+  logic        [ CLEAR_EXTRA-1:0] entry_dly_r;
+  logic                           above_r;
   logic                           ramp_done_r;
   logic                           ramp_done_nxt;
   logic                           dvfs_ack_r;
@@ -111,6 +115,10 @@ module tvr_setpoint
   logic signed [  REF_DIFF_W-1:0] ref_diff;
   vid_t                           ref_ramp;
   vid_t                           ref_search;
+
+  duty_t                          ff_duty;
+  duty_t                          preload_r;
+  logic        [ CLEAR_EXTRA-1:0] clear_tail_r;
 
   // TARGET WRITES
   assign dvfs_accept = i_dvfs_valid && !dvfs_ack_r;
@@ -255,6 +263,21 @@ module tvr_setpoint
     end
   end
 
+  // START FROM ABOVE
+  // A start above its target discharges the output along the ramp with the phases switching
+  // synchronously from the start-up duty of its level. The choice is made in the last cleared
+  // cycle, from the duty the compensator takes there. Without a start-up duty (FF_GAIN at 0, or a
+  // level too low to give one) the start stays in diode emulation.
+  always_comb begin
+    if (state_r != RAIL_SOFT) begin
+      from_above_nxt = 1'b0;
+    end else if (entry_dly_r[CLEAR_EXTRA-1]) begin
+      from_above_nxt = above_r && (preload_r != '0) && (state_nxt == RAIL_SOFT);
+    end else begin
+      from_above_nxt = from_above_r && (state_nxt == RAIL_SOFT);
+    end
+  end
+
   // CONTROL REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -263,6 +286,9 @@ module tvr_setpoint
       ramp_r       <= '0;
       acc_r        <= '0;
       pre_bias_r   <= 1'b0;
+      from_above_r <= 1'b0;
+      entry_dly_r  <= '0;
+      above_r      <= 1'b0;
       ramp_done_r  <= 1'b0;
       dvfs_ack_r   <= 1'b0;
       conflict_r   <= 1'b0;
@@ -274,6 +300,9 @@ module tvr_setpoint
       ramp_r       <= ramp_nxt;
       acc_r        <= acc_nxt;
       pre_bias_r   <= pre_bias_nxt;
+      from_above_r <= from_above_nxt;
+      entry_dly_r  <= {entry_dly_r[CLEAR_EXTRA-2:0], enter_soft};
+      above_r      <= ramp_r > target_r;
       ramp_done_r  <= ramp_done_nxt;
       dvfs_ack_r   <= dvfs_accept;
       conflict_r   <= dvfs_accept && i_vid_wr;
@@ -389,11 +418,7 @@ module tvr_setpoint
 
   // START-UP DUTY
   // The clear outlasts the soft-start entry by CLEAR_EXTRA cycles, so the compensator's last
-  // start-up duty is the one for the start level. A ramp that starts at or above its target
-  // starts from zero.
-  duty_t                   ff_duty;
-  duty_t                   preload_r;
-  logic  [CLEAR_EXTRA-1:0] clear_tail_r;
+  // start-up duty is the one for the start level, whichever side of the target it lies on.
 
   assign ff_duty = DUTY_W'((FF_PROD_W'(ramp_r) * FF_PROD_W'(i_ff_gain)) >> FF_FRAC);
 
@@ -402,7 +427,7 @@ module tvr_setpoint
       preload_r    <= '0;
       clear_tail_r <= '1;
     end else begin
-      preload_r <= (ramp_r < target_r) ? ff_duty : '0;
+      preload_r <= ff_duty;
       clear_tail_r <= {clear_tail_r[CLEAR_EXTRA-2:0], !ramp_active};
     end
   end
@@ -416,7 +441,7 @@ module tvr_setpoint
   assign o_rail_state = state_r;
   assign o_run = ramp_active;
   assign o_pre_bias = pre_bias_r;
-  assign o_diode_emu = (state_r == RAIL_SOFT);
+  assign o_diode_emu = (state_r == RAIL_SOFT) && !from_above_r;
   assign o_comp_clear = !ramp_active || (|clear_tail_r);
   assign o_comp_preload = preload_r;
   assign o_ramping = ramp_active && (ramp_r != target_r);
@@ -478,6 +503,28 @@ module tvr_setpoint
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ramp_active && $past(
       !ramp_active
   ) |-> o_comp_clear);
+
+  // A start from above never switches synchronously from a zero start-up duty, and it is the
+  // only soft start that switches synchronously.
+  a_above_sync_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == RAIL_SOFT) && !o_diode_emu |-> from_above_r);
+
+  a_above_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      entry_dly_r[CLEAR_EXTRA-1] && (state_nxt == RAIL_SOFT)
+      |=> from_above_r == ($past(
+      above_r
+  ) && ($past(
+      preload_r
+  ) != '0)));
+
+  a_above_release_duty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) from_above_r && $fell(
+      o_comp_clear
+  ) |-> $past(
+      o_comp_preload
+  ) != '0);
 
   a_loadline_paced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2146,6 +2146,184 @@ task automatic run_prot_test(input string name, output bit found);
     "prot_coef_transient": test_prot_coef_transient();
     "prot_tr_detect": test_prot_tr_detect();
     "prot_tr_chatter": test_prot_tr_chatter();
+    "prot_restart_above_light": test_prot_restart_above_light();
+    "prot_restart_above_noload": test_prot_restart_above_noload();
     default: found = 0;
   endcase
+endtask
+
+// RESTART AFTER OVP INTO A CHARGED OUTPUT
+// The plant output is lifted 160 mV above BOOT_VID, so OVP latches and the hiccup restart
+// finds the output above its target. The soft start from above must discharge the output
+// along the ramp with no second OVP, sink no more than the ramp needs, and settle after
+// RAMP_DONE.
+localparam real PROT_ABOVE_LIFT = 0.16;  // V added to the output capacitor
+localparam real PROT_ABOVE_TRACK_A = 1.0;  // tracking allowance on the mean phase current
+localparam int PROT_ABOVE_SETTLE = 40 * 425;  // cycles from RAMP_DONE to the band check
+localparam real PROT_ABOVE_BAND_MV = 10.0;
+
+task automatic prot_restart_above(input real amps, input int ss_slew, input string what);
+  bit ok;
+  int state;
+  int hiccup_units;
+  int window;
+  int window_cnt;
+  int soft_edge;
+  int soft_limit;
+  int done_edge;
+  int level;
+  int ovp_thr;
+  real c_phase;
+  real ramp_rate;  // V/s
+  real sink_limit;
+  real il_sum[NUM_PHASES];
+  real mean_low;
+  real il_low;
+  real gap_mv;
+  real gap_max_mv;
+  real v_restart;
+  logic [31:0] data;
+
+  // regulated at BOOT_VID
+  hiccup_units = 8;
+  prot_bring_up(1 << CTRL_HICCUP_EN, 100, amps, 300_000, ok);
+  if (!ok) return;
+  wr("HICCUP_CFG", (3 << 16) | hiccup_units);
+  wr("SS_SLEW", ss_slew);
+  rd("OVP_CFG", data);
+  ovp_thr = int'(data[6:0]);
+  prot_settle(20.0);
+  wr("IRQ_STATUS", 32'h1FF);
+  prot_mon_clear();
+
+  // OVP through the plant
+  vc += PROT_ABOVE_LIFT;
+  for (int i = 0; i < 4000 && prot_fault_rise.size() == 0; i++) @(negedge clk);
+  if (prot_fault_rise.size() == 0) begin
+    tb_error($sformatf("%s: OVP did not latch after the output rose", what));
+    return;
+  end
+  prot_expect_fault(int'(FLT_OVP), -1, what);
+  while (prot_fault_fall.size() == 0 && int'(cycle) < prot_fault_rise[0] + hiccup_units * 1024 + 200)
+    @(negedge clk);
+  if (prot_fault_fall.size() == 0) begin
+    tb_error($sformatf("%s: latch not cleared by the hiccup", what));
+    return;
+  end
+  v_restart = vout;
+
+  // soft start from above, watched every cycle
+  while (dut.rail_state != RAIL_SOFT && prot_fault_rise.size() == 1 &&
+         int'(cycle) < prot_fault_fall[0] + 200_000)
+    @(negedge clk);
+  if (dut.rail_state != RAIL_SOFT) begin
+    tb_error($sformatf(
+             "%s: no soft start after the hiccup (rail state %0d, %0d faults)",
+             what,
+             int'(dut.rail_state),
+             prot_fault_rise.size()
+             ));
+    return;
+  end
+  soft_edge = int'(cycle);
+  level = int'(dut.ramp_code);
+  tb_info($sformatf(
+          "prot: %s, restart from %.1f mV, soft start from code %0d toward %0d at edge %0d",
+          what,
+          v_restart * 1000.0,
+          level,
+          BOOT_VID_RESET,
+          soft_edge
+          ));
+  if (level <= int'(BOOT_VID_RESET))
+    tb_error($sformatf("%s: start level %0d not above BOOT_VID", what, level));
+
+  // The ramp moves SS_SLEW / 425 codes of 0.5 mV per cycle, and a phase discharges its share
+  // of the output capacitor along it.
+  c_phase = c_out / real'(NUM_PHASES);
+  ramp_rate = real'(ss_slew) / 425.0 * 0.5e-3 / TCLK;
+  sink_limit = c_phase * ramp_rate + PROT_ABOVE_TRACK_A;
+  window = int'(PERIOD_RESET) / 32;
+  window_cnt = 0;
+  mean_low = 1.0e9;
+  il_low = 1.0e9;
+  gap_max_mv = -1.0e9;
+  foreach (il_sum[k]) il_sum[k] = 0.0;
+  // twice the ramp time, and at least 100 us
+  soft_limit = soft_edge + 2 * (level - int'(BOOT_VID_RESET)) * 425 / ss_slew + 42_500;
+  while (dut.rail_state == RAIL_SOFT && int'(cycle) < soft_limit) begin
+    @(negedge clk);
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      il_sum[k] += il[k];
+      if (il[k] < il_low) il_low = il[k];
+    end
+    window_cnt++;
+    if (window_cnt == window) begin
+      for (int k = 0; k < NUM_PHASES; k++) begin
+        if (il_sum[k] / real'(window) < mean_low) mean_low = il_sum[k] / real'(window);
+        il_sum[k] = 0.0;
+      end
+      window_cnt = 0;
+    end
+    gap_mv = vout * 1000.0 - real'(ref_code) * 0.5;
+    if (int'(cycle) > soft_edge + 8 && gap_mv > gap_max_mv) gap_max_mv = gap_mv;
+  end
+  done_edge = int'(cycle);
+  tb_info($sformatf(
+          "prot: %s, soft start of %.1f us: output at most %.1f mV above the reference, lowest mean phase current %.2f A (limit %.2f A), lowest instantaneous %.2f A",
+          what,
+          real'(done_edge - soft_edge) / 425.0,
+          gap_max_mv,
+          mean_low,
+          -sink_limit,
+          il_low
+          ));
+  if (prot_fault_rise.size() != 1) begin
+    tb_error($sformatf(
+             "%s: fault latched again at edge %0d during the soft start",
+             what,
+             prot_fault_rise[prot_fault_rise.size()-1]
+             ));
+    return;
+  end
+  if (dut.rail_state != RAIL_RUN) begin
+    tb_error($sformatf("%s: rail state %0d after the soft start", what, int'(dut.rail_state)));
+    return;
+  end
+  if (mean_low < -sink_limit)
+    tb_error(
+        $sformatf(
+        "%s: mean phase current %.2f A in the soft start, limit %.2f A", what, mean_low, -sink_limit
+        ));
+  if (gap_max_mv >= real'(ovp_thr))
+    tb_error($sformatf(
+             "%s: output %.1f mV above the ramp, OVP_THR %0d mV", what, gap_max_mv, ovp_thr));
+
+  // settling after RAMP_DONE
+  rd("IRQ_STATUS", data);
+  if (!data[IRQ_RAMP_DONE]) tb_error($sformatf("%s: RAMP_DONE not raised by the run entry", what));
+  stats_clear();
+  while (int'(cycle) < done_edge + PROT_ABOVE_SETTLE) @(negedge clk);
+  il_low = 1.0e9;
+  for (int k = 0; k < NUM_PHASES; k++) if (il_min[k] < il_low) il_low = il_min[k];
+  tb_info($sformatf(
+          "prot: %s, %0d us into run: output %.1f to %.1f mV, lowest inductor current %.2f A",
+          what,
+          PROT_ABOVE_SETTLE / 425,
+          vout_min * 1000.0,
+          vout_max * 1000.0,
+          il_low
+          ));
+  regulation_check(real'(BOOT_VID_RESET) * 0.5, PROT_ABOVE_BAND_MV, 10 * 425, what);
+  if (fault !== 1'b0 || prot_fault_rise.size() != 1)
+    tb_error($sformatf("%s: fault after the restart", what));
+  expect_reg("PROT_STATUS", 0, 32'h1FF);
+endtask
+
+task automatic test_prot_restart_above_light();
+  prot_restart_above(0.2, 8, "restart above the target at 0.2 A per phase");
+endtask
+
+task automatic test_prot_restart_above_noload();
+  prot_restart_above(0.0, 8, "restart above the target at no load");
 endtask

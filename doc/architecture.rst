@@ -869,7 +869,7 @@ duty and its input history and residue at zero:
 
 .. code-block:: text
 
-   ff   = (R * FF_GAIN) >> 12     if R < T, else 0
+   ff   = (R * FF_GAIN) >> 12
    y    = clamp(256 * ff, 256*DUTY_MIN, 256*DUTY_MAX + 255)     all three taps
 
 ``R`` is the ramp code. It is the start level ``L`` from the soft-start entry
@@ -878,16 +878,9 @@ start-up duty is the one for ``L``. ``FF_GAIN`` is the duty per reference code
 in ``2^-12`` duty LSB, ``65536 / (2000 * Vin)`` for an input of ``Vin`` volts
 (11185 for 12 V, the reset value). A soft start that begins at a charged output,
 including the restart after a hiccup, then starts from about the duty that
-holds the output at ``L``, and the loop corrects only the losses. From 0 V the
-start-up duty is zero. With ``FF_GAIN`` at 0 every start begins from zero.
-
-A soft start from at or above its target ``T`` also begins from zero, because
-the load has to discharge the output and diode emulation keeps the phases from
-sinking current. The start-up duty is the duty of continuous conduction, far
-above what a lightly loaded phase needs in diode emulation, so it would hold
-the output up instead. With it, a 0.95 V start at 1 A per phase on the small
-build reached 813 mV 20 us into run, outside the 10 mV band (``make test``,
-``main_prebias``).
+holds the output at ``L``, whichever side of the target ``L`` lies on, and the
+loop corrects only the losses. From 0 V the start-up duty is zero. With
+``FF_GAIN`` at 0 every start begins from zero.
 
 Setpoint and soft start
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -911,15 +904,48 @@ and fault (``STATUS.RAIL``). The target register ``T`` takes APB
    ``L = clamp(ref - 2*e, 0, VID_MAX)``.
 #. Soft start: the ramp code starts at ``L`` and slews to ``T`` at
    ``SS_SLEW``. Until its first code step, or at once if ``L = T``, the rail is
-   in pre-bias and OVP is masked. Phases run in diode emulation for the whole
-   soft start, because a phase that switched synchronously before the loop
-   has settled could sink current from a charged output. The compensator
-   starts from the start-up duty for ``L`` (see Start-up state). UVP and
+   in pre-bias and OVP is masked. From the first code step on, OVP compares
+   the output against the reference, as in run. Phases run in diode emulation
+   for the whole soft start, because a phase that switched synchronously before
+   the loop has settled could sink current from a charged output. A start from
+   above is the exception (see below). The compensator starts from the
+   start-up duty for ``L`` (see Start-up state). UVP and
    the transient responder are masked for the whole soft start. The ramp reaching ``T`` raises ``RAMP_DONE`` and enters run.
 #. Run: a new ``T`` slews at ``VID_SLEW`` from the present ramp code.
 #. Fault: entered when the fault latch sets. Phases off. ``T`` is reloaded
    with ``BOOT_VID``. When the latch clears, the sequencer goes to
    wait-for-calibration.
+
+A start from above is a soft start whose start level lies above its target,
+such as the restart after an OVP. Diode emulation cannot discharge the output,
+so only the load does, which is slow at light load and never happens at no load.
+A ramp that stepped down faster would leave the output behind until the gap
+reached ``OVP_THR``. We let the phases discharge the output along the ramp
+instead, as they do for a reference step down in run:
+
+- The ramp starts at ``L`` and slews to ``T`` at ``SS_SLEW``, as in every soft
+  start.
+- The compensator starts from the start-up duty for ``L``, which holds the
+  output where it is. Once the clear has ended, every phase switches
+  synchronously, so the phases sink the current that moves the output along
+  the ramp and no more. No phase switches synchronously while the compensator
+  is cleared.
+- OVP compares the output against the reference from the first code step on.
+  The output follows the ramp, so OVP trips only on a real overvoltage.
+- The rail enters run when the ramp lands, and the compensator keeps its
+  state. No second start-up duty is loaded.
+
+A start from above whose start-up duty is zero (``FF_GAIN`` at 0) runs in
+diode emulation like any other soft start, because synchronous switching from
+zero duty would sink current from the charged output at once. The choice is
+made in the last cleared cycle, and a target write during the soft start does
+not change it.
+
+Averaged over any switching period of a start from above, the current of a
+phase is at least ``-(C * dV/dt + 1 A)``. ``C`` is its share of the output
+capacitor, ``dV/dt`` the ramp rate at ``SS_SLEW`` (0.5 mV/us per LSB), and the
+1 A covers the loop's tracking error. With the 250 uF per phase of the
+testbench plant this is -2 A at ``SS_SLEW`` 8.
 
 The slew uses a per-cycle accumulator and no divider. While the ramp code
 ``R`` differs from ``T``, every cycle adds the slew to the accumulator. When

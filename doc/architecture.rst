@@ -942,10 +942,14 @@ made in the last cleared cycle, and a target write during the soft start does
 not change it.
 
 Averaged over any switching period of a start from above, the current of a
-phase is at least ``-(C * dV/dt + 1 A)``. ``C`` is its share of the output
-capacitor, ``dV/dt`` the ramp rate at ``SS_SLEW`` (0.5 mV/us per LSB), and the
-1 A covers the loop's tracking error. With the 250 uF per phase of the
-testbench plant this is -2 A at ``SS_SLEW`` 8.
+phase is at least ``-(C * dV/dt + dI/2)``. ``C`` is its share of the output
+capacitor, ``dV/dt`` the ramp rate at ``SS_SLEW`` (0.5 mV/us per LSB) and
+``dI`` the peak-to-peak ripple of a phase at the start level. The ripple term
+is there because a phase that begins synchronous switching from zero current
+carries ``dI/2`` on average over its first periods. That lifts the output above
+the ramp, and the loop then takes about as much back. With the testbench plant
+(250 uF and 150 nH per phase, 12 V, ``PERIOD`` 13600) a start from 0.96 V at
+``SS_SLEW`` 8 gives a limit of -3.9 A.
 
 The slew uses a per-cycle accumulator and no divider. While the ramp code
 ``R`` differs from ``T``, every cycle adds the slew to the accumulator. When

@@ -2155,10 +2155,9 @@ endtask
 // RESTART AFTER OVP INTO A CHARGED OUTPUT
 // The plant output is lifted 160 mV above BOOT_VID, so OVP latches and the hiccup restart
 // finds the output above its target. The soft start from above must discharge the output
-// along the ramp with no second OVP, sink no more than the ramp needs, and settle after
-// RAMP_DONE.
+// along the ramp with no second OVP, keep the mean phase current within the limit of a start
+// from above, and settle after RAMP_DONE.
 localparam real PROT_ABOVE_LIFT = 0.16;  // V added to the output capacitor
-localparam real PROT_ABOVE_TRACK_A = 1.0;  // tracking allowance on the mean phase current
 localparam int PROT_ABOVE_SETTLE = 40 * 425;  // cycles from RAMP_DONE to the band check
 localparam real PROT_ABOVE_BAND_MV = 10.0;
 
@@ -2176,6 +2175,12 @@ task automatic prot_restart_above(input real amps, input int ss_slew, input stri
   real c_phase;
   real ramp_rate;  // V/s
   real sink_limit;
+  real v_start;
+  real ripple;
+  int mean_low_edge;
+  int gap_max_edge;
+  int windows;
+  string early;
   real il_sum[NUM_PHASES];
   real mean_low;
   real il_low;
@@ -2238,12 +2243,18 @@ task automatic prot_restart_above(input real amps, input int ss_slew, input stri
   if (level <= int'(BOOT_VID_RESET))
     tb_error($sformatf("%s: start level %0d not above BOOT_VID", what, level));
 
-  // The ramp moves SS_SLEW / 425 codes of 0.5 mV per cycle, and a phase discharges its share
-  // of the output capacitor along it.
+  // Limit C * dV/dt + dI/2: the ramp moves SS_SLEW / 425 codes of 0.5 mV per cycle, and dI is
+  // the peak-to-peak ripple of a phase at the start level over one period.
+  window = int'(PERIOD_RESET) / 32;
   c_phase = c_out / real'(NUM_PHASES);
   ramp_rate = real'(ss_slew) / 425.0 * 0.5e-3 / TCLK;
-  sink_limit = c_phase * ramp_rate + PROT_ABOVE_TRACK_A;
-  window = int'(PERIOD_RESET) / 32;
+  v_start = real'(level) * 0.5e-3;
+  ripple = v_start * (1.0 - v_start / vin) * real'(window) * TCLK / l_phase[0];
+  sink_limit = c_phase * ramp_rate + ripple / 2.0;
+  mean_low_edge = -1;
+  gap_max_edge = -1;
+  windows = 0;
+  early = "";
   window_cnt = 0;
   mean_low = 1.0e9;
   il_low = 1.0e9;
@@ -2259,24 +2270,36 @@ task automatic prot_restart_above(input real amps, input int ss_slew, input stri
     end
     window_cnt++;
     if (window_cnt == window) begin
+      windows++;
+      if (windows <= 10) early = {early, $sformatf(" %.2f", il_sum[0] / real'(window))};
       for (int k = 0; k < NUM_PHASES; k++) begin
-        if (il_sum[k] / real'(window) < mean_low) mean_low = il_sum[k] / real'(window);
+        if (il_sum[k] / real'(window) < mean_low) begin
+          mean_low = il_sum[k] / real'(window);
+          mean_low_edge = int'(cycle);
+        end
         il_sum[k] = 0.0;
       end
       window_cnt = 0;
     end
     gap_mv = vout * 1000.0 - real'(ref_code) * 0.5;
-    if (int'(cycle) > soft_edge + 8 && gap_mv > gap_max_mv) gap_max_mv = gap_mv;
+    if (int'(cycle) > soft_edge + 8 && gap_mv > gap_max_mv) begin
+      gap_max_mv   = gap_mv;
+      gap_max_edge = int'(cycle);
+    end
   end
   done_edge = int'(cycle);
   tb_info($sformatf(
-          "prot: %s, soft start of %.1f us: output at most %.1f mV above the reference, lowest mean phase current %.2f A (limit %.2f A), lowest instantaneous %.2f A",
+          "prot: %s, soft start of %.1f us: output at most %.1f mV above the reference at %.1f us, lowest mean phase current %.2f A at %.1f us (limit %.2f A), lowest instantaneous %.2f A",
           what,
           real'(done_edge - soft_edge) / 425.0,
           gap_max_mv,
+          real'(gap_max_edge - soft_edge) / 425.0,
           mean_low,
+          real'(mean_low_edge - soft_edge) / 425.0,
           -sink_limit,
           il_low
+          ));
+  tb_info($sformatf("prot: %s, mean current of phase 0 over the first periods (A):%s", what, early
           ));
   if (prot_fault_rise.size() != 1) begin
     tb_error($sformatf(

@@ -510,6 +510,10 @@ module tvr_setpoint
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == RAIL_SOFT) && !o_diode_emu |-> from_above_r);
 
+  a_no_sync_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == RAIL_SOFT) && o_comp_clear |-> o_diode_emu);
+
   a_above_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       entry_dly_r[CLEAR_EXTRA-1] && (state_nxt == RAIL_SOFT)

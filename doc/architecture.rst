@@ -924,7 +924,9 @@ reached ``OVP_THR``. We let the phases discharge the output along the ramp
 instead, as they do for a reference step down in run:
 
 - The ramp starts at ``L`` and slews to ``T`` at ``SS_SLEW``, as in every soft
-  start.
+  start. ``L`` is the output the search measured, so the ramp meets the output
+  from its first code on, and no phase sinks toward a reference the output has
+  not yet met.
 - The compensator starts from the start-up duty for ``L``, which holds the
   output where it is. Once the clear has ended, every phase switches
   synchronously, so the phases sink the current that moves the output along

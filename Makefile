@@ -142,15 +142,17 @@ test-run:
 # Every row's line goes into one schemata copy, whose testbenches are built once, and a
 # row is picked at run time with +MUTANT=<id>. A row whose line takes no selection, or
 # one named in MUTANT_COPY (or all), gets its own faulty copy and build instead.
-# MUTANT_JOBS is simulations at once, 0 for one per core.
+# MUTANT_JOBS is simulations at once, 0 for one per core. MUTANT_WRAP is a command that
+# every testbench build runs under, such as a wait for a shared build slot.
 MUTANT_JOBS ?= 0
 MUTANT_COPY ?=
+MUTANT_WRAP ?=
 
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --build $(BUILD) --bdir $(BDIR) --jobs $(MUTANT_JOBS) \
-		$(if $(UNITS),--units $(UNITS)) $(if $(ONLY),--only $(ONLY)) $(if $(MUTANTS),--table $(MUTANTS)) \
-		$(if $(MUTANT_COPY),--copy $(MUTANT_COPY))
+	BUILD_JOBS=$(BUILD_JOBS) python3 dv/mutants/run.py --build $(BUILD) --bdir $(BDIR) --jobs $(MUTANT_JOBS) \
+		$(if $(ONLY),--only $(ONLY)) $(if $(MUTANTS),--table $(MUTANTS)) \
+		$(if $(MUTANT_COPY),--copy $(MUTANT_COPY)) $(if $(MUTANT_WRAP),--wrap "$(MUTANT_WRAP)")
 
 $(BDIR):
 	mkdir -p $@
@@ -281,6 +283,7 @@ pnr: $(BUDGETS)
 	    $$work/logs/asap7/tvr_$(BUILD)/base/6_report.log \
 	    $$work/results/asap7/tvr_$(BUILD)/base/6_final.sdc > $$work/flow.log 2>&1 && \
 	  (cd $$work && RESULTS_DIR=$$work/results/asap7/tvr_$(BUILD)/base FIGURES=$$work/figures.txt \
+	    DESIGN_NAME=$$unit PORT_BUDGETS=$(BUDGETS) \
 	    openroad -no_init -threads $(PNR_THREADS) -exit $(CURDIR)/syn/pnr_sta.tcl \
 	    > $$work/sta.log 2>&1) || \
 	    tail -n 5 $$work/flow.log $$work/sta.log; \

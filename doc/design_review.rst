@@ -178,10 +178,14 @@ Each fix is in the specification, the RTL and the reference model together.
        on neighbouring edges with one tap code, and a restart after OVP into
        an output above the target latches OVP again.
      - high
-     - The first two are settled by the two-edge rule of finding 17. The
-       restart has no rule yet (see the README).
+     - The first two are settled by the two-edge rule of finding 17. A soft
+       start above its target switches synchronously from the start-up duty
+       of its start level, so the phases discharge the output along the ramp
+       (Setpoint and soft start in :doc:`architecture`).
      - ``sys_random_mix_s4``, ``_s8``, ``_s10``, ``sys_random_faults_s11``,
-       ``_s22``, ``_any_s6``, ``_any_s13``; ``make test SEEDS=3-22``
+       ``_s22``, ``_s25``, ``_s29``, ``_s35``, ``_any_s6``, ``_any_s13``,
+       ``main_rst_random_s23``, ``prot_restart_above_light``,
+       ``prot_restart_above_noload``; ``make test SEEDS=3-22``
    * - 19
      - An overload that holds the output below the power-good window after
        soft start never arms UVP.

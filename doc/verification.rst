@@ -253,6 +253,12 @@ from the real turn-off of the other switch.
    * - ``resp_brake``, ``prot_load_step``
      - full-load release in 2 us with braking off and on, gates during the
        blank, runts and the compensator handback
+   * - ``prot_restart_above_light``, ``prot_restart_above_noload``
+     - OVP through the plant with the output lifted 160 mV above
+       ``BOOT_VID``, hiccup restart at ``SS_SLEW`` 8 at 0.2 A per phase and at
+       no load, with no second fault, the mean phase current of every period
+       against the limit of a start from above, and the output within 10 mV
+       of the reference 40 us after ``RAMP_DONE``
    * - ``sys_random_mix``, ``sys_random_faults``, ``main_rst_random``
      - random traffic; ``make test-run ONLY=... SEEDS=3-22`` runs them on
        further seeds, and each failing seed is kept as a named row

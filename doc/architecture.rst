@@ -948,12 +948,10 @@ A start from above whose start-up duty is zero (``FF_GAIN`` at 0) runs in
 diode emulation like any other soft start, because synchronous switching from
 zero duty would sink current from the charged output at once. The choice is
 made in the last cleared cycle, and a target write during the soft start does
-not change it. In diode emulation only the load discharges the output, so a
-ramp below the output at light load leaves the output behind, and OVP latches
-again once the gap reaches ``OVP_THR``. This holds for a start from above
-with ``FF_GAIN`` at 0 and for a soft start whose target is moved below the
-output after the choice. A rail that can restart into a charged output
-therefore needs a nonzero ``FF_GAIN``.
+not change it. Such a start, and a soft start whose target is moved below
+the output after the choice, is discharged by the load alone, so at light load
+OVP can latch again as described above. A rail that can restart into a charged
+output therefore needs a nonzero ``FF_GAIN``.
 
 Averaged over any switching period of a start from above, the current of a
 phase is at least ``-(C * dV/dt + dI/2)``. ``C`` is its share of the output

@@ -294,10 +294,17 @@ failing seeds of finding 18 and take its severity.
        820 to 950 mV latches OVP again during soft start, or enters run from
        zero start-up duty, sinks current and trips UVP.
      - high
-     - No rule yet.
-     - ``sys_random_faults_s11``, ``_s22``, ``_s25``, ``_s29``, ``_s35``,
+     - A soft start above its target switches synchronously from the
+       start-up duty of its start level once the compensator clear ends, so
+       the phases discharge the output along the ramp (Setpoint and soft
+       start in :doc:`architecture`). With ``FF_GAIN`` at 0 the start stays
+       in diode emulation.
+     - ``prot_restart_above_light``, ``prot_restart_above_noload``,
+       ``sys_random_faults_s11``, ``_s22``, ``_s25``, ``_s29``, ``_s35``,
        ``_s36``, ``main_rst_random_s23``
-     - known
+     - pass, but ``sys_random_faults_s25`` (small) and ``_s36`` (large)
+       known: the traffic left ``FF_GAIN`` at 0, and OVP latches again as
+       specified for that case
    * - 27
      - With the faults injected at half the phase count, the restart misses
        the 20 mV settling band or reaches UVP.
@@ -306,4 +313,4 @@ failing seeds of finding 18 and take its severity.
        sample per built phase, so ``sys_random_faults`` brings every phase in
        before a fault unless ``+FAULT_ANY_COUNT`` is given.
      - ``sys_random_faults_any_s6``, ``_any_s13``
-     - known
+     - pass since the start from above of finding 26, not traced further

@@ -254,6 +254,13 @@ section run in every simulation.
      - the same mode changes with a drop and add-back in the commit of the
        mode change or the one next to it
      - 17
+   * - ``prot_restart_above_light``, ``prot_restart_above_noload``
+     - OVP through the plant with the output lifted 160 mV above
+       ``BOOT_VID``, hiccup restart at ``SS_SLEW`` 8 at 0.2 A per phase and at
+       no load, with no second fault, the mean current of every phase over
+       each period against the limit of a start from above, and the output
+       within 10 mV of the reference 40 us after ``RAMP_DONE``
+     - 26
    * - ``uvp_arm_overload``
      - soft start into an overload held by cycle-by-cycle OCP below the
        window, UVP within the arming time plus the debounce, with its log

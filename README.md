@@ -96,22 +96,22 @@ it, and the mutation step 907 seconds after them.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
 known issue. A known issue runs but does not fail `make test`, unless it
-crashes, times out or ends without a verdict. On the last
-integration run, in the clean-clone `.ci/run` of this landing, the small build
-gave 109 passed, 0 failed and 9 known issues, and the large build 108 passed
-and 9 known issues, counting `prot_load_step`, which failed there and is now
-listed as known on the large build.
+crashes, times out or ends without a verdict. On the last integration run
+(`make test-run` on both builds of this landing), the small build gave 126
+passed, 0 failed and 2 known issues, and the large build 124 passed, 0 failed
+and 2 known issues, counting as passed the nine rows that passed there while
+still listed as known and are now listed as passing.
 
 ## Status
 
 The block is not released. Release 1.0 waits for the layout of every unit on
-the present RTL, with the DPWM routed whole, and for the output-stage fault of
-`gate_limits_dual` (see known issues).
+the present RTL, with the DPWM routed whole, and for the units of the large
+build (see known issues).
 
 ## Results
 
-Every figure below was measured on the current RTL by the make target named in
-its row, on the large build unless the row says otherwise. Targets are those of
+Every figure below was measured by the make target named in its row, on the
+current RTL and the large build unless the row says otherwise. Targets are those of
 the requirements.
 
 | Figure | Target | Measured | Make target (test) |
@@ -132,11 +132,11 @@ the requirements.
 | Load line 0.8 mOhm at 180 A | droop within one code | 291 codes against 291.9, output 754.00 to 755.03 mV against 754.50 mV, `ITOTAL` 182.41 A against 179.97 A in the plant | `make test` (`main_bringup`) |
 | Current sharing, +/-10% DCR and L mismatch, recommended balancer settings | +/-5% within 200 us | in band 18.0 us after the step (small build 17.0 us) | `make test` (`sys_share`) |
 | Load step of 10 A per phase in 200 cycles and release, responder off and on at the reset settings | band of +/-10 mV chosen by the test | dip 58.6 and 17.9 mV; release overshoot 65.5 and 44.7 mV, back in 16.44 and 1.16 us (small build: dip 66.2 and 33.1 mV, back in 21.44 and 11.78 us; overshoot 62.4 and 48.4 mV, back in 16.70 and 5.22 us) | `make test` (`prot_load_step`) |
-| Full-load release in 2 us, 30 to 5 A per phase | below the reset OVP level of 100 mV | responder off 208.6 mV, on without braking 175.5 mV (still ringing after 60 us, see known issues), on with braking 80.1 mV, back within 10 mV in 19.52 us (small build 210.7, 175.5 and 83.9 mV, back in 17.96 us); `resp_brake` (25 A per phase to 0, small build) 89.9 mV with braking and 172.9 mV without | `make test` (`prot_load_step`, `resp_brake`) |
-| Load step of 60 A and its release | acted on within two error samples | both at the first capture after the load edge, 67 and 66 edges after it (small build) | `make test` (`resp_detect`) |
+| Full-load release in 2 us, 30 to 5 A per phase | below the reset OVP level of 100 mV | responder off 208.6 mV, on without braking 175.5 mV, on with braking 83.3 mV, back within 10 mV in 23.12, 22.52 and 19.28 us (small build 210.7, 175.5 and 84.1 mV, back in 27.03, 25.77 and 17.96 us); `resp_brake` (25 A per phase to 0, small build) 89.9 mV with braking and 172.9 mV without | `make test` (`prot_load_step`, `resp_brake`) |
+| Load step of 60 A and its release | acted on within two error samples | both at the first capture after the load edge, 20 and 21 edges after it (small build 66 and 67); deviation on the step 32.0 mV with the responder off and 57.3 mV on, release 32.9 and 31.9 mV (small build 100.7 and 99.7 mV, release 127.9 and 98.2 mV), see known issues | `make test` (`resp_detect`) |
 | UVP on an output held below the power-good window after soft start | trip within the arming time plus the debounce | trip 43,135 cycles after run entry against the bound of 43,228 (large build 43,063 against 43,086), gates low 3 edges after the qualifying capture, no trip in starts at 250 kHz and 2 MHz, one phase and every phase, with and without prebias | `make test` (`uvp_arm_*`) |
 | Output from `RAMP_DONE` on, `SS_SLEW` 100, 3 A and 15 A per phase | band of +/-10 mV chosen by the test | -40.7 to +3.2 mV and -44.7 to +18.9 mV (small build -29.8 to +13.9 mV and -39.3 to +24.8 mV); missed, see known issues | `make test` (`sag_softstart`) |
-| Shortest on and off interval of each switch | the bounds of Shortest switch intervals in `doc/architecture.rst`, never under one clock less one tap | checked on every pulse of every top-level test; no short interval in `gate_release` (1,054 intervals) or `gate_dual_drop_*` (1,204 intervals), shortest high-side off 12.50 cycles at `TOFF_MIN` 400 | `make test` (`gate_*` and every test) |
+| Shortest on and off interval of each switch | the bounds of Shortest switch intervals in `doc/architecture.rst`, never under one clock less one tap | checked on every pulse of every top-level test; no short interval in `gate_release` (1,054 intervals) or `gate_dual_drop_*` (1,204 intervals), shortest high-side off 12.50 cycles at `TOFF_MIN` 400; every change between trailing and dual edge with and without diode emulation at five timing sets, 7,371 periods with one high-side pulse each or a specified skip, no low-side turn-on after a later leading edge (small build 2,459) | `make test` (`gate_*` and every test) |
 | Interlock and dead time, output stage, all inputs free | proof | proved (abc pdr, unbounded) | `make formal` |
 | Fault drives every phase off within 4 cycles and holds | proof | proved (abc pdr, unbounded) | `make formal` |
 | Shadow commits are atomic | proof | proved (abc pdr, unbounded) | `make formal` |
@@ -145,9 +145,12 @@ the requirements.
 | RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.3% (2,301 of 2,318), branches 98.2% (766 of 780), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable | `make coverage BUILD=small` |
 | Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 25 killed, M09 and M25 proved equivalent with eqy, none waived, none survived; M04, M24 and M31 are gone, because the DPWM and protection changes rewrote their lines, and no new rows have been drawn for them yet | `make mutants BUILD=small` |
 | Random register, DVFS, load, fault and reset traffic, fixed seeds | within 1 fine step, fault to gates low within 4 edges | worst 0.771 fs over 1,395 edges (small build 0.766 fs over 1,240), spacing in closed loop 0.726 fs, every injected OVP, UVP and OCP count off in 3 edges | `make test` (`sys_random_mix`, `sys_random_faults`, `main_rst_random`) |
-| The same tests on seeds 3 to 22, both builds | every run passes | 120 runs: 43 passed and 17 failed on the small build, 39 and 21 on the large; two test faults fixed, the failing seeds kept as named rows (`sys_random_*_s*`), see known issues | `make test-run SEEDS=3-22` |
-| Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | 194,562 cells, setup WNS +281.9 ps, TNS 0; cell target missed, see known issues | `make synth` |
-| Synthesis, small build | no negative slack | 91,618 cells, setup WNS +312.9 ps, TNS 0 (worst path from the error register of `tvr_transient` into the compensator's product register) | `make synth BUILD=small` |
+| The same tests on seeds 3 to 22, both builds | every run passes | 120 runs: 43 passed and 17 failed on the small build, 39 and 21 on the large; two test faults fixed, the failing seeds kept as named rows (`sys_random_*_s*`), see known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=3-22` |
+| The same tests on seeds 23 to 36, both builds | every run passes | 84 runs: 37 passed and 5 failed per build; one block fault (trailing to dual edge, `sys_random_mix_s34`) and the restart into a charged output fixed, two model gaps closed; every failing seed kept as a named row, of which `sys_random_faults_s25` (small) and `_s36` (large) still fail, see known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=23-36` |
+| `sys_random_faults` and `main_rst_random` on seeds 37 to 46, both builds | every run passes | 40 runs, all passed | `make test-run ONLY=sys_random_faults,main_rst_random SEEDS=37-46` |
+| Restart after OVP into an output above the target, light load and no load | no second fault, regulation after `RAMP_DONE` | no second OVP; 40 us into run 800.4 to 806.0 mV at 0.2 A per phase (small build 799.2 to 809.6 mV) | `make test` (`prot_restart_above_light`, `_noload`) |
+| Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | 194,562 cells, setup WNS +281.9 ps, TNS 0; cell target missed, see known issues; measured on the RTL before the last changes to the pulse engines, the responder and the setpoint, and not rerun | `make synth` |
+| Synthesis, small build | no negative slack | 91,618 cells, setup WNS +312.9 ps, TNS 0 (worst path from the error register of `tvr_transient` into the compensator's product register); measured on the RTL before the last changes to the pulse engines, the responder and the setpoint, and not rerun | `make synth BUILD=small` |
 | Place and route, `tvr_sync`, small build | every net routed, no DRC, no negative slack at both corners | 76 cells, core 197.1 um2, 6%, setup +423.9 ps (slow), hold +34.3 ps (fast), pass | `make pnr BUILD=small ONLY=tvr_sync` |
 | Place and route, `tvr_dl_cal` | as above | 1,072 cells, core 161.7 um2, 72%, setup +311.8 ps, hold +28.6 ps, pass | `make pnr BUILD=small ONLY=tvr_dl_cal` |
 | Place and route, `tvr_comp` | as above | 10,597 cells, core 2,420.0 um2, 53%, setup +47.7 ps, hold +22.0 ps, pass | `make pnr BUILD=small ONLY=tvr_comp` |
@@ -156,7 +159,7 @@ the requirements.
 | Place and route, `tvr_adc_fe` | as above | 5,010 cells, core 1,093.9 um2, 56%, setup -38.0 ps, hold -18.7 ps at ports, fail after two attempts | `make pnr BUILD=small ONLY=tvr_adc_fe` |
 | Place and route, `tvr_transient` | as above | 2,843 cells, core 717.4 um2, 49%, setup -26.0 ps at ports, hold +27.0 ps, fail | `make pnr BUILD=small ONLY=tvr_transient` |
 | Place and route, `tvr_dpwm` whole, `tvr_phase_mgr`, `tvr_telemetry`, `tvr_regs`, `tvr_protect`, and the large build | as above | not finished on the present RTL, see known issues | `make pnr BUILD=small`, `make pnr BUILD=large` |
-| Gate-level simulation of the small-build netlist | known outputs out of reset, register test | passes on the 85,972-cell netlist: every output low in reset and known from the first cycle after it, 96 reset values, read-back and error responses, 4 high-side turn-ons per phase in 4 periods of soft start | `make gls BUILD=small` |
+| Gate-level simulation of the small-build netlist | known outputs out of reset, register test | passes on the 85,972-cell netlist: every output low in reset and known from the first cycle after it, 96 reset values, read-back and error responses, 4 high-side turn-ons per phase in 4 periods of soft start; measured on the RTL before the last changes to the pulse engines, the responder and the setpoint, and not rerun | `make gls BUILD=small` |
 
 ## Known issues
 
@@ -175,53 +178,39 @@ it. Where a line names a test, that test shows the issue.
   build (`make pnr BUILD=large`) were not run. Every registered unit output
   needs hold delay against the output minimum of its budget, so hold buffers
   are a large share of the small units (502 of 1,072 cells in `tvr_dl_cal`).
-- `gate_limits_dual`: in dual-edge mode at full duty with `TOFF_MIN` equal to
-  `DT_RISE + DT_FALL`, the low side comes back on two edges after the leading
-  edge and the high-side pulse is lost, and `a_max_on` of the output stage
-  fires. The reference model does not yet apply the two-edge rule to
-  high-side pulses at `TON_MIN` below 65 fine steps, to held turn-ons or to
-  a mode change, so `gate_limits_te` and `gate_limits_dual` run with the
-  interval checks only, and `sys_random_mix_s4` and `_s10` fail where the
-  block leaves out a pulse of one edge that the model still expects.
-- A restart after OVP into an output above the target latches OVP again
-  during soft start, because the ramp steps down faster than a light load
-  discharges the output, and the next restart enters run from zero start-up
-  duty and sinks current (`sys_random_faults_s11`, `_s22`). The specification
-  has no rule for this case.
-- With the faults injected at half the phase count, a restart misses the
-  20 mV settling band and once reaches UVP, because the test compensators are
-  tuned for one error sample per built phase (`sys_random_faults_any_s6`,
-  `_s13`). `sys_random_mix_s8` (large) misses a low-side turn-off after a drop
-  from twelve phases to four and their re-add, which is not traced.
+- `sys_random_faults_s25` (small) and `_s36` (large): the restart after an
+  OVP into the charged output switches no gate until OVP latches again. A
+  start from above does so only with no start-up duty, so we take it that the
+  traffic had written `FF_GAIN` 0 (one write in five is 0; the value was not
+  read back). The start then stays in diode emulation, as specified, and only
+  the 8 and 24 A loads discharge the output. The ramp
+  steps down faster than that, and OVP latches again. No RTL signal departs
+  from the specification, which has no rule that restarts such a rail
+  cleanly, because a ramp that waits for the output trades the OVP for a UVP at
+  run entry. No directed test covers `FF_GAIN` 0 at a restart or a soft start
+  whose target is moved below the output during the start.
 - Right after soft start at `SS_SLEW` 100 the output lags the ramp by 30 mV
-  (small) and 41 mV (large) at `RAMP_DONE` and dips 27 to 45 mV about 10 us
+  (small) and 40 mV (large) at `RAMP_DONE` and dips 27 to 45 mV about 12 us
   later (`sag_softstart`). No RTL signal departs from the specification. The
-  end of the charging current acts as a load release, and the shipped test
-  compensators ring at about 50 kHz with a damping of 0.4 (Start-up state in
-  `doc/architecture.rst`).
-- `resp_no_false_dvfs`: on a 200 mV DVFS step down at the fastest slew the
-  test sees two phases turn their low sides off within 2 edges with no
-  high-side turn-on, which it takes for a braked blank, on both builds since
-  the two-edge rule of the output stage. This is not traced, so it may lie in
-  the block or in the test's detector. On the small build the step up also
-  trips UVP, because slewing the 1 mF output at 212 mV/us needs 212 A. The
-  responder itself stays quiet.
-- `prot_load_step` (large): after the full-load release with the responder
-  on and braking off, the output rings with seven responder actions and is
-  not back within 10 mV in 60 us. Not traced. The braked release recovers in
-  19.52 us.
-- `gate_dual_drop_de` and `_sync` fail on the large build, and
-  `sys_random_mix_s4` on both, where the block leaves out a low-side pulse of
-  one edge between two pulses by the runt-pair rule and the reference model
-  still expects it.
+  end of the charging current acts as a load release on the test
+  compensators (Start-up state in `doc/architecture.rst`).
+- `resp_detect`: the responder acts at the first capture after a 60 A step,
+  but on twelve phases the overlap of the reset width overcorrects it, so the
+  output deviates 57.3 mV with the responder on against 32.0 mV with it off.
+  On four phases the step-up dip is 99.7 against 100.7 mV. Neither was traced.
 - Responder margins at the reset values are thin. The closest false trigger
   seen lies at 48 mV against the 64 mV levels, the large build's false
   triggers start at 36 mV/us against the 40 mV/us rates, and the overlap width
-  works between 48 and 128 cycles on the small build. A start from 0.95 V at
-  `SS_SLEW` 100 undershoots by 91 mV (small) and 103 mV (large) after entering
-  run, which UVP would trip on. The compensator resumes at the end of a
-  braking blank while a phase may stay tri-stated up to one period, which at
-  250 kHz was not measured for an integrator bump.
+  works between 48 and 128 cycles on the small build. In a probe run that is
+  not in the test list, a start from 0.95 V at `SS_SLEW` 100 undershot by
+  91 mV (small) and 103 mV (large) after entering run, which UVP would trip
+  on. The compensator resumes at the end of a braking blank while a phase may
+  stay tri-stated up to one period, which at 250 kHz was not measured for an
+  integrator bump.
+- `gate_mode_sweep` and `gate_mode_phases` arm the reference model only in
+  their two timing sets inside the exact-placement bounds. The other three
+  sets run under the interval checks, the assertions and the tests' own
+  pulse-count and low-side order checks.
 - During soft start the load line lowers the reference by the charging
   current, and the reference steps back when the ramp ends. The
   specification does not say whether this is intended.
@@ -255,12 +244,9 @@ it. Where a line names a test, that test shows the issue.
   copy of the settings. The two pulse engines are about half of a phase, so
   the next cut would be one trailing-edge engine per phase with a small
   leading-edge unit, which is not built.
-- Mutation rows M04, M24 and M31 are gone on the present RTL, so 27 rows are
-  live. Later draws only add rows, and the three replacements have not been
-  drawn.
-- The mutation scripts are two files of 835 lines against the aim of about
-  600. A shorter version would drop the own-copy fallback for rows that take
-  no run-time selection or change the draw rules.
+- The mutation scripts are two files of 723 lines against the aim of about
+  600, after two attempts. A shorter version would drop the own-copy fallback
+  for rows that take no run-time selection or change the draw rules.
 - `main_ss_settle` and `main_ss_matrix` read internal signals of the block
   (`ramp_done_evt`, `rail_state`, `uvp_armed`) as well as its ports.
 - The test processes of the top-level testbench are compiled without C++

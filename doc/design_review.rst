@@ -194,9 +194,10 @@ failing seeds of finding 18 and take its severity.
        ``a_hs_on_min``, ``a_hs_off_min``, ``a_ls_on_min`` and
        ``a_ls_off_min`` in ``tvr_dpwm_phase``, the reference model,
        ``sys_random_mix_2``, ``gate_dual_drop_de``, ``gate_dual_drop_sync``,
-       ``gate_release``, ``gate_limits_te``, ``gate_limits_dual``
-     - pass, but ``gate_dual_drop_*`` known on the large build (finding 23).
-       ``gate_limits_*`` run without the reference model
+       ``gate_release``, ``gate_limits_te``, ``gate_limits_dual``,
+       ``gate_mode_sweep``, ``gate_mode_phases``
+     - pass. ``gate_mode_*`` arm the reference model in two of their five
+       timing sets
    * - 18
      - Further seeds of the random tests fail on cases that the fixed seeds
        do not reach.
@@ -241,8 +242,8 @@ failing seeds of finding 18 and take its severity.
        :doc:`architecture`).
      - ``prot_load_step`` (braking off and on), ``resp_brake``,
        ``prot_tr_chatter``, ``gate_release``
-     - pass, but ``prot_load_step`` known on the large build: without
-       braking the output is not back within 10 mV in 60 us, not traced
+     - pass. The responder's level hold-off of 20 us after an action ended
+       the ringing of the unbraked release on the large build
    * - 22
      - The reset step-up level lies 17 mV above the error after soft start on
        twelve phases, and a DVFS ramp at the fastest slew triggers the
@@ -255,40 +256,45 @@ failing seeds of finding 18 and take its severity.
      - ``resp_no_false_start``, ``resp_no_false_dvfs`` and
        ``resp_no_false_phase`` with ``TR_EN`` set from the enable,
        ``resp_detect`` (60 A step within two samples), ``prot_tr_chatter``
-     - pass, but ``resp_no_false_dvfs`` known on both builds, not traced.
-       The tests run part of the cases of Reset settings: no start at 30 A,
-       no ramp at 25 A and none to 600 mV
+     - pass. ``resp_no_false_dvfs`` had taken the gate turn-offs of a UVP
+       for a braked blank, a fault of the test. The tests run part of the
+       cases of Reset settings: no start at 30 A, no ramp at 25 A and none to
+       600 mV
    * - 23
      - A pulse of one edge (a high-side pulse at ``TON_MIN`` below 65, a
        low-side pulse between two dual-edge pulses with ``TOFF_MIN -
        DT_RISE - DT_FALL`` below 65) is left out by the block and expected
        by the reference model.
      - high
-     - The runt-pair rule of finding 17. The reference model applies it
-       only to the last pulse of a dropped phase so far.
+     - The runt-pair rule of finding 17, now applied by the reference model
+       to every pulse, also after the interlock moves a turn-on.
      - ``sys_random_mix_s4``, ``_s10``, ``_s27``, ``gate_dual_drop_de``,
        ``gate_dual_drop_sync``
-     - known (model)
+     - pass
    * - 24
      - The first pulse of a parked phase added back in dual-edge mode is left
        out when the next commit shortens ``PERIOD``, and the reference model
        expects the next leading edge to turn a low side off.
      - high
      - The phase stays tri-stated until the leading edge of the pulse after
-       it (Output stage in :doc:`architecture`). The reference model does not
-       follow this yet.
+       it (Output stage in :doc:`architecture`), and so does the reference
+       model.
      - ``sys_random_mix_s8``
-     - known (model)
+     - pass
    * - 25
      - A commit from trailing edge with diode emulation to dual edge puts the
        last trailing pulse's low-side turn-on one edge after the leading
        low-side turn-off of the first dual-edge pulse, and the period loses
        its high-side pulse.
      - high
-     - The pulse engines leave that turn-on out. The specification states
-       the rule only for the change from dual to trailing edge so far.
-     - ``sys_random_mix_s34``
-     - known, not run since the RTL fix
+     - The pulse engines leave out an older low-side turn-on at or after the
+       younger pulse's leading edge, and a dropped phase's turn-off at
+       ``S + 16*P`` after the leading edge of the phase added back
+       (Scheduled intervals and Which rule wins in :doc:`architecture`).
+       ``a_older_ls_before_lead`` checks it.
+     - ``sys_random_mix_s34``, ``dpwm_unit`` (trailing to dual edge),
+       ``gate_mode_sweep``, ``gate_mode_phases``
+     - pass
    * - 26
      - A restart after OVP, or after a reset in run, into an output still at
        820 to 950 mV latches OVP again during soft start, or enters run from

@@ -982,8 +982,9 @@ stay X whenever they are not valid. The test then:
   every phase over four periods of soft start, with both enables of a phase
   never high together.
 
-On the netlist of the present RTL (85,972 cells) ``make gls BUILD=small``
-passes in about 3 minutes. Every output is low in reset and known from the
+On the netlist of the RTL before the last changes to the pulse engines, the
+responder and the setpoint (85,972 cells), ``make gls BUILD=small`` passed, and it
+has not been run on the present RTL. It passed in about 3 minutes. Every output is low in reset and known from the
 first cycle after it, the register checks pass, the rail reaches soft start 320
 cycles after the enable, and every phase turns its high side on 4 times in 4
 periods. A copy of the testbench with the reset left out reports every output

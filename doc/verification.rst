@@ -719,9 +719,10 @@ Sign-off flow
 -------------
 
 A release also passes ``make pnr`` and ``make gls``. Neither runs in ``make
-check``. On a shared machine at two threads a unit took from 7 minutes
-(``tvr_transient``) to 44 minutes (``tvr_comp``), and the whole-block synthesis
-for the port budgets about 7 minutes, so ``make pnr`` takes hours.
+check``. On a shared machine at two threads a unit took from 5 minutes
+(``tvr_sync``) to 66 minutes (``tvr_comp``), and the four-phase DPWM had not
+left detailed routing after 2 hours and 17 minutes, so ``make pnr`` takes many
+hours.
 
 Place and route
 ~~~~~~~~~~~~~~~
@@ -849,12 +850,13 @@ small build), and the path has 281.3 ps.
 Unit results
 ^^^^^^^^^^^^
 
-The last runs of ``make pnr BUILD=small`` with the present configuration gave
-the figures below. Slacks are in ps, with the register-to-register slack in
-parentheses, cells include the buffers the flow adds, and the utilisation is
-the final cell area over the core area. ``tvr_sync``, ``tvr_dl_cal``,
-``tvr_comp``, ``tvr_balance``, ``tvr_setpoint`` and ``tvr_adc_fe`` are
-unchanged in the present RTL, and ``tvr_transient`` ran on it.
+The table gives the runs of ``make pnr BUILD=small`` on this landing's RTL.
+Slacks are in ps, with the register-to-register slack in parentheses, cells
+include the buffers the flow adds, and the utilisation is the final cell area
+over the core area. The units above ``tvr_transient`` in the table ran with the
+port budgets of the whole block before the responder took its rail qualifiers
+through a port register, the others with the budgets after it. No unit's RTL
+changed after its run.
 
 .. list-table::
    :header-rows: 1
@@ -870,88 +872,82 @@ unchanged in the present RTL, and ``tvr_transient`` ran on it.
      - BC hold
      - Result
    * - ``tvr_sync``
-     - 76
+     - 61
      - 197.1
-     - 6%
-     - 423.9 (2082.2)
-     - 91.4 (125.8)
-     - 638.0 (2199.3)
-     - 34.3 (34.3)
+     - 4%
+     - 499.8 (2128.5)
+     - 73.8 (73.8)
+     - 654.0 (2222.5)
+     - 10.8 (10.8)
      - pass
    * - ``tvr_dl_cal``
-     - 1,072
+     - 1,046
      - 161.7
-     - 72%
-     - 311.8 (1676.4)
-     - 36.0 (112.0)
-     - 522.1 (1998.5)
-     - 28.6 (28.6)
-     - pass
-   * - ``tvr_comp``
-     - 10,597
-     - 2420.0
-     - 53%
-     - 47.7 (542.4)
-     - 60.4 (100.1)
-     - 747.2 (1453.8)
-     - 22.0 (29.2)
+     - 69%
+     - 336.5 (1698.4)
+     - 62.5 (62.5)
+     - 570.4 (2002.1)
+     - 5.1 (5.1)
      - pass
    * - ``tvr_balance``
-     - 7,368
-     - 1713.2
-     - 53%
-     - 29.8 (700.4)
-     - 54.5 (105.0)
-     - 133.5 (1519.9)
-     - 18.2 (29.1)
+     - 6,391
+     - 1,713.2
+     - 48%
+     - 16.4 (684.2)
+     - 58.9 (58.9)
+     - 138.5 (1521.9)
+     - 4.9 (4.9)
      - pass
-   * - ``tvr_setpoint``
-     - 5,524
-     - 1352.3
-     - 49%
-     - 63.9 (841.7)
-     - 47.8 (107.2)
-     - 251.3 (1597.6)
-     - 20.2 (29.8)
+   * - ``tvr_comp``
+     - 9,371
+     - 2,420.0
+     - 48%
+     - 30.6 (525.1)
+     - 60.1 (60.1)
+     - 765.1 (1418.2)
+     - 3.9 (3.9)
      - pass
    * - ``tvr_adc_fe``
-     - 5,010
-     - 1093.9
+     - 5,158
+     - 1,093.9
      - 56%
-     - -38.0 (1084.1)
-     - 40.6 (99.9)
-     - 105.9 (1720.0)
-     - -18.7 (27.3)
+     - 24.0 (1087.2)
+     - 56.9 (58.8)
+     - 128.3 (1721.8)
+     - -23.6 (4.4)
      - fail
    * - ``tvr_transient``
-     - 2,843
-     - 717.4
-     - 49%
-     - -26.0 (1296.9)
-     - 36.9 (110.4)
-     - 146.2 (1829.7)
-     - 27.0 (28.0)
-     - fail
+     - 4,333
+     - 1,196.3
+     - 46%
+     - 41.3 (775.6)
+     - 52.5 (61.0)
+     - 242.7 (1568.2)
+     - 5.2 (5.2)
+     - pass
 
-Every unit in the table has every net routed and no router violation. The
-hold buffers are a large share of the small units: 502 of the 1,072 cells of
-``tvr_dl_cal``, whose 61 outputs and 70 inputs from controller ports all need
-hold delay at the fast corner.
+Every unit in the table has every net routed and no router violation.
+``tvr_transient`` meets timing since its rail qualifiers pass through a port
+register.
 
-``tvr_adc_fe`` and ``tvr_transient`` fail on paths through their ports, with
-their register-to-register paths met. In ``tvr_adc_fe`` this is the second
-attempt: with a hold margin of 5 ps it failed hold by 19.7 ps, and with 30 ps
-it fails hold by 18.7 ps and setup by 38.0 ps. The failing paths were not
-traced. A likely cause is hold buffers on input paths that take setup budget
-the port budgets do not leave. ``tvr_phase_mgr`` and ``tvr_protect`` were stopped
-during their runs, and ``tvr_telemetry`` and ``tvr_regs`` were not started, so
-these four have no figures on the present configuration. The four-phase DPWM was routed whole once, on the RTL
-before the two-edge rule and braking. Clock-tree synthesis placed 14,611 hold
-buffers, mostly behind the reset and the configuration inputs, and the
-detailed router had 12,603 violations after its first pass. The run was
-stopped in the second pass, after 25 minutes of routing, to free the memory
-(15 GB) for the testbench builds, so it has no final figures. The DPWM of the
-present RTL has not been routed.
+``tvr_adc_fe`` fails hold at the fast corner by 23.6 ps on its registered
+error outputs (``o_err``). The hold repair of the global-route step finds
+these endpoints but inserts no buffer, because the same outputs have 24 ps of
+setup slack at the slow corner against the 20 ps margin of the setup repair.
+The budgets after the responder change leave those outputs about 100 ps more
+of the period, and a run with them had not finished when this was written.
+``tvr_phase_mgr``, ``tvr_regs``, ``tvr_telemetry``, ``tvr_setpoint`` and
+``tvr_protect`` had not finished either, so they have no figures on this RTL.
+
+The four-phase DPWM was taken through the flow whole, on the RTL before the
+last change to the pulse engines (the dropped phase's turn-off left out after
+the leading edge of the phase added back). Clock-tree synthesis placed 1,954
+and 265 hold buffers, against 14,611 when the ports were timed against
+``i_clk``, and the design area was 6,906 um2 at 47% after it. The run was
+stopped in the first iteration of detailed routing, 2 hours and 17 minutes
+into the flow with 10 GB in use, to free the machine for the CI run, so it has
+no final figures. ``make pnr BUILD=large`` built its port budgets and routed
+no unit.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

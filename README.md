@@ -151,14 +151,13 @@ the requirements.
 | Restart after OVP into an output above the target, light load and no load | no second fault, regulation after `RAMP_DONE` | no second OVP; 40 us into run 800.4 to 806.0 mV at 0.2 A per phase (small build 799.2 to 809.6 mV) | `make test` (`prot_restart_above_light`, `_noload`) |
 | Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | 194,562 cells, setup WNS +281.9 ps, TNS 0; cell target missed, see known issues; measured on the RTL before the last changes to the pulse engines, the responder and the setpoint, and not rerun | `make synth` |
 | Synthesis, small build | no negative slack | 91,618 cells, setup WNS +312.9 ps, TNS 0 (worst path from the error register of `tvr_transient` into the compensator's product register); measured on the RTL before the last changes to the pulse engines, the responder and the setpoint, and not rerun | `make synth BUILD=small` |
-| Place and route, `tvr_sync`, small build | every net routed, no DRC, no negative slack at both corners | 76 cells, core 197.1 um2, 6%, setup +423.9 ps (slow), hold +34.3 ps (fast), pass | `make pnr BUILD=small ONLY=tvr_sync` |
-| Place and route, `tvr_dl_cal` | as above | 1,072 cells, core 161.7 um2, 72%, setup +311.8 ps, hold +28.6 ps, pass | `make pnr BUILD=small ONLY=tvr_dl_cal` |
-| Place and route, `tvr_comp` | as above | 10,597 cells, core 2,420.0 um2, 53%, setup +47.7 ps, hold +22.0 ps, pass | `make pnr BUILD=small ONLY=tvr_comp` |
-| Place and route, `tvr_balance` | as above | 7,368 cells, core 1,713.2 um2, 53%, setup +29.8 ps, hold +18.2 ps, pass | `make pnr BUILD=small ONLY=tvr_balance` |
-| Place and route, `tvr_setpoint` | as above | 5,524 cells, core 1,352.3 um2, 49%, setup +63.9 ps, hold +20.2 ps, pass | `make pnr BUILD=small ONLY=tvr_setpoint` |
-| Place and route, `tvr_adc_fe` | as above | 5,010 cells, core 1,093.9 um2, 56%, setup -38.0 ps, hold -18.7 ps at ports, fail after two attempts | `make pnr BUILD=small ONLY=tvr_adc_fe` |
-| Place and route, `tvr_transient` | as above | 2,843 cells, core 717.4 um2, 49%, setup -26.0 ps at ports, hold +27.0 ps, fail | `make pnr BUILD=small ONLY=tvr_transient` |
-| Place and route, `tvr_dpwm` whole, `tvr_phase_mgr`, `tvr_telemetry`, `tvr_regs`, `tvr_protect`, and the large build | as above | not finished on the present RTL, see known issues | `make pnr BUILD=small`, `make pnr BUILD=large` |
+| Place and route, `tvr_sync`, small build | every net routed, no DRC, no negative slack at both corners | 61 cells, core 197.1 um2, 4%, setup +499.8 ps (slow), hold +10.8 ps (fast), pass | `make pnr BUILD=small ONLY=tvr_sync` |
+| Place and route, `tvr_dl_cal` | as above | 1,046 cells, core 161.7 um2, 69%, setup +336.5 ps, hold +5.1 ps, pass | `make pnr BUILD=small ONLY=tvr_dl_cal` |
+| Place and route, `tvr_balance` | as above | 6,391 cells, core 1,713.2 um2, 48%, setup +16.4 ps, hold +4.9 ps, pass | `make pnr BUILD=small ONLY=tvr_balance` |
+| Place and route, `tvr_comp` | as above | 9,371 cells, core 2,420.0 um2, 48%, setup +30.6 ps, hold +3.9 ps, pass | `make pnr BUILD=small ONLY=tvr_comp` |
+| Place and route, `tvr_transient` | as above | 4,333 cells, core 1,196.3 um2, 46%, setup +41.3 ps, hold +5.2 ps, pass | `make pnr BUILD=small ONLY=tvr_transient` |
+| Place and route, `tvr_adc_fe` | as above | 5,158 cells, core 1,093.9 um2, 56%, setup +24.0 ps, hold -23.6 ps on its error outputs, fail (port budgets before the responder change; the run with the present budgets did not finish) | `make pnr BUILD=small ONLY=tvr_adc_fe` |
+| Place and route, `tvr_dpwm` whole, `tvr_phase_mgr`, `tvr_regs`, `tvr_telemetry`, `tvr_setpoint`, `tvr_protect`, and the large build | as above | not finished on the present RTL, see known issues | `make pnr BUILD=small`, `make pnr BUILD=large` |
 | Gate-level simulation of the small-build netlist | known outputs out of reset, register test | passes on the 85,972-cell netlist: every output low in reset and known from the first cycle after it, 96 reset values, read-back and error responses, 4 high-side turn-ons per phase in 4 periods of soft start; measured on the RTL before the last changes to the pulse engines, the responder and the setpoint, and not rerun | `make gls BUILD=small` |
 
 ## Known issues
@@ -167,17 +166,19 @@ Each known-issue test in `dv/tests.list` runs in `make test` without failing
 it. Where a line names a test, that test shows the issue.
 
 - Place and route: the sign-off is not met. `make pnr BUILD=small` takes the
-  block unit by unit with the port budgets of the whole block (see Sign-off
-  flow in `doc/verification.rst`). The units in the results table pass at both
-  corners but `tvr_adc_fe` (setup -38.0 ps and hold -18.7 ps on port paths,
-  after two attempts) and `tvr_transient` (setup -26.0 ps on port paths).
-  Those paths were not traced. The four-phase DPWM was routed whole on the RTL before the
-  two-edge rule and braking: clock-tree synthesis placed 14,611 hold buffers,
-  and detailed routing had 12,603 violations after its first pass when it was
-  stopped after 25 minutes, so it has no final figures. The units of the large
-  build (`make pnr BUILD=large`) were not run. Every registered unit output
-  needs hold delay against the output minimum of its budget, so hold buffers
-  are a large share of the small units (502 of 1,072 cells in `tvr_dl_cal`).
+  block unit by unit with the port budgets of the whole block, each unit's
+  ports timed against its own clock tree (see Sign-off flow in
+  `doc/verification.rst`). On this RTL `tvr_sync`, `tvr_dl_cal`,
+  `tvr_balance`, `tvr_comp` and `tvr_transient` pass at both corners.
+  `tvr_adc_fe` fails fast-corner hold by 23.6 ps on its error outputs, where
+  the hold repair inserts no buffer because the outputs have 24 ps of setup
+  slack against a 20 ps repair margin; its run with the budgets after the
+  responder change did not finish. `tvr_phase_mgr`, `tvr_regs`,
+  `tvr_telemetry`, `tvr_setpoint` and `tvr_protect` did not finish. The
+  four-phase DPWM, on the RTL before the last pulse-engine change, was stopped
+  in detailed routing after 2 hours and 17 minutes to free the machine, with
+  1,954 and 265 hold buffers from clock-tree synthesis (14,611 before). The
+  large build has its port budgets and no routed unit.
 - `sys_random_faults_s25` (small) and `_s36` (large): the restart after an
   OVP into the charged output switches no gate until OVP latches again. A
   start from above does so only with no start-up duty, so we take it that the

@@ -935,9 +935,10 @@ error outputs (``o_err``). The hold repair of the global-route step finds
 these endpoints but inserts no buffer, because the same outputs have 24 ps of
 setup slack at the slow corner against the 20 ps margin of the setup repair.
 The budgets after the responder change leave those outputs about 100 ps more
-of the period, and a run with them had not finished when this was written.
-``tvr_phase_mgr``, ``tvr_regs``, ``tvr_telemetry``, ``tvr_setpoint`` and
-``tvr_protect`` had not finished either, so they have no figures on this RTL.
+of the period. The run with them, and those of ``tvr_phase_mgr``,
+``tvr_regs`` and ``tvr_setpoint``, were stopped unfinished to free the machine
+for the CI run, and ``tvr_telemetry`` and ``tvr_protect`` were not started, so
+these units have no figures on this RTL.
 
 The four-phase DPWM was taken through the flow whole, on the RTL before the
 last change to the pulse engines (the dropped phase's turn-off left out after

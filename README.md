@@ -172,9 +172,10 @@ it. Where a line names a test, that test shows the issue.
   `tvr_balance`, `tvr_comp` and `tvr_transient` pass at both corners.
   `tvr_adc_fe` fails fast-corner hold by 23.6 ps on its error outputs, where
   the hold repair inserts no buffer because the outputs have 24 ps of setup
-  slack against a 20 ps repair margin; its run with the budgets after the
-  responder change did not finish. `tvr_phase_mgr`, `tvr_regs`,
-  `tvr_telemetry`, `tvr_setpoint` and `tvr_protect` did not finish. The
+  slack against a 20 ps repair margin. Its run with the budgets after the
+  responder change, and those of `tvr_phase_mgr`, `tvr_regs` and
+  `tvr_setpoint`, were stopped unfinished to free the machine for the CI run,
+  and `tvr_telemetry` and `tvr_protect` were not started. The
   four-phase DPWM, on the RTL before the last pulse-engine change, was stopped
   in detailed routing after 2 hours and 17 minutes to free the machine, with
   1,954 and 265 hold buffers from clock-tree synthesis (14,611 before). The

@@ -87,11 +87,15 @@ and the proofs run side by side, and the mutation check starts after the small
 build's testbenches, so no more than two testbench builds run at once. Each
 step prints its time and leaves its log in `build/check`. The last `.ci/run`
 from a clean clone with an empty HOME, on this landing before its last
-test-list change, took 1,924 seconds on an 8-core machine that other jobs
-shared. It failed only on `prot_load_step` of the large build, which is now
-listed as known, and that change has not been through `.ci/run` again. The
-testbench builds took 971 (large) and 1,011 seconds (small, with coverage) of
-it, and the mutation step 907 seconds after them.
+coverage-rule change, ran on an 8-core machine with no other job. Lint and
+`make formal` passed (124 s), the testbench builds took 985 s (small, with
+coverage) and 988 s (large), and every test of the small build passed on the
+coverage testbench (126 passed, 2 known). The coverage step then failed,
+because the setpoint's `default` item, listed as unreachable, was reached by a
+random power-up state before reset in `sys_random_faults_s22`, which had not
+counted while it was a known row. The rule is dropped, and the report on the
+same data passes. The large build's tests and the mutation check had not
+finished when this landed, so this landing has no complete `.ci/run`.
 `make pnr` and `make gls` are sign-off steps and run outside CI.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
@@ -142,8 +146,8 @@ the requirements.
 | Shadow commits are atomic | proof | proved (abc pdr, unbounded) | `make formal` |
 | One pulse per period through add and drop, trailing and dual edge, pulse skipping free | proof | bounded, 180 cycles (two periods of 1,700 fs, one count change) | `make formal` |
 | The same over three periods, with a phase added back under its own dropped pulse and two count changes in a row | proof | bounded, 232 cycles (three periods of 1,700 fs), trail 832 s, dual 1,394 s, covers hit by cycle 224 | `make formal-deep` |
-| RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.3% (2,301 of 2,318), branches 98.2% (766 of 780), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable | `make coverage BUILD=small` |
-| Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 25 killed, M09 and M25 proved equivalent with eqy, none waived, none survived; M04, M24 and M31 are gone, because the DPWM and protection changes rewrote their lines, and no new rows have been drawn for them yet | `make mutants BUILD=small` |
+| RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.4% (2,391 of 2,406), branches 98.5% (794 of 806), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable (the tests and data of the last `.ci/run`, with the report taken again after the setpoint rule was dropped from the exclusions) | `make coverage BUILD=small` |
+| Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 28 killed, M09 and M25 proved equivalent with eqy, none waived, survived or gone, on the RTL before this landing's changes; the rows whose lines moved since (M12, M15, M27, M28) are renumbered, and the run on this RTL had not finished at landing | `make mutants BUILD=small` |
 | Random register, DVFS, load, fault and reset traffic, fixed seeds | within 1 fine step, fault to gates low within 4 edges | worst 0.771 fs over 1,395 edges (small build 0.766 fs over 1,240), spacing in closed loop 0.726 fs, every injected OVP, UVP and OCP count off in 3 edges | `make test` (`sys_random_mix`, `sys_random_faults`, `main_rst_random`) |
 | The same tests on seeds 3 to 22, both builds | every run passes | 120 runs: 43 passed and 17 failed on the small build, 39 and 21 on the large; two test faults fixed, the failing seeds kept as named rows (`sys_random_*_s*`), see known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=3-22` |
 | The same tests on seeds 23 to 36, both builds | every run passes | 84 runs: 37 passed and 5 failed per build; one block fault (trailing to dual edge, `sys_random_mix_s34`) and the restart into a charged output fixed, two model gaps closed; every failing seed kept as a named row, of which `sys_random_faults_s25` (small) and `_s36` (large) still fail, see known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=23-36` |

@@ -94,8 +94,9 @@ coverage testbench (126 passed, 2 known). The coverage step then failed,
 because the setpoint's `default` item, listed as unreachable, was reached by a
 random power-up state before reset in `sys_random_faults_s22`, which had not
 counted while it was a known row. The rule is dropped, and the report on the
-same data passes. The large build's tests and the mutation check had not
-finished when this landed, so this landing has no complete `.ci/run`.
+same data passes. The large build's tests passed (124 passed, 2 known, in
+376 s). The mutation check had not finished when this landed, so this landing
+has no complete `.ci/run`.
 `make pnr` and `make gls` are sign-off steps and run outside CI.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a

@@ -95,8 +95,8 @@ because the setpoint's `default` item, listed as unreachable, was reached by a
 random power-up state before reset in `sys_random_faults_s22`, which had not
 counted while it was a known row. The rule is dropped, and the report on the
 same data passes. The large build's tests passed (124 passed, 2 known, in
-376 s). The mutation check had not finished when this landed, so this landing
-has no complete `.ci/run`.
+376 s), and the mutation check passed (867 s). So every step but coverage
+passed in that run, and the fixed coverage rule has not been through `.ci/run`.
 `make pnr` and `make gls` are sign-off steps and run outside CI.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
@@ -148,7 +148,7 @@ the requirements.
 | One pulse per period through add and drop, trailing and dual edge, pulse skipping free | proof | bounded, 180 cycles (two periods of 1,700 fs, one count change) | `make formal` |
 | The same over three periods, with a phase added back under its own dropped pulse and two count changes in a row | proof | bounded, 232 cycles (three periods of 1,700 fs), trail 832 s, dual 1,394 s, covers hit by cycle 224 | `make formal-deep` |
 | RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.4% (2,391 of 2,406), branches 98.5% (794 of 806), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable (the tests and data of the last `.ci/run`, with the report taken again after the setpoint rule was dropped from the exclusions) | `make coverage BUILD=small` |
-| Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 28 killed, M09 and M25 proved equivalent with eqy, none waived, survived or gone, on the RTL before this landing's changes; the rows whose lines moved since (M12, M15, M27, M28) are renumbered, and the run on this RTL had not finished at landing | `make mutants BUILD=small` |
+| Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 28 killed, M09 and M25 proved equivalent with eqy, none waived, survived or gone, on this RTL with M12, M15, M27 and M28 renumbered to their moved lines | `make mutants BUILD=small` |
 | Random register, DVFS, load, fault and reset traffic, fixed seeds | within 1 fine step, fault to gates low within 4 edges | worst 0.771 fs over 1,395 edges (small build 0.766 fs over 1,240), spacing in closed loop 0.726 fs, every injected OVP, UVP and OCP count off in 3 edges | `make test` (`sys_random_mix`, `sys_random_faults`, `main_rst_random`) |
 | The same tests on seeds 3 to 22, both builds | every run passes | 120 runs: 43 passed and 17 failed on the small build, 39 and 21 on the large; two test faults fixed, the failing seeds kept as named rows (`sys_random_*_s*`), see known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=3-22` |
 | The same tests on seeds 23 to 36, both builds | every run passes | 84 runs: 37 passed and 5 failed per build; one block fault (trailing to dual edge, `sys_random_mix_s34`) and the restart into a charged output fixed, two model gaps closed; every failing seed kept as a named row, of which `sys_random_faults_s25` (small) and `_s36` (large) still fail, see known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=23-36` |

@@ -881,6 +881,17 @@ module tb_dpwm;
     strict = 1'b0;
   endtask
 
+  // A line that jumps speed under codes already loaded would break the dead time, so the
+  // phases are stopped across the change.
+  task automatic restart_at_scale(input int sc);
+    loose();
+    run = 1'b0;
+    step(8);
+    set_scale(sc);
+    step(8);
+    run = 1'b1;
+  endtask
+
   // random duty steps around the commit windows
   task automatic duty_walk(input int cycles, input real lo, input real hi);
     int left = cycles;
@@ -892,10 +903,33 @@ module tb_dpwm;
     end
   endtask
 
+  // duty steps with the high-side turn-off errors summed afresh
+  task automatic summed_error_walk();
+    for (int k = 0; k < NP; k++) off_err_sum[k] = 0.0;
+    off_err_cnt = 0;
+    duty_walk(20 * 425, 0.05, 0.95);
+  endtask
+
   task automatic new_settings(input set_t s);
     pend = s;
     @(posedge commit_point);
     step(2);
+  endtask
+
+  // drop to cnt phases, then add the rest back
+  task automatic drop_and_add(input set_t s, input int cnt, input int drop_periods,
+                              input int add_periods);
+    s.cnt = cnt;
+    new_settings(s);
+    periods(drop_periods);
+    s.cnt = NP;
+    new_settings(s);
+    periods(add_periods);
+  endtask
+
+  task automatic resume_defaults();
+    new_settings(defaults());
+    resync();
   endtask
 
   int seed;
@@ -989,20 +1023,10 @@ module tb_dpwm;
 
     phase_name = "phase drop and add";
     s = defaults();
-    s.cnt = (NP > 4) ? 4 : 2;
     duty_ol = duty_t'(duty_of(0.9));
-    new_settings(s);
-    periods(2);
-    s.cnt = NP;
-    new_settings(s);
-    periods(3);
+    drop_and_add(s, (NP > 4) ? 4 : 2, 2, 3);
     s.period = 6800;
-    s.cnt = (NP > 4) ? 6 : 3;
-    new_settings(s);
-    periods(2);
-    s.cnt = NP;
-    new_settings(s);
-    periods(3);
+    drop_and_add(s, (NP > 4) ? 6 : 3, 2, 3);
     s.cnt = 1;
     new_settings(s);
     periods(2);
@@ -1017,26 +1041,12 @@ module tb_dpwm;
     duty_walk(4 * 425, 0.05, 0.95);
 
     phase_name = "scale 63.0";
-    // a line that jumps speed under codes already loaded would break the dead time,
-    // so the phases are stopped across the change
-    loose();
-    run = 1'b0;
-    step(8);
-    set_scale(4032);
-    step(8);
-    run = 1'b1;
+    restart_at_scale(4032);
     resync();
     duty_walk(4 * 425, 0.0, 0.97);
 
     phase_name = "scale 50.375";
-    // a line that jumps speed under codes already loaded would break the dead time,
-    // so the phases are stopped across the change
-    loose();
-    run = 1'b0;
-    step(8);
-    set_scale(3224);
-    step(8);
-    run = 1'b1;
+    restart_at_scale(3224);
     resync();
     duty_walk(4 * 425, 0.0, 0.97);
 
@@ -1090,14 +1100,11 @@ module tb_dpwm;
     duty_walk(4 * 213, 0.0, 0.99);
     phase_name = "mode changes";
     s = defaults();
-    new_settings(s);
-    duty_walk(2 * 425, 0.3, 0.9);
-    s.dual = 1'b1;
-    new_settings(s);
-    duty_walk(2 * 425, 0.3, 0.9);
-    s.dual = 1'b0;
-    new_settings(s);
-    duty_walk(2 * 425, 0.3, 0.9);
+    for (int i = 0; i < 3; i++) begin
+      s.dual = i[0];
+      new_settings(s);
+      duty_walk(2 * 425, 0.3, 0.9);
+    end
     s.dual = 1'b1;
     s.dt_rise = 60;
     s.dt_fall = 200;
@@ -1113,17 +1120,13 @@ module tb_dpwm;
       s = defaults();
       new_settings(s);
       periods(1);
-      for (int k = 0; k < NP; k++) off_err_sum[k] = 0.0;
-      off_err_cnt = 0;
-      duty_walk(20 * 425, 0.05, 0.95);
+      summed_error_walk();
       worst_plain = 0.0;
       for (int k = 0; k < NP; k++) if (-off_err_sum[k] > worst_plain) worst_plain = -off_err_sum[k];
       s.dither = 1'b1;
       new_settings(s);
       periods(2);
-      for (int k = 0; k < NP; k++) off_err_sum[k] = 0.0;
-      off_err_cnt = 0;
-      duty_walk(20 * 425, 0.05, 0.95);
+      summed_error_walk();
       // the sigma-delta keeps every phase's summed turn-off error within one tap
       worst_dither = 0.0;
       for (int k = 0; k < NP; k++) begin
@@ -1143,20 +1146,10 @@ module tb_dpwm;
       // a full-scale line, so that a dithered turn-off can roll over to the next edge
       s.dual = 1'b0;
       new_settings(s);
-      loose();
-      run = 1'b0;
-      step(8);
-      set_scale(4095);
-      step(8);
-      run = 1'b1;
+      restart_at_scale(4095);
       resync();
       duty_walk(6 * 425, 0.05, 0.95);
-      loose();
-      run = 1'b0;
-      step(8);
-      set_scale(3224);
-      step(8);
-      run = 1'b1;
+      restart_at_scale(3224);
       resync();
       s = defaults();
       new_settings(s);
@@ -1217,9 +1210,7 @@ module tb_dpwm;
       tb_de_win[k]  = 1'b0;
       tb_de_lock[k] = 1'b0;
     end
-    s = defaults();
-    new_settings(s);
-    resync();
+    resume_defaults();
 
     // The last low-side pulse of a dropped phase whose turn-on falls at, after or one edge
     // before its turn-off at S + 16*P: dual edge with DT_FALL above TOFF_MIN/2, and trailing
@@ -1238,21 +1229,11 @@ module tb_dpwm;
         duty_ol = duty_t'(duty_of(0.99));
         new_settings(s);
         periods(2);
-        s.cnt = (NP > 4) ? 5 : 2;
-        new_settings(s);
-        periods(3);
-        s.cnt = NP;
-        new_settings(s);
-        periods(3);
+        drop_and_add(s, (NP > 4) ? 5 : 2, 3, 3);
         s.period = 6800;
         new_settings(s);
         periods(2);
-        s.cnt = 1;
-        new_settings(s);
-        periods(3);
-        s.cnt = NP;
-        new_settings(s);
-        periods(3);
+        drop_and_add(s, 1, 3, 3);
         s.period = 13600;
         new_settings(s);
         periods(2);
@@ -1270,12 +1251,7 @@ module tb_dpwm;
       for (int i = 0; i < 8; i++) begin
         if (i == 4) begin
           // a full-scale line, where a turn-on code of 64 moves its edge
-          loose();
-          run = 1'b0;
-          step(8);
-          set_scale(4095);
-          step(8);
-          run = 1'b1;
+          restart_at_scale(4095);
           resync();
         end
         s = defaults();
@@ -1320,12 +1296,7 @@ module tb_dpwm;
         // a phase dropped and added back at full duty
         duty_ol = duty_t'(16'hFFFF);
         periods(2);
-        s.cnt = NP - 1;
-        new_settings(s);
-        periods(2);
-        s.cnt = NP;
-        new_settings(s);
-        periods(2);
+        drop_and_add(s, NP - 1, 2, 2);
         // Overrides at random points of full-duty pulses, in trailing-edge mode with TOFF_MIN
         // of two clocks or more. Elsewhere the next pulse's leading edge and turn-on can move by
         // an edge against the model's times, by which this testbench judges the release of an
@@ -1344,15 +1315,8 @@ module tb_dpwm;
         end
         duty_walk(3 * 213, 0.0, 0.01);
       end
-      loose();
-      run = 1'b0;
-      step(8);
-      set_scale(3224);
-      step(8);
-      run = 1'b1;
-      s   = defaults();
-      new_settings(s);
-      resync();
+      restart_at_scale(3224);
+      resume_defaults();
       $display("runt pairs left out: %0d", runts_seen - runts_before);
       if (runts_seen - runts_before < 4 * NP)
         fail($sformatf("only %0d runt pairs left out", runts_seen - runts_before));
@@ -1384,9 +1348,7 @@ module tb_dpwm;
       new_settings(s);
       periods(4);
     end
-    s = defaults();
-    new_settings(s);
-    resync();
+    resume_defaults();
 
     // A parked dual-edge phase added back at a long period, with PERIOD cut at the next commit:
     // the late phases' first pulse has its centre past the next start and is left out, so they
@@ -1424,9 +1386,7 @@ module tb_dpwm;
       end
       $display("re-added phases whose first pulse was left out: %0d", left_out);
       if (left_out == 0) fail("no re-added phase had its first pulse left out");
-      s = defaults();
-      new_settings(s);
-      resync();
+      resume_defaults();
     end
 
     // Trailing edge with diode emulation to dual edge with dither on one phase, the on-time at
@@ -1486,9 +1446,7 @@ module tb_dpwm;
                late_ls_left_out - late_before);
       if (late_ls_left_out == late_before)
         fail("no low-side turn-on fell after the first dual-edge leading edge");
-      s = defaults();
-      new_settings(s);
-      resync();
+      resume_defaults();
     end
 
     phase_name = "overrides";

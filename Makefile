@@ -262,7 +262,7 @@ $(BUDGET_NETLIST): $(RTL_F) $(RTL_SV) syn/config.mk
 		SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth > $(BUDGET_DIR)/synth.log 2>&1 || \
 		{ tail -n 20 $(BUDGET_DIR)/synth.log; exit 1; }
 
-$(BUDGETS): $(BUDGET_NETLIST) syn/tvr.sdc syn/unit_budgets.tcl
+$(BUDGETS): $(BUDGET_NETLIST) syn/tvr.sdc syn/unit_budgets.tcl syn/corner_libs.tcl
 	cd $(BUDGET_DIR) && RESULTS_DIR=$(dir $(BUDGET_NETLIST)) \
 		UNITS="$(sort $(PNR_UNITS) tvr_dpwm tvr_dpwm_timebase tvr_dpwm_edge tvr_dpwm_phase)" BUDGETS=$@.new \
 		sta -no_splash -exit $(CURDIR)/syn/unit_budgets.tcl > $(BUDGET_DIR)/sta.log 2>&1 || \

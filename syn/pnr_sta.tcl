@@ -1,18 +1,14 @@
 # Routing, area and two-corner timing figures of one placed and routed unit.
 set results_dir $::env(RESULTS_DIR)
 set figures $::env(FIGURES)
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set syn_dir [file dirname [file normalize [info script]]]
 
 # CORNER LIBRARIES
+source [file join $syn_dir corner_libs.tcl]
 define_corners WC BC
 foreach {corner process} {WC SS BC FF} {
-  foreach lib [list \
-                 asap7sc7p5t_AO_RVT_${process}_nldm_211120.lib.gz \
-                 asap7sc7p5t_INVBUF_RVT_${process}_nldm_220122.lib.gz \
-                 asap7sc7p5t_OA_RVT_${process}_nldm_211120.lib.gz \
-                 asap7sc7p5t_SEQ_RVT_${process}_nldm_220123.lib \
-                 asap7sc7p5t_SIMPLE_RVT_${process}_nldm_211120.lib.gz] {
-    read_liberty -corner $corner $lib_dir/$lib
+  foreach lib [corner_libs $process] {
+    read_liberty -corner $corner $lib
   }
 }
 
@@ -28,7 +24,7 @@ foreach corner {WC BC} {
 }
 
 # PORT DELAYS against the unit's own clock tree, as in the repairs of the flow
-source [file join [file dirname [file normalize [info script]]] unit_ports.tcl]
+source [file join $syn_dir unit_ports.tcl]
 set reference [unit_clock_reference]
 unit_port_delays $reference 0
 

@@ -4,17 +4,11 @@ set build [expr {[info exists ::env(BUILD)] ? $::env(BUILD) : "large"}]
 set results_dir [expr {[info exists ::env(RESULTS_DIR)] ? $::env(RESULTS_DIR) \
                          : "results/asap7/tvr_$build/base"}]
 set report [expr {[info exists ::env(REPORT)] ? $::env(REPORT) : "sta_$build.rpt"}]
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # SLOW CORNER LIBRARIES
-foreach lib {
-  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
-  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
-  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-} {
-  read_liberty $lib_dir/$lib
+source [file join $syn_dir corner_libs.tcl]
+foreach lib [corner_libs SS] {
+  read_liberty $lib
 }
 
 read_verilog $results_dir/1_2_yosys.v

@@ -16,22 +16,17 @@ set board_output_min -50
 set results_dir $::env(RESULTS_DIR)
 set units $::env(UNITS)
 set budgets $::env(BUDGETS)
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set syn_dir [file dirname [file normalize [info script]]]
 
 # SLOW CORNER LIBRARIES
-foreach lib {
-  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
-  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
-  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-} {
-  read_liberty $lib_dir/$lib
+source [file join $syn_dir corner_libs.tcl]
+foreach lib [corner_libs SS] {
+  read_liberty $lib
 }
 
 read_verilog $results_dir/1_2_yosys.v
 link_design tvr_top
-read_sdc [file dirname [file normalize [info script]]]/tvr.sdc
+read_sdc $syn_dir/tvr.sdc
 
 # The reset is one unbuffered net into every flop before placement, so its arrival means
 # nothing here. Reset ports of the units keep the board-level budget of i_rst_n below.

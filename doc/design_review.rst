@@ -23,16 +23,19 @@ rows in ``dv/tests.list`` on the two builds.
      - high
      - Recompute the edge every cycle, commit at the first cycle it lies within
        ``COMMIT_LEAD``, place a late edge at commit plus ``COMMIT_LEAD``.
-     - ``dpwm_unit`` and ``ref_duty_steps`` (101 edges placed at
-       ``c + COMMIT_LEAD``), maximum on-time assertion
-     - pass
+     - ``dpwm_unit``, ``ref_duty_steps`` (trailing edge, 123 turn-offs
+       placed at ``c + COMMIT_LEAD`` on the large build and 41 on the small
+       build), ``ref_edge_dual`` (dual edge), ``a_max_on``
+     - pass in open loop. Closed-loop steps are not covered: every test that
+       arms the model starts in open loop, and the closed-loop random
+       traffic runs without the edge checker
    * - 2
      - ``COMMIT_LEAD`` of about 4 against 9 stages behind the commit, so edges
        reach the gate 5 cycles late.
      - high
      - Everything up to the absolute edge time runs ahead of the commit.
        ``COMMIT_LEAD`` is the stage count from commit to output register.
-     - lead assertion in the DPWM, ``ref_edge_ol_*``
+     - ``a_commit_lead`` in the DPWM, ``ref_edge_ol_*``
      - pass
    * - 3
      - A period change scales a pulse in flight by the new period, doubling or

@@ -60,7 +60,8 @@ rows in ``dv/tests.list`` on the two builds.
        reference and trips the transient responder.
      - high
      - The total sums every built phase, and shed phases stay sampled.
-     - ``sys_drop_loadline``
+     - ``sys_drop_loadline`` (12 to 6 on the large build, 4 to 2 on the
+       small build)
      - pass
    * - 6
      - A restart into a charged output starts the reference at 0, trips OVP
@@ -68,8 +69,11 @@ rows in ``dv/tests.list`` on the two builds.
      - high
      - Soft start searches for the output level with phases tri-stated and
        ramps from it, with OVP, transient and synchronous rectification masked
-       until the first step.
-     - ``main_prebias``, ``main_prebias_search``, ``prot_hiccup_restart``
+       until the first step. UVP is masked for the whole soft start and arms
+       only in run (finding 19).
+     - ``main_prebias`` (0, 0.6 and 0.95 V), ``main_prebias_search``,
+       ``prot_hiccup_restart``, and above ``BOOT_VID`` ``prot_prebias_high``,
+       ``prot_restart_above_light`` and ``prot_restart_above_noload``
      - pass, with a thin current margin in ``prot_hiccup_restart`` on the
        small build (see the README)
    * - 7
@@ -77,7 +81,8 @@ rows in ``dv/tests.list`` on the two builds.
      - medium
      - After an override that turned the high side off, the phase waits for
        its next scheduled leading edge.
-     - ``dpwm_unit`` override release, ``prot_ocp_cycle``, ``gate_release``
+     - ``dpwm_unit`` override release, ``prot_ocp_cycle``, ``gate_release``,
+       ``a_hs_on_min`` (trailing edge)
      - pass
    * - 8
      - Whole-count calibration and whole-step offsets spend the one-step edge
@@ -85,7 +90,10 @@ rows in ``dv/tests.list`` on the two builds.
      - high
      - Lines of 40 to 63 taps per clock, counts with 6 fraction bits, 4
        sub-fine bits down to the tap conversion, a drift bound between visits.
-     - ``ref_edge_ol_40``, ``_63``, ``_frac``, ``_mixed``, ``sys_cal_drift``
+     - ``ref_edge_matrix_40``, ``_63`` and ``_drift`` at 250 kHz, 1 MHz and
+       2 MHz (N = 1 to 4 on the small build, N = 1, 2, 3, 4, 6, 8 and 12 on
+       the large build), ``sys_cal_drift``. ``ref_edge_ol_40``, ``_63``,
+       ``_frac`` and ``_mixed`` run 1 MHz at the full count only
      - pass
    * - 9
      - OVP took 5 flops from capture to gate, one over budget.
@@ -93,7 +101,8 @@ rows in ``dv/tests.list`` on the two builds.
      - The latch sets straight from the qualified condition on the first
        capture register. The log is captured in parallel.
      - ``prot_ovp_timing``, ``prot_uvp_timing``, ``prot_otp_timing``,
-       ``prot_ocp_count``, proof ``tvr_fault_off``
+       ``prot_ocp_count``, proof ``tvr_fault_off``, ``a_fault_off`` (the
+       last edge, from the fault input of each phase to its gates)
      - pass, proof unbounded
    * - 10
      - A transposed compensator with 24-bit state misses the 2 LSB target.

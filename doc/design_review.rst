@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below came with a worked failing case.
 The plan and the specification carry every fix. The test column names the test,
 assertion, proof or run that covers the finding, and the status is that of its
-rows in ``dv/tests.list`` on the two builds.
+rows in ``dv/tests.list``. The small build has 4 phases and the large build 12.
+A test runs on both builds unless its row names one build.
 
 .. list-table::
    :header-rows: 1
@@ -220,7 +221,8 @@ failing seeds of finding 18 and take its severity.
      - ``make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random
        SEEDS=3-22`` on both builds, and seeds 23 to 36
      - run on both builds. The list keeps one or two seeds per cause
-       (findings 23 to 27), not every failing seed
+       (findings 23 to 27), not every failing seed, and some on one build
+       only
    * - 19
      - An overload that holds the output below the power-good window after
        soft start never arms UVP.
@@ -234,8 +236,8 @@ failing seeds of finding 18 and take its severity.
        ``uvp_arm_window``, ``main_ss_matrix``
      - pass
    * - 20
-     - The output sags 23 to 32 mV below the reference about 10 us after soft
-       start at 3 A per phase.
+     - At 3 A per phase the output dips 27 mV (small build) and 34 mV (large
+       build) below the reference about 12 us after ``RAMP_DONE``.
      - medium
      - Traced with no RTL fault. The end of the soft-start charging current
        acts as a load release for the testbench compensators (Start-up state
@@ -280,8 +282,8 @@ failing seeds of finding 18 and take its severity.
      - high
      - The runt-pair rule of finding 17, now applied by the reference model
        to every pulse, also after the interlock moves a turn-on.
-     - ``sys_random_mix_s4``, ``_s10``, ``_s27``, ``gate_dual_drop_de``,
-       ``gate_dual_drop_sync``
+     - ``sys_random_mix_s4``, ``_s10`` and ``_s27`` (the last two on the
+       small build only), ``gate_dual_drop_de``, ``gate_dual_drop_sync``
      - pass
    * - 24
      - The first pulse of a parked phase added back in dual-edge mode is left
@@ -317,12 +319,15 @@ failing seeds of finding 18 and take its severity.
        the phases discharge the output along the ramp (Setpoint and soft
        start in :doc:`architecture`). With ``FF_GAIN`` at 0 the start stays
        in diode emulation.
-     - ``prot_restart_above_light``, ``prot_restart_above_noload``,
-       ``sys_random_faults_s11``, ``_s22``, ``_s25``, ``_s29``, ``_s35``,
-       ``_s36``, ``main_rst_random_s23``
+     - ``prot_restart_above_light``, ``prot_restart_above_noload`` and
+       ``sys_random_faults_s29`` on both builds, ``sys_random_faults_s11``,
+       ``_s25``, ``_s35`` and ``_s36`` on the large build,
+       ``sys_random_faults_s22``, ``_s25`` and ``main_rst_random_s23`` on the
+       small build
      - pass, but ``sys_random_faults_s25`` (small) and ``_s36`` (large)
-       known: the traffic left ``FF_GAIN`` at 0, and OVP latches again as
-       specified for that case
+       known. No gate switches before OVP latches again, which a start from
+       above does only with no start-up duty. We infer that the traffic had
+       written ``FF_GAIN`` 0, and the value was not read back
    * - 27
      - With the faults injected at half the phase count, the restart misses
        the 20 mV settling band or reaches UVP.
@@ -330,5 +335,6 @@ failing seeds of finding 18 and take its severity.
      - None in the block. The testbench compensators are tuned for one error
        sample per built phase, so ``sys_random_faults`` brings every phase in
        before a fault unless ``+FAULT_ANY_COUNT`` is given.
-     - ``sys_random_faults_any_s6``, ``_any_s13``
-     - pass since the start from above of finding 26, not traced further
+     - ``sys_random_faults_any_s6``, ``_any_s13`` (small build only)
+     - pass on the small build since the start from above of finding 26, not
+       traced further. The large build has no row for this finding

@@ -198,6 +198,144 @@ outside the converter's latency range. It runs the replacement and expiry rules 
 compensator's inputs and outputs and checks which samples reach the duty, the
 latency bound and ``SAMPLE_DROP_CNT``.
 
+Directed tests
+~~~~~~~~~~~~~~
+
+The table gives the tests that the cover-point table does not name, by the
+feature they check. Each runs on both builds unless its row names one. The five
+tests added for the mutation check are described further in Mutation testing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 58
+
+   * - Feature
+     - Test
+     - Scenario
+   * - register map
+     - ``regs_header``
+     - every address, field position, mask and reset value of
+       ``sw/tvr_regs.h`` against ``rtl/tvr_reg_pkg.sv``, the per-phase and
+       coefficient macros, and no two registers at one address
+   * -
+     - ``main_reg_hold``
+     - a ``PERIOD`` write lands within two periods. With ``HOLD`` set the
+       active period and count stay over many period starts while new values
+       are written, and they land together after the release
+   * - reset
+     - ``main_rst_first_cycle``
+     - an APB read and write and a DVFS request in the first cycle after
+       reset
+   * -
+     - ``main_rst_traffic``
+     - reset during a ramp, with an APB write in its access phase and a DVFS
+       request waiting. The gates are off, the registers at their reset
+       values and the request is taken after the reset
+   * - compensator
+     - ``comp_unit``
+     - the unit against SciPy ``lfilter`` over 100,000 random samples per run
+       with the PID, slow-pole, close-pole and Type III sets, clamped runs
+       exact to the anti-windup rule, clears and bank switches in flight, and
+       the latency from capture to duty latch
+   * - loop and open-loop handover
+     - ``main_loop_release``
+     - reference steps down at the fastest slew that clamp the duty at
+       ``DUTY_MIN`` under load. The duty must not rise while every error
+       sample is negative, and the output must come back into its band with no
+       fault
+   * -
+     - ``main_ol_handover``
+     - ``DUTY_OL`` copied from ``COMP_STATUS`` before ``OPEN_LOOP`` is set, 10
+       us into run and from regulation. The output must move by at most 5 mV
+       within 1 us
+   * - DPWM
+     - ``dpwm_unit``
+     - the unit against an edge model written from the specification, 250 kHz
+       to 2 MHz, with period changes, drops and adds at high duty, override
+       releases, OCP truncation, diode emulation, dither and changes from
+       trailing to dual edge
+   * - edge placement
+     - ``ref_edge_ol_40``, ``ref_edge_ol_63``, ``ref_edge_ol_frac``,
+       ``ref_edge_ol_mixed``
+     - every phase at 1 MHz for 40 periods, with lines at 40, 63 and 47.37
+       taps per clock and a mix of 40, 63 and 51.73
+   * -
+     - ``ref_edge_dual``
+     - dual-edge duty steps in open loop, every edge against the model
+   * -
+     - ``ref_dual_commit``
+     - dual edge with the on-time changed between the two edges of a pulse,
+       at least 32 times
+   * -
+     - ``ref_period_change``
+     - ``PERIOD`` changes between 250 kHz, 1 MHz and 2 MHz with pulses in
+       flight. At least one turn-off must be held by the next leading edge
+   * -
+     - ``ref_first_period``
+     - ``PHASE_CNT`` and ``PERIOD`` written in the first edges after reset,
+       ahead of the first commit point
+   * -
+     - ``ref_edge_wrap``
+     - ``PERIOD`` 13601 walks every edge through every fine code with odd dead
+       times, and a line above 63.02 taps per clock rounds a late turn-on up
+       to code 64
+   * -
+     - ``ref_pulse_skip``
+     - duty steps across the ``TON_MIN`` threshold in every mode. Diode
+       emulation skips the pulse and synchronous switching clamps it, and every
+       pulse decision is compared at the gates
+   * -
+     - ``ref_readd_short``
+     - phases dropped and added back at the next commit under their own
+       250 kHz pulse, with the period shortened to 1 or 2 MHz
+   * - calibration
+     - ``sys_cal_drift``
+     - lines drifting by 20 taps per clock per million cycles over 30 rounds
+       of visits. Every ``DL_SCALE`` stays within the drift bound and every
+       edge is checked against the model
+   * -
+     - ``sys_cal_drift_late``
+     - the same with the schedule written after the first commit point
+   * -
+     - ``sys_cal_range``
+     - with the rail off, counts of 0, 1, 2559 and no answer keep the scale
+       and set ``CAL_ERR``, and 2560 and 4095 are taken. A line whose first
+       counts are out of range keeps the default scale, and its
+       ``CAL_STATUS`` bit stays clear
+   * - setpoint
+     - ``ref_ramp``
+     - a ramp up at ``VID_SLEW`` 20 with a DVFS retarget and down at 424, the
+       reference code against the ramp model at a fixed delay, the
+       ``RAMP_DONE`` interrupt one or two edges after the last code, and a
+       target equal to the ramp code
+   * - start-up
+     - ``main_prebias``
+     - starts into 0, 0.6 and 0.95 V with no reverse current beyond 6 A, no
+       pull-down of the output and regulation afterwards
+   * -
+     - ``main_prebias_search``
+     - the search rule replayed from the port signals for outputs at 0.6, 1.0
+       and 1.6 V
+   * - protection
+     - ``main_pgood_window``
+     - UVP and power good while every error sample lies outside ``PG_WIN``
+   * -
+     - ``sys_otp_restart``
+     - the OTP hysteresis of a hiccup restart, and other faults clearing on
+       time while the sensors are warm
+   * - phase management
+     - ``sys_step_up_auto``
+     - a step-up in auto mode from one phase brings every phase in
+   * - balancer
+     - ``sys_bal_trim``
+     - the trim of each phase against the balancer formula iterated in the
+       testbench
+   * - telemetry
+     - ``sys_energy_carry`` (large build)
+     - the energy counter driven as fast as the formats allow, so the low
+       word carries. A read of ``ENERGY_LO`` latches the high word across the
+       carry, and ``TELEM_VOUT`` saturates at 4095
+
 Gate, start-up and responder tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -234,8 +372,9 @@ section run in every simulation.
      - OCP flag pulses, blanks with and without braking, overlaps and fault
        clears at random points inside a pulse
      - 7, 17, 21
-   * - ``sys_random_mix``, ``sys_random_faults``, ``main_rst_random``
-     - random traffic. ``make test-run
+   * - ``sys_random_mix``, ``sys_random_faults``, ``main_rst_random``,
+       ``sys_random_faults_2``, ``main_rst_random_2``
+     - random traffic on seed 1, and on seed 2 for the last two. ``make test-run
        ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=3-22``
        runs them on further seeds outside CI
      - 18

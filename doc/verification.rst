@@ -528,10 +528,10 @@ Each drawn line gets the first operator of its class list that changes it:
 Operators skip cast widths and replication counts, and an enum target takes
 no operator that would write a plain number to it.
 
-Each row names the test that must catch its fault. The unit's own test is used
-where one exists, otherwise top-level tests with status ``pass`` on both builds
-that drive the unit. Where two tests are named, either one failing kills the
-fault.
+Each row names up to three tests that must catch its fault, and any one
+failing kills it. They are the unit's own test or top-level tests with status
+``pass`` on both builds that drive the unit. Of the phase manager rows only M32
+and M33 name ``phase_mgr_unit``.
 
 .. list-table::
    :header-rows: 1
@@ -542,7 +542,7 @@ fault.
    * - ``tvr_adc_fe``
      - ``sys_telem``, ``ref_latency``
    * - ``tvr_balance``
-     - ``sys_share``
+     - ``sys_share``, ``sys_bal_trim``
    * - ``tvr_comp``
      - ``comp_unit``
    * - ``tvr_dl_cal``
@@ -552,17 +552,18 @@ fault.
    * - ``tvr_phase_mgr``
      - ``sys_auto_ph``, ``sys_add_drop_low``, ``phase_mgr_unit``
    * - ``tvr_protect``
-     - ``prot_uvp_timing``, ``prot_ocp_count``
+     - ``prot_uvp_timing``, ``prot_ocp_count``, ``sys_otp_restart``,
+       ``main_pgood_window``
    * - register block
      - ``main_reg_access``, ``main_reg_hold``
    * - ``tvr_setpoint``
-     - ``ref_ramp``, ``main_dvfs_race``
+     - ``ref_ramp``, ``main_dvfs_race``, ``main_prebias_search``
    * - ``tvr_sync``
      - ``prot_ocp_cycle``
    * - ``tvr_telemetry``
      - ``sys_telem``
    * - ``tvr_transient``
-     - ``prot_tr_detect``, ``prot_coef_transient``
+     - ``prot_tr_detect``, ``prot_coef_transient``, ``sys_step_up_auto``
 
 The table has one row per fault with its id, unit, file, line, class, operator,
 test, old text, new text and waiver. It is committed before any run. Later

@@ -325,9 +325,9 @@ failing seeds of finding 18 and take its severity.
        ``sys_random_faults_s22``, ``_s25`` and ``main_rst_random_s23`` on the
        small build
      - pass, but ``sys_random_faults_s25`` (small) and ``_s36`` (large)
-       known. No gate switches before OVP latches again, which a start from
-       above does only with no start-up duty. We infer that the traffic had
-       written ``FF_GAIN`` 0, and the value was not read back
+       known. Their restart switches no gate until OVP latches again. A start
+       from above does that only with no start-up duty, so we infer that the
+       traffic had written ``FF_GAIN`` 0. The value was not read back
    * - 27
      - With the faults injected at half the phase count, the restart misses
        the 20 mV settling band or reaches UVP.

@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below came with a worked failing case.
 The plan and the specification carry every fix. The test column names the test,
 assertion, proof or run that covers the finding, and the status is that of its
-rows in ``dv/tests.list`` on the two builds.
+rows in ``dv/tests.list``. The small build has 4 phases and the large build 12.
+A test runs on both builds unless its row names one build.
 
 .. list-table::
    :header-rows: 1
@@ -23,16 +24,19 @@ rows in ``dv/tests.list`` on the two builds.
      - high
      - Recompute the edge every cycle, commit at the first cycle it lies within
        ``COMMIT_LEAD``, place a late edge at commit plus ``COMMIT_LEAD``.
-     - ``dpwm_unit`` and ``ref_duty_steps`` (101 edges placed at
-       ``c + COMMIT_LEAD``), maximum on-time assertion
-     - pass
+     - ``dpwm_unit``, ``ref_duty_steps`` (trailing edge, 123 turn-offs
+       placed at ``c + COMMIT_LEAD`` on the large build and 41 on the small
+       build), ``ref_edge_dual`` (dual edge), ``a_max_on``
+     - pass in open loop. Closed-loop steps are not covered: every test that
+       arms the model starts in open loop, and the closed-loop random
+       traffic runs without the edge checker
    * - 2
      - ``COMMIT_LEAD`` of about 4 against 9 stages behind the commit, so edges
        reach the gate 5 cycles late.
      - high
      - Everything up to the absolute edge time runs ahead of the commit.
        ``COMMIT_LEAD`` is the stage count from commit to output register.
-     - lead assertion in the DPWM, ``ref_edge_ol_*``
+     - ``a_commit_lead`` in the DPWM, ``ref_edge_ol_*``
      - pass
    * - 3
      - A period change scales a pulse in flight by the new period, doubling or
@@ -57,7 +61,8 @@ rows in ``dv/tests.list`` on the two builds.
        reference and trips the transient responder.
      - high
      - The total sums every built phase, and shed phases stay sampled.
-     - ``sys_drop_loadline``
+     - ``sys_drop_loadline`` (12 to 6 on the large build, 4 to 2 on the
+       small build)
      - pass
    * - 6
      - A restart into a charged output starts the reference at 0, trips OVP
@@ -65,8 +70,11 @@ rows in ``dv/tests.list`` on the two builds.
      - high
      - Soft start searches for the output level with phases tri-stated and
        ramps from it, with OVP, transient and synchronous rectification masked
-       until the first step.
-     - ``main_prebias``, ``main_prebias_search``, ``prot_hiccup_restart``
+       until the first step. UVP is masked for the whole soft start and arms
+       only in run (finding 19).
+     - ``main_prebias`` (0, 0.6 and 0.95 V), ``main_prebias_search``,
+       ``prot_hiccup_restart``, and above ``BOOT_VID`` ``prot_prebias_high``,
+       ``prot_restart_above_light`` and ``prot_restart_above_noload``
      - pass, with a thin current margin in ``prot_hiccup_restart`` on the
        small build (see the README)
    * - 7
@@ -74,7 +82,8 @@ rows in ``dv/tests.list`` on the two builds.
      - medium
      - After an override that turned the high side off, the phase waits for
        its next scheduled leading edge.
-     - ``dpwm_unit`` override release, ``prot_ocp_cycle``, ``gate_release``
+     - ``dpwm_unit`` override release, ``prot_ocp_cycle``, ``gate_release``,
+       ``a_hs_on_min`` (trailing edge)
      - pass
    * - 8
      - Whole-count calibration and whole-step offsets spend the one-step edge
@@ -82,7 +91,10 @@ rows in ``dv/tests.list`` on the two builds.
      - high
      - Lines of 40 to 63 taps per clock, counts with 6 fraction bits, 4
        sub-fine bits down to the tap conversion, a drift bound between visits.
-     - ``ref_edge_ol_40``, ``_63``, ``_frac``, ``_mixed``, ``sys_cal_drift``
+     - ``ref_edge_matrix_40``, ``_63`` and ``_drift`` at 250 kHz, 1 MHz and
+       2 MHz (N = 1 to 4 on the small build, N = 1, 2, 3, 4, 6, 8 and 12 on
+       the large build), ``sys_cal_drift``. ``ref_edge_ol_40``, ``_63``,
+       ``_frac`` and ``_mixed`` run 1 MHz at the full count only
      - pass
    * - 9
      - OVP took 5 flops from capture to gate, one over budget.
@@ -90,7 +102,8 @@ rows in ``dv/tests.list`` on the two builds.
      - The latch sets straight from the qualified condition on the first
        capture register. The log is captured in parallel.
      - ``prot_ovp_timing``, ``prot_uvp_timing``, ``prot_otp_timing``,
-       ``prot_ocp_count``, proof ``tvr_fault_off``
+       ``prot_ocp_count``, proof ``tvr_fault_off``, ``a_fault_off`` (the
+       last edge, from the fault input of each phase to its gates)
      - pass, proof unbounded
    * - 10
      - A transposed compensator with 24-bit state misses the 2 LSB target.
@@ -208,7 +221,8 @@ failing seeds of finding 18 and take its severity.
      - ``make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random
        SEEDS=3-22`` on both builds, and seeds 23 to 36
      - run on both builds. The list keeps one or two seeds per cause
-       (findings 23 to 27), not every failing seed
+       (findings 23 to 27), not every failing seed, and some on one build
+       only
    * - 19
      - An overload that holds the output below the power-good window after
        soft start never arms UVP.
@@ -222,8 +236,8 @@ failing seeds of finding 18 and take its severity.
        ``uvp_arm_window``, ``main_ss_matrix``
      - pass
    * - 20
-     - The output sags 23 to 32 mV below the reference about 10 us after soft
-       start at 3 A per phase.
+     - At 3 A per phase the output dips 27 mV (small build) and 34 mV (large
+       build) below the reference about 12 us after ``RAMP_DONE``.
      - medium
      - Traced with no RTL fault. The end of the soft-start charging current
        acts as a load release for the testbench compensators (Start-up state
@@ -268,8 +282,8 @@ failing seeds of finding 18 and take its severity.
      - high
      - The runt-pair rule of finding 17, now applied by the reference model
        to every pulse, also after the interlock moves a turn-on.
-     - ``sys_random_mix_s4``, ``_s10``, ``_s27``, ``gate_dual_drop_de``,
-       ``gate_dual_drop_sync``
+     - ``sys_random_mix_s4``, ``_s10`` and ``_s27`` (the last two on the
+       small build only), ``gate_dual_drop_de``, ``gate_dual_drop_sync``
      - pass
    * - 24
      - The first pulse of a parked phase added back in dual-edge mode is left
@@ -305,12 +319,15 @@ failing seeds of finding 18 and take its severity.
        the phases discharge the output along the ramp (Setpoint and soft
        start in :doc:`architecture`). With ``FF_GAIN`` at 0 the start stays
        in diode emulation.
-     - ``prot_restart_above_light``, ``prot_restart_above_noload``,
-       ``sys_random_faults_s11``, ``_s22``, ``_s25``, ``_s29``, ``_s35``,
-       ``_s36``, ``main_rst_random_s23``
+     - ``prot_restart_above_light``, ``prot_restart_above_noload`` and
+       ``sys_random_faults_s29`` on both builds, ``sys_random_faults_s11``,
+       ``_s25``, ``_s35`` and ``_s36`` on the large build,
+       ``sys_random_faults_s22``, ``_s25`` and ``main_rst_random_s23`` on the
+       small build
      - pass, but ``sys_random_faults_s25`` (small) and ``_s36`` (large)
-       known: the traffic left ``FF_GAIN`` at 0, and OVP latches again as
-       specified for that case
+       known. Their restart switches no gate until OVP latches again. A start
+       from above does that only with no start-up duty, so we infer that the
+       traffic had written ``FF_GAIN`` 0. The value was not read back
    * - 27
      - With the faults injected at half the phase count, the restart misses
        the 20 mV settling band or reaches UVP.
@@ -318,5 +335,6 @@ failing seeds of finding 18 and take its severity.
      - None in the block. The testbench compensators are tuned for one error
        sample per built phase, so ``sys_random_faults`` brings every phase in
        before a fault unless ``+FAULT_ANY_COUNT`` is given.
-     - ``sys_random_faults_any_s6``, ``_any_s13``
-     - pass since the start from above of finding 26, not traced further
+     - ``sys_random_faults_any_s6``, ``_any_s13`` (small build only)
+     - pass on the small build since the start from above of finding 26, not
+       traced further. The large build has no row for this finding

@@ -1712,9 +1712,10 @@ The exclusions and their reasons are listed in ``dv/coverage/exclusions.txt``:
 - The ``ifndef SYNTHESIS`` block at the end of each module. It holds the
   assertions and the counters and functions that only feed them, none of which
   is taped out.
-- The ``default`` items of the balancer, calibration and rail-sequence state
-  machines. Their ``case`` names every state, and the state register takes no
-  other value.
+- The ``default`` items of the balancer and calibration state machines. Their
+  ``case`` names every state, and the state register takes no other value.
+  The rail sequence's ``default`` item is counted, because a random power-up
+  state reaches it before reset (``sys_random_faults_s22``).
 - The constant function that builds the reset offset table of the phase
   manager, which is evaluated during elaboration only.
 - The cover point ``c_strobe_skip`` on both builds, because no period start

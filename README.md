@@ -101,11 +101,11 @@ passed in that run, and the fixed coverage rule has not been through `.ci/run`.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
 known issue. A known issue runs but does not fail `make test`, unless it
-crashes, times out or ends without a verdict. On the last integration run
-(`make test-run` on both builds of this landing), the small build gave 126
-passed, 0 failed and 2 known issues, and the large build 124 passed, 0 failed
-and 2 known issues, counting as passed the nine rows that passed there while
-still listed as known and are now listed as passing.
+crashes, times out or ends without a verdict. The last full `make test-run`
+on both builds, on the present RTL, gave 126 passed, 0 failed and 2 known
+issues on the small build and 124 passed, 0 failed and 2 known issues on the
+large build. Nine rows passed in that run while still listed as known. They
+are now listed as passing and are counted as passed here.
 
 ## Status
 

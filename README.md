@@ -115,45 +115,54 @@ build (see known issues).
 
 ## Results
 
-Every figure below was measured by the make target named in its row, on the
-current RTL and the large build unless the row says otherwise. Targets are those of
-the requirements.
+The simulation figures below come from the last full `make test-run` on both
+builds, on the present RTL, and each row names the build of its figures. Rows
+marked as history were measured on earlier RTL. The synthesis, layout,
+gate-level, coverage and mutation rows come from their own runs, and the proofs
+run on the small build.
+A fine step (fs in the table) is 1/32 of a clock, 73.5 ps at 425 MHz.
+
+Targets are the requirements' own figures. Where the requirements give no
+figure, the row says so, and a limit that a test sets is labelled as the
+test's limit. The requirements set no cell count or area, so the figure of
+130,000 cells in the synthesis row and under known issues is not a requirement
+target, and the cell counts stand as measured figures only.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Edge placement, open loop, N = 12 at 1 MHz, lines at 40 taps per clock | within 1 fine step | worst 0.738 fs over 1,917 edges | `make test` (`ref_edge_ol_40`, also `_63`, `_frac`, `_mixed`) |
-| Edge matrix, N = 1, 2, 3, 4, 6, 8, 12 at 250 kHz, 1 MHz and 2 MHz, lines at 40, 63 and drifting | within 1 fine step, spacing within 1 fine step | worst 0.738, 0.497 and 0.672 fs, spacing 0.533, 0.444 and 0.602 fs | `make test` (`ref_edge_matrix_40`, `_63`, `_drift`) |
-| Minimum on and off clamps, edge across the period boundary, tap wrap | within 1 fine step | worst 0.755 and 0.713 fs | `make test` (`ref_clamps`, `ref_edge_wrap`) |
-| Pulse skipping below the minimum on-time in diode emulation | every skip as the reference model, edges within 1 fine step | 157 of 629 pulses skipped as expected, worst 0.705 fs | `make test` (`ref_pulse_skip`) |
-| Dither of the modulated high-side edges | average on the unrounded time | worst phase mean -0.008 taps at turn-off (-0.549 without dither), dual edge +0.008 at turn-on (+0.550 without) and -0.010 at turn-off | `make test` (`ref_dither`, `ref_dither_dual`) |
-| Add and drop between every pair of counts, low and high duty | within 1 fine step, one pulse per period | worst 0.608 fs, spacing 0.533 fs, 96 adds and 96 drops per run | `make test` (`sys_add_drop_low`, `_high`) |
-| Phase added back at the next commit under its own dropped 250 kHz pulse, periods shortened to 1 and 2 MHz | within 1 fine step, one pulse per period | worst 0.635 fs over 4,825 edges, 15 dropped pulses ended by the new start | `make test` (`ref_readd_short`) |
-| Edge placement, DPWM unit, 12 and 4 phases, 250 kHz to 2 MHz | within 1 fine step | worst 0.788 fs over 10,241 edges | `make test` (`dpwm_unit`) |
-| Compensator against SciPy `lfilter`, 100,000 samples per run, PID, slow pole, close poles, Type III with an integrator at z = 1 | at most 2 LSB | worst 0.531 LSB (Type III 0.504), clamped runs exact to the anti-windup rule | `make test` (`comp_unit`) |
-| Error-ADC valid to duty latch, every used sample | at most 16 cycles | 5 to 16 edges in the unit, at most 15 at the top through count changes, auto adds and sample replacement | `make test` (`comp_unit`, `ref_latency`, `ref_sample_replace`) |
-| Fault to all gates low (OVP, UVP, OTP, OCP count) | 4 edges | 3 edges each | `make test` (`prot_*_timing`, `prot_ocp_count`) |
-| Cycle-by-cycle OCP to high side off | 3 edges | at most 3 edges | `make test` (`prot_ocp_cycle`) |
-| Regulation, 12 phases, 800 and 900 mV | band of +/-10 mV chosen by the test | 799.10 to 799.74 mV, 899.21 to 899.69 mV | `make test` (`main_bringup`) |
-| Load line 0.8 mOhm at 180 A | droop within one code | 291 codes against 291.9, output 754.00 to 755.03 mV against 754.50 mV, `ITOTAL` 182.41 A against 179.97 A in the plant | `make test` (`main_bringup`) |
-| Current sharing, +/-10% DCR and L mismatch, recommended balancer settings | +/-5% within 200 us | in band 18.0 us after the step (small build 17.0 us) | `make test` (`sys_share`) |
-| Load step of 10 A per phase in 200 cycles and release, responder off and on at the reset settings | band of +/-10 mV chosen by the test | dip 58.6 and 17.9 mV; release overshoot 65.5 and 44.7 mV, back in 16.44 and 1.16 us (small build: dip 66.2 and 33.1 mV, back in 21.44 and 11.78 us; overshoot 62.4 and 48.4 mV, back in 16.70 and 5.22 us) | `make test` (`prot_load_step`) |
-| Full-load release in 2 us, 30 to 5 A per phase | below the reset OVP level of 100 mV | responder off 208.6 mV, on without braking 175.5 mV, on with braking 83.3 mV, back within 10 mV in 23.12, 22.52 and 19.28 us (small build 210.7, 175.5 and 84.1 mV, back in 27.03, 25.77 and 17.96 us); `resp_brake` (25 A per phase to 0, small build) 89.9 mV with braking and 172.9 mV without | `make test` (`prot_load_step`, `resp_brake`) |
-| Load step of 60 A and its release | acted on within two error samples | both at the first capture after the load edge, 20 and 21 edges after it (small build 66 and 67); deviation on the step 32.0 mV with the responder off and 57.3 mV on, release 32.9 and 31.9 mV (small build 100.7 and 99.7 mV, release 127.9 and 98.2 mV), see known issues | `make test` (`resp_detect`) |
-| UVP on an output held below the power-good window after soft start | trip within the arming time plus the debounce | trip 43,135 cycles after run entry against the bound of 43,228 (large build 43,063 against 43,086), gates low 3 edges after the qualifying capture, no trip in starts at 250 kHz and 2 MHz, one phase and every phase, with and without prebias | `make test` (`uvp_arm_*`) |
-| Output from `RAMP_DONE` on, `SS_SLEW` 100, 3 A and 15 A per phase | band of +/-10 mV chosen by the test | -40.7 to +3.2 mV and -44.7 to +18.9 mV (small build -29.8 to +13.9 mV and -39.3 to +24.8 mV); missed, see known issues | `make test` (`sag_softstart`) |
-| Shortest on and off interval of each switch | the bounds of Shortest switch intervals in `doc/architecture.rst`, never under one clock less one tap | checked on every pulse of every top-level test; no short interval in `gate_release` (1,054 intervals) or `gate_dual_drop_*` (1,204 intervals), shortest high-side off 12.50 cycles at `TOFF_MIN` 400; every change between trailing and dual edge with and without diode emulation at five timing sets, 7,371 periods with one high-side pulse each or a specified skip, no low-side turn-on after a later leading edge (small build 2,459) | `make test` (`gate_*` and every test) |
-| Interlock and dead time, output stage, all inputs free | proof | proved (abc pdr, unbounded) | `make formal` |
-| Fault drives every phase off within 4 cycles and holds | proof | proved (abc pdr, unbounded) | `make formal` |
-| Shadow commits are atomic | proof | proved (abc pdr, unbounded) | `make formal` |
-| One pulse per period through add and drop, trailing and dual edge, pulse skipping free | proof | bounded, 180 cycles (two periods of 1,700 fs, one count change) | `make formal` |
+| Edge placement, open loop, every built phase at 1 MHz, lines at 40 taps per clock and the other line sets | within 1 fine step | large build worst 0.738 fs over 1,918 edges (`_40`, the others at most 0.661 fs), small build worst 0.598 fs over 640 edges | `make test` (`ref_edge_ol_40`, also `_63`, `_frac`, `_mixed`) |
+| Edge matrix, N = 1, 2, 3, 4, 6, 8, 12 at 250 kHz, 1 MHz and 2 MHz (small build N = 1 to 4), lines at 40, 63 and drifting | within 1 fine step, spacing within 1 fine step | large build worst 0.738, 0.497 and 0.672 fs, spacing 0.533, 0.444 and 0.602 fs, over 2,220 edges each; small build worst 0.712, 0.497 and 0.668 fs, spacing 0.533, 0.444 and 0.659 fs, over 613 edges each | `make test` (`ref_edge_matrix_40`, `_63`, `_drift`) |
+| Minimum on and off clamps, edge across the period boundary, tap wrap | within 1 fine step | worst 0.755 and 0.713 fs on both builds, over 3,708 and 792 edges (large build) and 1,232 and 792 edges (small build) | `make test` (`ref_clamps`, `ref_edge_wrap`) |
+| Pulse skipping below the minimum on-time in diode emulation | every skip as the reference model, edges within 1 fine step | large build 157 of 629 pulses skipped as expected, worst 0.705 fs; small build 70 of 212, worst 0.528 fs | `make test` (`ref_pulse_skip`) |
+| Dither of the modulated high-side edges | mean edge on the unrounded time, no figure in the requirements (test limit 0.1 tap for each phase's mean) | large build worst phase mean -0.008 taps at turn-off (-0.549 without dither), dual edge +0.008 at turn-on (+0.562 without) and -0.010 at turn-off; small build -0.007 (-0.551 without), dual edge +0.007 (+0.560 without) and -0.006 | `make test` (`ref_dither`, `ref_dither_dual`) |
+| Add and drop between every pair of counts, low and high duty | within 1 fine step, one pulse per period | large build worst 0.608 fs, spacing 0.533 fs, 96 adds and 96 drops per run; small build worst 0.608 fs, spacing 0.427 fs, 10 adds and 10 drops per run | `make test` (`sys_add_drop_low`, `_high`) |
+| Phase added back at the next commit under its own dropped 250 kHz pulse, periods shortened to 1 and 2 MHz | within 1 fine step, one pulse per period | large build worst 0.635 fs over 4,825 edges, 15 dropped pulses ended by the new start; small build 0.607 fs over 1,603 edges, 1 such pulse | `make test` (`ref_readd_short`) |
+| Edge placement, DPWM unit, 250 kHz to 2 MHz | within 1 fine step | worst 0.788 fs over 14,832 edges with 12 phases (large build) and over 5,017 edges with 4 phases (small build) | `make test` (`dpwm_unit`) |
+| Compensator against SciPy `lfilter`, 100,000 samples per run, PID, slow pole, close poles, Type III with an integrator at z = 1 | at most 2 LSB | worst 0.531 LSB (Type III 0.504), clamped runs exact to the anti-windup rule, the same on both builds | `make test` (`comp_unit`) |
+| Error-ADC valid to duty latch, every used sample | at most 16 cycles | 5 to 16 edges in the unit on both builds; at the top, through count changes, auto adds and sample replacement, at most 15 edges on both builds (`ref_latency` 15 on the large build and 13 on the small build, `ref_sample_replace` 15 on both) | `make test` (`comp_unit`, `ref_latency`, `ref_sample_replace`) |
+| Fault to all gates low (OVP, UVP, OTP, OCP count, average OCP) | within 4 cycles | OVP, UVP, OTP and OCP count 3 edges from the qualifying edge; average OCP 2 edges after the threshold write with no debounce and 21 with a debounce of 20; the same on both builds | `make test` (`prot_*_timing`, `prot_ocp_count`) |
+| Cycle-by-cycle OCP to high side off | within 3 cycles of the comparator flag | at most 3 edges, counted from the first clock edge that samples the flag (the first synchronizer flop), on both builds | `make test` (`prot_ocp_cycle`) |
+| Regulation at 800 and 900 mV | none in the requirements (test limit +/-10 mV) | large build 799.10 to 799.74 mV and 899.21 to 899.69 mV; small build 799.42 to 806.02 mV and 899.14 to 906.11 mV | `make test` (`main_bringup`) |
+| Load line 0.8 mOhm at 180 A (large build) and 60 A (small build) | 0.8 mOhm on the filtered total current, no accuracy given (test limits: droop within one code of the figure from `ITOTAL`, `ITOTAL` within 3% of the plant, output within 10 mV) | large build droop 291 codes against 291.9, output 754.00 to 755.03 mV against 754.50 mV, `ITOTAL` 182.41 A against 179.97 A in the plant; small build 97 codes against 97.7, 851.35 to 857.73 mV against 851.50 mV, 61.05 A against 60.00 A | `make test` (`main_bringup`) |
+| Current sharing, +/-10% DCR and L mismatch, recommended balancer settings | +/-5% within 200 us | large build in band 44.0 us after the step, worst 0.95% after 200 us; small build 42.0 us, worst 1.52% | `make test` (`sys_share`) |
+| Load step of 10 A per phase in 200 cycles and release, responder off and on at the reset settings | none in the requirements (the test's 10 mV band only times the recovery) | large build dip 58.6 and 17.9 mV, back in 15.83 and 3.63 us; release overshoot 65.5 and 44.7 mV, back in 16.44 and 1.16 us; small build dip 66.2 and 33.1 mV, back in 21.44 and 11.78 us; overshoot 62.4 and 48.4 mV, back in 16.70 and 5.22 us | `make test` (`prot_load_step`) |
+| Full-load release in 2 us, 30 to 5 A per phase | none in the requirements (test limits: with braking, no error sample at the reset OVP level of 100 mV, and back within 10 mV in 60 us) | large build: responder off 208.6 mV, on without braking 175.5 mV, on with braking 83.3 mV, back within 10 mV in 23.12, 22.52 and 19.28 us; small build 210.7, 175.5 and 84.1 mV, back in 27.03, 25.77 and 17.96 us. `resp_brake` (25 A per phase to 0): 89.0 mV with braking and 180.6 mV without (large build), 89.9 and 172.9 mV (small build) | `make test` (`prot_load_step`, `resp_brake`) |
+| Load step of 60 A and its release | acted on within two error samples | both at the first capture after the load edge, 20 and 21 edges after it on the large build and 66 and 67 on the small build; deviation on the step 32.0 mV with the responder off and 57.3 mV on, release 32.9 and 31.9 mV (large build); 100.7 and 99.7 mV, release 127.9 and 98.2 mV (small build); see known issues | `make test` (`resp_detect`) |
+| UVP on an output held below the power-good window after soft start | none in the requirements (the specification's bound, the arming time plus the debounce) | trip 43,063 cycles after run entry against the bound of 43,086 (large build), 43,135 against 43,228 (small build), gates low 3 edges after the qualifying capture; no trip in starts at 250 kHz and 2 MHz, one phase and every phase, with and without prebias, on both builds | `make test` (`uvp_arm_*`) |
+| Output from `RAMP_DONE` on, `SS_SLEW` 100, 3 A and 15 A per phase | none in the requirements (test limit +/-10 mV, the band of `main_bringup`) | large build -40.7 to +3.2 mV and -44.7 to +18.9 mV; small build -29.8 to +13.9 mV and -39.3 to +24.8 mV; missed, see known issues | `make test` (`sag_softstart`) |
+| Shortest on and off interval of each switch | none in the requirements (the specification's bounds in Shortest switch intervals in `doc/architecture.rst`, never under one clock less one tap) | checked on every pulse of every top-level test on both builds. No short interval in `gate_release` (3,069 intervals on the large build, 1,048 on the small build) or in each `gate_dual_drop_*` test (3,682 and 1,204), shortest high-side off 12.50 cycles at `TOFF_MIN` 400. Every change between trailing and dual edge with and without diode emulation at five timing sets, 9,241 periods (small build 3,083) with one high-side pulse each or a specified skip, no low-side turn-on after a later leading edge | `make test` (`gate_*` and every test) |
+| Interlock and dead time of the output stage (`tvr_dpwm_phase`), all inputs free | never both switches on, dead time kept | proved (abc pdr, unbounded, small build): the high-side and low-side enables are never high together, and each turn-on comes at least the programmed dead time after the other switch's turn-off, measured in fine time before tap conversion. The whole taps that dual-edge dither adds are not in that measure, so the dead time at tap level under dither is checked in simulation only | `make formal` |
+| Fault drives every phase off within 4 cycles and holds | proof | proved (abc pdr, unbounded, small build) | `make formal` |
+| Shadow commits are atomic | proof | proved (abc pdr, unbounded, small build) | `make formal` |
+| One pulse per period through add and drop, trailing and dual edge, pulse skipping free | proof, depth stated | bounded, 180 cycles (two periods of 1,700 fs, one count change), small build | `make formal` |
 | The same over three periods, with a phase added back under its own dropped pulse and two count changes in a row | proof | bounded, 232 cycles (three periods of 1,700 fs), trail 832 s, dual 1,394 s, covers hit by cycle 224 | `make formal-deep` |
 | RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.4% (2,391 of 2,406), branches 98.5% (794 of 806), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable (the tests and data of the last `.ci/run`, with the report taken again after the setpoint rule was dropped from the exclusions) | `make coverage BUILD=small` |
 | Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 28 killed, M09 and M25 proved equivalent with eqy, none waived, survived or gone, on this RTL with M12, M15, M27 and M28 renumbered to their moved lines | `make mutants BUILD=small` |
-| Random register, DVFS, load, fault and reset traffic, fixed seeds | within 1 fine step, fault to gates low within 4 edges | worst 0.771 fs over 1,395 edges (small build 0.766 fs over 1,240), spacing in closed loop 0.726 fs, every injected OVP, UVP and OCP count off in 3 edges | `make test` (`sys_random_mix`, `sys_random_faults`, `main_rst_random`) |
-| The same tests on seeds 3 to 22, both builds | every run passes | 120 runs: 43 passed and 17 failed on the small build, 39 and 21 on the large; two test faults fixed, the failing seeds kept as named rows (`sys_random_*_s*`), see known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=3-22` |
-| The same tests on seeds 23 to 36, both builds | every run passes | 84 runs: 37 passed and 5 failed per build; one block fault (trailing to dual edge, `sys_random_mix_s34`) and the restart into a charged output fixed, two model gaps closed; every failing seed kept as a named row, of which `sys_random_faults_s25` (small) and `_s36` (large) still fail, see known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=23-36` |
-| `sys_random_faults` and `main_rst_random` on seeds 37 to 46, both builds | every run passes | 40 runs, all passed | `make test-run ONLY=sys_random_faults,main_rst_random SEEDS=37-46` |
-| Restart after OVP into an output above the target, light load and no load | no second fault, regulation after `RAMP_DONE` | no second OVP; 40 us into run 800.4 to 806.0 mV at 0.2 A per phase (small build 799.2 to 809.6 mV) | `make test` (`prot_restart_above_light`, `_noload`) |
+| Random register, DVFS, load, fault and reset traffic, fixed seeds | within 1 fine step, fault to gates low within 4 cycles | large build worst 0.771 fs over 1,395 edges, small build 0.766 fs over 1,240 edges, spacing in closed loop 0.726 fs (large build); every injected OVP, UVP, OTP and OCP count off in 3 edges on both builds | `make test` (`sys_random_mix`, `sys_random_faults`, `main_rst_random`) |
+| History: the same tests on seeds 3 to 22, both builds, on earlier RTL | every run passes | 120 runs: 43 passed and 17 failed on the small build, 39 and 21 on the large; two test faults fixed after this run, the failing seeds kept as named rows (`sys_random_*_s*`) whose present results are in the rows above and under known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=3-22` |
+| History: the same tests on seeds 23 to 36, both builds, on earlier RTL | every run passes | 84 runs: 37 passed and 5 failed per build; one block fault (trailing to dual edge, `sys_random_mix_s34`) and the restart into a charged output fixed after this run, two model gaps closed; every failing seed kept as a named row, of which `sys_random_faults_s25` (small) and `_s36` (large) still fail, see known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=23-36` |
+| History: `sys_random_faults` and `main_rst_random` on seeds 37 to 46, both builds, in a run whose RTL revision is not recorded | every run passes | 40 runs, all passed | `make test-run ONLY=sys_random_faults,main_rst_random SEEDS=37-46` |
+| Restart after OVP into an output above the target, light load and no load | none in the requirements (test limits: no second fault, output within 10 mV of the reference from 40 us into run) | no second OVP; 40 us into run 800.4 to 806.0 mV at 0.2 A per phase and 800.4 to 806.2 mV at no load (large build), 799.2 to 809.6 mV and 799.3 to 809.7 mV (small build) | `make test` (`prot_restart_above_light`, `_noload`) |
 | Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | 194,562 cells, setup WNS +281.9 ps, TNS 0; cell target missed, see known issues; measured on the RTL before the last changes to the pulse engines, the responder and the setpoint, and not rerun | `make synth` |
 | Synthesis, small build | no negative slack | 91,618 cells, setup WNS +312.9 ps, TNS 0 (worst path from the error register of `tvr_transient` into the compensator's product register); measured on the RTL before the last changes to the pulse engines, the responder and the setpoint, and not rerun | `make synth BUILD=small` |
 | Place and route, `tvr_sync`, small build | every net routed, no DRC, no negative slack at both corners | 61 cells, core 197.1 um2, 4%, setup +499.8 ps (slow), hold +10.8 ps (fast), pass | `make pnr BUILD=small ONLY=tvr_sync` |

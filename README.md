@@ -213,51 +213,33 @@ it. Where a line names a test, that test shows the issue.
   1,954 and 265 hold buffers from clock-tree synthesis (14,611 before). The
   large build has its port budgets and no routed unit.
 - `sys_random_faults_s25` (small) and `_s36` (large): the restart after an
-  OVP into the charged output switches no gate until OVP latches again. A
-  start from above does so only with no start-up duty, so we take it that the
-  traffic had written `FF_GAIN` 0 (one write in five is 0; the value was not
-  read back). The start then stays in diode emulation, as specified, and only
-  the 8 and 24 A loads discharge the output. The ramp
-  steps down faster than that, and OVP latches again. No RTL signal departs
-  from the specification, which has no rule that restarts such a rail
-  cleanly, because a ramp that waits for the output trades the OVP for a UVP at
-  run entry. No directed test covers `FF_GAIN` 0 at a restart or a soft start
-  whose target is moved below the output during the start.
-- Right after soft start at `SS_SLEW` 100 the output lags the ramp by 30 mV
-  (small) and 40 mV (large) at `RAMP_DONE` and dips 27 to 45 mV about 12 us
-  later (`sag_softstart`). No RTL signal departs from the specification. The
-  end of the charging current acts as a load release on the test
-  compensators (Start-up state in `doc/architecture.rst`).
+  OVP into the charged output switches no gate until OVP latches again. The
+  cause was not traced to a signal. A start from above switches no gate only
+  with no start-up duty, so we take it that the traffic had written `FF_GAIN` 0
+  (one write in five is 0, and the value was not read back). The start then
+  stays in diode emulation, as specified, and only the 8 and 24 A loads
+  discharge the output. The ramp steps down faster than that, and OVP latches
+  again. No RTL signal departs from the specification, which has no rule that
+  restarts such a rail cleanly, because a ramp that waits for the output trades
+  the OVP for a UVP at run entry. No directed test covers `FF_GAIN` 0 at a
+  restart or a soft start whose target is moved below the output during the
+  start.
+- `sag_softstart`: right after soft start at `SS_SLEW` 100 the output lags the
+  ramp by 30 mV (small) and 40 mV (large) at `RAMP_DONE` and dips 27 to 45 mV
+  about 12 us later. The cause is the end of the charging current, which acts as
+  a load release on the test compensators (Start-up state in
+  `doc/architecture.rst`). No RTL signal departs from the specification.
 - `resp_detect`: the responder acts at the first capture after a 60 A step,
   but on twelve phases the overlap of the reset width overcorrects it, so the
   output deviates 57.3 mV with the responder on against 32.0 mV with it off.
-  On four phases the step-up dip is 99.7 against 100.7 mV. Neither was traced.
-- Responder margins at the reset values are thin. The closest false trigger
-  seen lies at 48 mV against the 64 mV levels, the large build's false
-  triggers start at 36 mV/us against the 40 mV/us rates, and the overlap width
-  works between 48 and 128 cycles on the small build. In a probe run that is
-  not in the test list, a start from 0.95 V at `SS_SLEW` 100 undershot by
-  91 mV (small) and 103 mV (large) after entering run, which UVP would trip
-  on. The compensator resumes at the end of a braking blank while a phase may
-  stay tri-stated up to one period, which at 250 kHz was not measured for an
-  integrator bump.
-- `gate_mode_sweep` and `gate_mode_phases` arm the reference model only in
-  their two timing sets inside the exact-placement bounds. The other three
-  sets run under the interval checks, the assertions and the tests' own
-  pulse-count and low-side order checks.
-- During soft start the load line lowers the reference by the charging
-  current, and the reference steps back when the ramp ends. The
-  specification does not say whether this is intended.
-- Thin margins on the small build, traced to the plant and the programmed
-  compensator with the RTL as specified. `main_loop_release` passes its
-  no-kick check by 3 LSB, because the derivative term of `main_comp_n4.txt`
-  adds 449 LSB while the output still recovers. `prot_hiccup_restart` reaches
-  -2.92 A against its 3 A limit with seed 2, because the start-up duty of the
-  `FF_GAIN` rule leaves out the dead-time volt-seconds, which at light load
-  put the holding duty about 640 LSB lower.
+  On four phases the step-up dip is 99.7 against 100.7 mV. The cause of either
+  was not traced.
 - The compensator's history product (24 by 13 bits) and `b0*x` (24 by 8 bits)
-  each take one stage, wider than the 16 by 16 budget. They meet timing at the
-  slow corner (`make synth BUILD=small`).
+  each take one stage, wider than the 16 by 16 budget. Each product is built as
+  a single stage, and why no second stage was added was not traced. They met
+  timing at the slow corner in the last `make synth BUILD=small`, which ran on
+  the RTL before the last changes to the pulse engines, the responder and the
+  setpoint.
 - The one-pulse-per-period proof in `make formal` is bounded at two periods
   of a quarter-size period and one count change. The three-period tasks of
   `make formal-deep`, which reach a phase added back under its own dropped
@@ -265,11 +247,6 @@ it. Where a line names a test, that test shows the issue.
   No unbounded proof finished (abc pdr ran 14 minutes). The dead time at tap
   level with dual-edge dither is checked in simulation only, since abc pdr
   had no result after 25 minutes.
-- The structural period check of the `sys_` tests assumes that a dropped
-  phase's low side turns off at `S + 16*P`. After an early add-back the low
-  side belongs to the new pulse, so a `sys_` test of that case would fail
-  wrongly. No `sys_` test reaches it, and `ref_readd_short` checks it against
-  the reference model.
 - Size, after two attempts at the DPWM: `make synth` gives 194,562 cells
   for the large build against at most 130,000, and 91,618 for the small
   build. The first attempt shared the edge terms and a four-entry settings
@@ -281,9 +258,48 @@ it. Where a line names a test, that test shows the issue.
 - The mutation scripts are two files of 723 lines against the aim of about
   600, after two attempts. A shorter version would drop the own-copy fallback
   for rows that take no run-time selection or change the draw rules.
+
+## Limits of the verification
+
+These items are test limits, unmeasured cases and an open question of the
+specification, not faults.
+
+- Responder margins at the reset values are thin. The closest false trigger
+  seen lies at 48 mV against the 64 mV levels, the large build's false
+  triggers start at 36 mV/us against the 40 mV/us rates, and the overlap width
+  works between 48 and 128 cycles on the small build. These are measured
+  margins, and their cause was not traced. In a probe run that is not in the
+  test list, a start from 0.95 V at `SS_SLEW` 100 undershot by 91 mV (small)
+  and 103 mV (large) after entering run, which UVP would trip on. The cause of
+  that undershoot was not traced. The compensator resumes at the end of a
+  braking blank while a phase may stay tri-stated up to one period, and at
+  250 kHz that case was not measured for an integrator bump.
+- Thin margins on the small build, traced to the plant and the programmed
+  compensator with the RTL as specified. `main_loop_release` passes its
+  no-kick check by 3 LSB, because the derivative term of `main_comp_n4.txt`
+  adds 449 LSB while the output still recovers. `prot_hiccup_restart` reaches
+  -2.92 A against its 3 A limit with seed 2, because the start-up duty of the
+  `FF_GAIN` rule leaves out the dead-time volt-seconds, which at light load
+  put the holding duty about 640 LSB lower.
+- `gate_mode_sweep` and `gate_mode_phases` arm the reference model only in
+  their two timing sets inside the exact-placement bounds. The other three
+  sets run under the interval checks, the assertions and the tests' own
+  pulse-count and low-side order checks. Why the model is not armed outside
+  those bounds was not traced.
+- The structural period check of the `sys_` tests assumes that a dropped
+  phase's low side turns off at `S + 16*P`. After an early add-back the low
+  side belongs to the new pulse, so a `sys_` test of that case would fail
+  wrongly. No `sys_` test reaches it, and `ref_readd_short` checks it against
+  the reference model.
 - `main_ss_settle` and `main_ss_matrix` read internal signals of the block
-  (`ramp_done_evt`, `rail_state`, `uvp_armed`) as well as its ports.
+  (`ramp_done_evt`, `rail_state`, `uvp_armed`) as well as its ports. They take
+  the cycle of the ramp end, the run entry and the UVP arming from those
+  signals. Why the ports were not used for this was not traced.
 - The test processes of the top-level testbench are compiled without C++
   optimization, because Verilator inlines every test task into one function per
   test family and an optimized build of those takes over 20 minutes. The RTL
   and the models are compiled at -O2.
+- During soft start the load line lowers the reference by the charging
+  current, and the reference steps back when the ramp ends. The specification
+  does not say whether this is intended, so it is an open question of the
+  specification rather than a fault.

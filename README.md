@@ -164,9 +164,9 @@ target, and the cell counts stand as measured figures only.
 | Shortest on and off interval of each switch | none in the requirements (the specification's bounds in Shortest switch intervals in `doc/architecture.rst`, never under one clock less one tap) | checked on every pulse of every top-level test on both builds. No short interval in `gate_release` (3,069 intervals on the large build, 1,048 on the small build) or in each `gate_dual_drop_*` test (3,682 and 1,204), shortest high-side off 12.50 cycles at `TOFF_MIN` 400. Every change between trailing and dual edge with and without diode emulation at five timing sets, 9,241 periods (small build 3,083) with one high-side pulse each or a specified skip, no low-side turn-on after a later leading edge | `make test` (`gate_*` and every test) |
 | Minimum on-time while a phase is shed, each count down to 1 and back | within 1 fine step, one pulse per period | every pulse at `TON_MIN`, large build 96 pulses, 11 drops and 11 adds, worst 0.635 fs over 473 edges, spacing 0.547 fs; small build 26 pulses, 3 drops and 3 adds, worst 0.633 fs over 134 edges | `make test` (`sys_ton_min_shed`) |
 | OCP on the phase being dropped, flag high across the commit | within 3 cycles of the flag | cut 3 edges from the first synchronizer edge, the phase tri-stated after the drop and silent for the next 4 periods, no fault, on both builds | `make test` (`prot_ocp_drop`) |
-| DVFS request during soft start | none beyond the specified outcome (test limit +/-10 mV) | request taken in soft start, `VID_TARGET` and `VID_STATUS` at the requested code at run entry, then 697.22 to 701.06 mV at 700 mV (large build) and 699.92 to 706.16 mV (small build) | `make test` (`main_dvfs_softstart`) |
-| DVFS request racing an APB `VID_TARGET` write | none beyond the specified outcome | both ending at the same edge, the DVFS target is taken and `DVFS_CONFLICT` is set; one edge apart, the later one is taken with no conflict; passes on both builds | `make test` (`main_dvfs_race`) |
-| Bank switch in the same sample as a transient entry | none beyond the specified outcome | `COEF_SEL` write ending at the capture edge of a 70 mV trigger sample, duty 5,900 after the hold, which is the model's value with the trigger ignored (the test accepts each of the three consistent outcomes); the same on both builds | `make test` (`prot_coef_transient`) |
+| DVFS request during soft start | the outcome given in the specification, no figure in the requirements (test limit +/-10 mV) | request taken in soft start, `VID_TARGET` and `VID_STATUS` at the requested code at run entry, then 697.22 to 701.06 mV at 700 mV (large build) and 699.92 to 706.16 mV (small build) | `make test` (`main_dvfs_softstart`) |
+| DVFS request racing an APB `VID_TARGET` write | the outcome given in the specification, no figure in the requirements | both ending at the same edge, the DVFS target is taken and `DVFS_CONFLICT` is set; one edge apart, the later one is taken with no conflict; passes on both builds | `make test` (`main_dvfs_race`) |
+| Bank switch in the same sample as a transient entry | the outcome given in the specification, no figure in the requirements | `COEF_SEL` write ending at the capture edge of a 70 mV trigger sample, duty 5,900 after the hold, which is the model's value with the trigger ignored (the test accepts each of the three consistent outcomes); the same on both builds | `make test` (`prot_coef_transient`) |
 | Interlock and dead time of the output stage (`tvr_dpwm_phase`), all inputs free | never both switches on, dead time kept | proved (abc pdr, unbounded, small build): the high-side and low-side enables are never high together, and each turn-on comes at least the programmed dead time after the other switch's turn-off, measured in fine time before tap conversion. The whole taps that dual-edge dither adds are not in that measure, so the dead time at tap level under dither is checked in simulation only | `make formal` |
 | Fault drives every phase off within 4 cycles and holds | proof | proved (abc pdr, unbounded, small build) | `make formal` |
 | Shadow commits are atomic | proof | proved (abc pdr, unbounded, small build) | `make formal` |
@@ -176,7 +176,7 @@ target, and the cell counts stand as measured figures only.
 | RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.4% (2,391 of 2,406), branches 98.5% (794 of 806), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable (the tests and data of the last `.ci/run`, with the report taken again after the setpoint rule was dropped from the exclusions) | `make coverage BUILD=small` |
 | Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 28 killed, M09 and M25 proved equivalent with eqy, none waived, survived or gone, on this RTL with M12, M15, M27 and M28 renumbered to their moved lines | `make mutants BUILD=small` |
 | Random register, DVFS, load, fault and reset traffic, fixed seeds | within 1 fine step, fault to gates low within 4 cycles | large build worst 0.771 fs over 1,395 edges, small build 0.766 fs over 1,240 edges, spacing in closed loop 0.726 fs (large build); every injected OVP, UVP, OTP and OCP count off in 3 edges on both builds | `make test` (`sys_random_mix`, `sys_random_faults`, `main_rst_random`) |
-| Reset in mid-traffic and an access in the first cycle after it | none beyond the specified outcome | reset during a ramp with an APB write in its access phase (aborted) and a DVFS request waiting (taken after the reset), registers back at their reset values and gates off; in the first cycle after reset a read ends at edge 1, a write is taken and a DVFS request is accepted at edge 0; three random resets per run with 199 registers read at their reset values after each; passes on both builds | `make test` (`main_rst_traffic`, `main_rst_first_cycle`, `main_rst_random`) |
+| Reset in mid-traffic and an access in the first cycle after it | the outcome given in the specification, no figure in the requirements | reset during a ramp with an APB write in its access phase (aborted) and a DVFS request waiting (taken after the reset), registers back at their reset values and gates off; in the first cycle after reset a read ends at edge 1, a write is taken and a DVFS request is accepted at edge 0; three random resets per run with 199 registers read at their reset values after each; passes on both builds | `make test` (`main_rst_traffic`, `main_rst_first_cycle`, `main_rst_random`) |
 | History: the same tests on seeds 3 to 22, both builds, on earlier RTL | every run passes | 120 runs: 43 passed and 17 failed on the small build, 39 and 21 on the large; two test faults fixed after this run, the failing seeds kept as named rows (`sys_random_*_s*`) whose present results are in the rows above and under known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=3-22` |
 | History: the same tests on seeds 23 to 36, both builds, on earlier RTL | every run passes | 84 runs: 37 passed and 5 failed per build; one block fault (trailing to dual edge, `sys_random_mix_s34`) and the restart into a charged output fixed after this run, two model gaps closed; every failing seed kept as a named row, of which `sys_random_faults_s25` (small) and `_s36` (large) still fail, see known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=23-36` |
 | History: `sys_random_faults` and `main_rst_random` on seeds 37 to 46, both builds, in a run whose RTL revision is not recorded | every run passes | 40 runs, all passed | `make test-run ONLY=sys_random_faults,main_rst_random SEEDS=37-46` |

@@ -176,7 +176,7 @@ target, and the cell counts stand as measured figures only.
 | RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.4% (2,391 of 2,406), branches 98.5% (794 of 806), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable (the tests and data of the last `.ci/run`, with the report taken again after the setpoint rule was dropped from the exclusions) | `make coverage BUILD=small` |
 | Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 28 killed, M09 and M25 proved equivalent with eqy, none waived, survived or gone, on this RTL with M12, M15, M27 and M28 renumbered to their moved lines | `make mutants BUILD=small` |
 | Random register, DVFS, load, fault and reset traffic, fixed seeds | within 1 fine step, fault to gates low within 4 cycles | large build worst 0.771 fs over 1,395 edges, small build 0.766 fs over 1,240 edges, spacing in closed loop 0.726 fs (large build); every injected OVP, UVP, OTP and OCP count off in 3 edges on both builds | `make test` (`sys_random_mix`, `sys_random_faults`, `main_rst_random`) |
-| Reset in mid-traffic and an access in the first cycle after it | the outcome given in the specification, no figure in the requirements | reset during a ramp with an APB write in its access phase (aborted) and a DVFS request waiting (taken after the reset), registers back at their reset values and gates off; in the first cycle after reset a read ends at edge 1, a write is taken and a DVFS request is accepted at edge 0; three random resets per run with 199 registers read at their reset values after each; passes on both builds | `make test` (`main_rst_traffic`, `main_rst_first_cycle`, `main_rst_random`) |
+| Reset in mid-traffic and an access in the first cycle after it | the outcome given in the specification, no figure in the requirements | reset during a ramp with an APB write in its access phase (aborted) and a DVFS request waiting (taken after the reset), `VID_SLEW` and `CTRL` back at their reset values and the gates off; in the first cycle after reset a read ends at edge 1, a write is taken and a DVFS request is accepted at edge 0; three random resets per run with 199 registers read at their reset values after each; passes on both builds | `make test` (`main_rst_traffic`, `main_rst_first_cycle`, `main_rst_random`) |
 | History: the same tests on seeds 3 to 22, both builds, on earlier RTL | every run passes | 120 runs: 43 passed and 17 failed on the small build, 39 and 21 on the large; two test faults fixed after this run, the failing seeds kept as named rows (`sys_random_*_s*`) whose present results are in the rows above and under known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=3-22` |
 | History: the same tests on seeds 23 to 36, both builds, on earlier RTL | every run passes | 84 runs: 37 passed and 5 failed per build; one block fault (trailing to dual edge, `sys_random_mix_s34`) and the restart into a charged output fixed after this run, two model gaps closed; every failing seed kept as a named row, of which `sys_random_faults_s25` (small) and `_s36` (large) still fail, see known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=23-36` |
 | History: `sys_random_faults` and `main_rst_random` on seeds 37 to 46, both builds, in a run whose RTL revision is not recorded | every run passes | 40 runs, all passed | `make test-run ONLY=sys_random_faults,main_rst_random SEEDS=37-46` |

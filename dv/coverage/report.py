@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Line, branch and cover point figures of the RTL from merged Verilator coverage data."""
 import argparse
 import fnmatch
 import pathlib
@@ -16,30 +15,28 @@ def fail(message):
 
 
 def coverage_tool(*args):
-    result = subprocess.run(["verilator_coverage", *args], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True)
-    if result.returncode != 0:
+    result = subprocess.run(["verilator_coverage", *args], stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode:
         fail(f"verilator_coverage {' '.join(args)} stopped with code {result.returncode}\n{result.stdout}")
     return result.stdout
 
 
 def read_points(data):
-    """(type, file, line, comment, count) of every point of a coverage data file."""
+    """(type, file, line, comment, count) of every point of a data file."""
     points = []
     for number, text in enumerate(data.read_text().splitlines(), 1):
         found = re.fullmatch(r"C '(.*)' (\d+)", text)
+        keys = dict(re.findall("\x01([^\x02]*)\x02([^\x01]*)", found[1])) if found else {}
         if not found and text.strip() and not text.startswith("#"):
             fail(f"{data}:{number}: unexpected line")
-        keys = dict(re.findall("\x01([^\x02]*)\x02([^\x01]*)", found[1])) if found else {}
         if found and not {"t", "f", "l"} <= keys.keys():
             fail(f"{data}:{number}: point without type, file or line")
-        if found:
-            points.append((keys["t"], keys["f"], int(keys["l"]), keys.get("o", ""), int(found[2])))
+        points += [(keys["t"], keys["f"], int(keys["l"]), keys.get("o", ""), int(found[2]))] if found else []
     return points
 
 
 def read_lines(data, out):
-    """{file: {line: count}} from the DA records of the line and the branch points."""
+    """{file: {line: count}} from the lcov DA records of the line and branch points."""
     lines = {}
     for kind in ("line", "branch"):
         info = out / f"{kind}.info"
@@ -83,19 +80,20 @@ def read_exclusions(path, sources, build):
     """Excluded and unreachable (file, line) pairs, a row per rule, and the excluded cover points."""
     excluded, unreachable, rules, covers = set(), set(), [], {}
     for number, text in enumerate(path.read_text().splitlines(), 1):
+        fields = [field.strip() for field in text.split("|")]
         if not text.strip() or text.lstrip().startswith("#"):
             continue
-        fields = [field.strip() for field in text.split("|")]
         if len(fields) != 4 or not all(fields):
             fail(f"{path}:{number}: expected 'files | kind | text | reason'")
         pattern, kind, match, reason = fields
+        if kind == "cover" and not set(pattern.split(",")) <= {"large", "small"}:
+            fail(f"{path}:{number}: a cover rule names its builds, large or small")
         if kind == "cover":
-            if not set(pattern.split(",")) <= {"large", "small"}:
-                fail(f"{path}:{number}: a cover rule names its builds, large or small")
             covers.update({match: reason} if build in pattern.split(",") else {})
             continue
         if kind not in ("block", "unreachable"):
             fail(f"{path}:{number}: kind must be block, unreachable or cover")
+
         count = 0
         for source in (s for s in sources if fnmatch.fnmatch(s, pattern)):
             lines = pathlib.Path(source).read_text().splitlines()
@@ -103,27 +101,26 @@ def read_exclusions(path, sources, build):
                 end = block_end(lines, index, kind)
                 if end is None:
                     fail(f"{path}:{number}: no end of the block at {source}:{index + 1}")
-                span = {(source, n) for n in range(index + 1, end + 2)}
-                excluded |= span
-                unreachable |= span if kind == "unreachable" else set()
+                excluded |= {(source, n) for n in range(index + 1, end + 2)}
+                unreachable |= {(source, n) for n in range(index + 1, end + 2)} if kind == "unreachable" else set()
                 count += 1
         if count == 0 or (kind == "unreachable" and count != 1):
-            fail(f"{path}:{number}: '{match}' matches {count} lines in {pattern}" +
-                 (", not one" if count else ""))
+            fail(f"{path}:{number}: '{match}' matches {count} lines in {pattern}" + (", not one" if count else ""))
         rules.append(f"  {pattern} {kind} '{match}' x{count}")
     return excluded, unreachable, rules, covers
 
 
 def cover_points(points, excluded, tests, out):
-    """Print each cover point of the test plan and return the reason the target fails, or ''."""
+    """Print each cover point of the test plan, and return why the target fails, or ''."""
     counts = {}
     for kind, source, line, name, count in points:
-        if kind == "user" and source == COVER_FILE:
-            if name in counts:
-                fail(f"cover point {name} appears twice in the data")
-            counts[name] = (line, count)
+        if kind == "user" and source == COVER_FILE and name in counts:
+            fail(f"cover point {name} appears twice in the data")
+        counts.update({name: (line, count)} if kind == "user" and source == COVER_FILE else {})
     if not counts:
         fail(f"no cover point of {COVER_FILE} in the data, built without --coverage-user?")
+
+    # a point under an if on NUM_PHASES exists only on the builds with that many phases
     guard = 0
     for text in pathlib.Path(COVER_FILE).read_text().splitlines():
         found = re.match(r"\s*if \(NUM_PHASES >= (\d+)\) begin", text)
@@ -132,8 +129,8 @@ def cover_points(points, excluded, tests, out):
         if label and label[1] not in counts and guard == 0:
             fail(f"cover point {label[1]} is not in the data")
     if set(excluded) - set(counts):
-        unknown = sorted(set(excluded) - set(counts))[0]
-        fail(f"exclusion names cover point {unknown}, which this build does not have")
+        fail(f"exclusion names cover point {sorted(set(excluded) - set(counts))[0]}, which this build does not have")
+
     hits = {}
     for data in sorted(pathlib.Path(tests).glob("*.dat")) or fail(f"no coverage data of single tests in {tests}"):
         for kind, source, _, name, count in read_points(data):
@@ -154,6 +151,11 @@ def cover_points(points, excluded, tests, out):
                      ([f"cover points excluded but hit: {', '.join(wrong)}"] if wrong else []))
 
 
+def figures(name, counts):
+    return f"{name:20s} " + " ".join(f"{hit:5d}/{found:<5d}" + (f"{100.0 * hit / found:5.1f}%" if found else "    -")
+                                     for hit, found in (counts[:2], counts[2:]))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True, help="merged coverage data")
@@ -163,7 +165,6 @@ def main():
     parser.add_argument("--build", required=True, choices=("large", "small"))
     parser.add_argument("--tests", required=True, help="folder of the data file of each test")
     args = parser.parse_args()
-
     data, out = pathlib.Path(args.data), pathlib.Path(args.out)
     if not data.is_file():
         fail(f"no coverage data {data}")
@@ -178,13 +179,13 @@ def main():
     # nested branch inside it.
     points = read_points(data)
     branches = [p for p in points if p[0] == "branch"]
-    summary = re.search(r"^\s*branch\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)", coverage_tool("--report", "summary",
-                                                                                           str(data)), re.M)
+    summary = re.search(r"^\s*branch\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)",
+                        coverage_tool("--report", "summary", str(data)), re.M)
     if not summary or (int(summary[1]), int(summary[2])) != (sum(p[4] > 0 for p in branches), len(branches)):
         fail("the branch points read here disagree with verilator_coverage --report summary")
 
-    totals = [0, 0, 0, 0]
-    dropped = [0, 0]
+    # FIGURES PER UNIT
+    totals, dropped = [0, 0, 0, 0], [0, 0]
     print(f"{'unit':20s} {'lines':>16s} {'branches':>16s}")
     for source in sources:
         mine = lines.get(source, {})
@@ -204,6 +205,7 @@ def main():
     print(f"excluded {dropped[0]} lines and {dropped[1]} branches:\n" + "\n".join(rules))
     cover_fails = cover_points(points, cover_excluded, args.tests, out)
 
+    # VERDICT
     if not totals[1] or not totals[3]:
         fail("no lines or no branches counted")
     if cover_fails:
@@ -214,13 +216,6 @@ def main():
         fail(f"{' and '.join(short)} below {args.min:g}%")
     print(f"COVERAGE PASSED: lines and branches at or above {args.min:g}%, every cover point hit or excluded")
     return 0
-
-
-def figures(name, counts):
-    lh, lf, bh, bf = counts
-    return f"{name:20s} " + " ".join(f"{hit:5d}/{found:<5d}" + (f"{100.0 * hit / found:5.1f}%" if found else
-                                                                 "    -")
-                                     for hit, found in ((lh, lf), (bh, bf)))
 
 
 if __name__ == "__main__":

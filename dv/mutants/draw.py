@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Draw RTL lines for the mutation check and append their faults to the table."""
 import argparse
 import hashlib
 import math
@@ -36,7 +35,7 @@ TOKEN_RE = re.compile(r"\d*\s*'[sS]?[bBoOdDhH]\s*[0-9a-fA-FxXzZ_?]+|'[01xXzZ]\b|
 CONTROL_NAME_RE = re.compile(r"state|valid|_en$|_en_|^en_|enable|cnt|count|busy|done|req|ack|evt|flag|fault|"
                              r"hold|sel|run|active|start|stop|arm|lock|wait|pending|mode|ready|clear|strobe|"
                              r"trip|hit|lands|step|vld")
-# An if header, an assignment or a return on a line of its own, as head, body and tail.
+CONTROL_TOKENS = ("==", "!=", "<", ">", "<=", ">=", "&&", "||", "!", "?", "===")
 SHAPES = {
     "if": re.compile(r"(?P<head>(end\s+)?(else\s+)?if\s*\()(?P<body>.+)(?P<tail>\)(\s*begin)?)"),
     "assign": re.compile(r"(?P<head>(assign\s+)?(?P<lhs>[A-Za-z_][\w.]*(\[[^\]]*\][\w.]*)*|\{[\w\s,.\[\]:]+\})"
@@ -46,7 +45,6 @@ SHAPES = {
 
 
 def literal(text):
-    """(width or None, value, base letter or None) of a number, or None."""
     found = re.fullmatch(r"(\d*)'s?([bodh])([0-9a-f]+)", text.replace("_", "").replace(" ", "").lower())
     if found:
         return int(found[1] or 0) or None, int(found[3], {"b": 2, "o": 8, "d": 10, "h": 16}[found[2]]), found[2]
@@ -68,18 +66,14 @@ def less_one(expr):
     return f"{expr}-1" if re.fullmatch(r"[\w.]+", expr) else f"({expr})-1"
 
 
-def balanced(text):
-    depth = [0]
-    for char in text:
-        depth.append(depth[-1] + (char in "([{") - (char in ")]}"))
-    return min(depth) == 0 == depth[-1]
-
-
 def shape(code):
     """(kind, match) of a line that is a whole if header, assignment or return, or None."""
     for kind, pattern in SHAPES.items():
         found = pattern.fullmatch(code)
-        if found and balanced(found["body"]) and not re.match(r"(if|for|while|case)\b", found["body"]):
+        depth = [0]
+        for char in found["body"] if found else "":
+            depth.append(depth[-1] + (char in "([{") - (char in ")]}"))
+        if found and min(depth) == 0 == depth[-1] and not re.match(r"(if|for|while|case)\b", found["body"]):
             return kind, found
     return None
 
@@ -98,6 +92,7 @@ class Body:
             if t in (")", "]", "}") and stack:
                 opening = stack.pop()
                 self.pair.update({i: opening, opening: i})
+
         # cast widths and replication counts take no operator
         self.frozen = set()
         for i, t in enumerate(self.tok):
@@ -138,13 +133,14 @@ class Body:
 
 
 def fault(name, kind, found, enums):
-    """The body of the line with the operator applied, or None."""
     body = Body(found["body"])
     tok, spots = body.tok, body.spots()
-    # an enum takes no plain number, and a named constant is not a term to drop
+
+    # An enum takes no plain number, and a named constant is not a term to drop.
     if kind == "assign" and (name in ("drop", "reset", "const") and re.split(r"[\[.]", found["lhs"])[0] in enums or (
             name == "drop" and re.fullmatch(r"[A-Z][A-Z0-9_]*", body.text))):
         return None
+
     if name in SWAP:
         return next((body.splice(i, i, SWAP[name][tok[i]]) for i in spots
                      if tok[i] in SWAP[name] and (name != "arith" or body.binary(i))), None)
@@ -156,10 +152,10 @@ def fault(name, kind, found, enums):
             return f"(!({body.text[:body.at[select][0]].strip()})) {body.text[body.at[select][0]:]}"
         return next((body.splice(i, i, "") for i in spots if tok[i] == "!"), None)
     if name == "reset" and kind == "assign" and found["op"] == "<=":
-        value, flipped = literal(body.text), {"'0": "'1", "'1": "'0"}.get(body.text)
+        value = literal(body.text)
         if value:
             return with_value(body.text, 1 - value[1]) if value[0] == 1 else ("'1" if value[1] == 0 else "'0")
-        return flipped
+        return {"'0": "'1", "'1": "'0"}.get(body.text)
     if name == "const":
         for i in (i for i in spots if not (i and tok[i - 1] == "#")):
             value = literal(tok[i])
@@ -203,6 +199,7 @@ def candidates(text):
             ifdefs[-1:] = [] if directive[1] == "endif" else [False]
         if comment == "// ASSERTIONS" and not any(ifdefs):
             return
+
         # A tab would split the table row. The reset condition is left alone, its values are flipped
         # instead, and a sink for unused inputs drives nothing.
         found = shape(code) if not any(ifdefs) and "\t" not in raw else None
@@ -211,8 +208,7 @@ def candidates(text):
             continue
         kind, found = found
         body = Body(found["body"])
-        control = kind == "if" or any(body.tok[i] in ("==", "!=", "<", ">", "<=", ">=", "&&", "||", "!", "?", "===")
-                                      for i in body.spots())
+        control = kind == "if" or any(body.tok[i] in CONTROL_TOKENS for i in body.spots())
         control = control or literal(body.text) or body.text in ("'0", "'1") or (
             kind == "assign" and CONTROL_NAME_RE.search(re.split(r"[\[.]", found["lhs"])[0].lower()))
         for name in CONTROL_OPS if control else DATAPATH_OPS:
@@ -254,7 +250,7 @@ def pick(order, count):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser()
     parser.add_argument("--seed", required=True, help="a seed not drawn before")
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--datapath", type=int, default=15)

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Run each fault of the mutation table against its tests, from one schemata build."""
 import argparse
 import concurrent.futures
 import os
@@ -52,7 +51,7 @@ def tail(text, count=1):
 
 
 def execute(command, cwd, env, timeout):
-    """(output, exit code) of a command, or (output, None) once its whole process group is ended late."""
+    """(output, exit code), or (output, None) once the whole process group was ended late."""
     process = subprocess.Popen(command, shell=isinstance(command, str), cwd=cwd, env=env, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, errors="replace", start_new_session=True)
     try:
@@ -63,8 +62,7 @@ def execute(command, cwd, env, timeout):
 
 
 def locate(lines, number, old):
-    """(line, note) of the row's old text: its own line, else the one copy within NEAR lines, else
-    the one copy in the file. (None, reason) if none of these holds."""
+    """The row's own line, else the one copy within NEAR lines, else the one copy in the file."""
     found = [n for n, text in enumerate(lines, 1) if norm(text) == norm(old)]
     near = [n for n in found if abs(n - number) <= NEAR]
     if number in found:
@@ -86,7 +84,6 @@ def width_sign(text):
 
 
 def condition(code):
-    """(head, condition, tail) of a line that begins an if, or None."""
     found, level = re.match(r"(end\s+)?(else\s+)?if\s*\(", code), 1
     for k in range(found.end() if found else len(code), len(code)):
         level += (code[k] == "(") - (code[k] == ")")
@@ -96,8 +93,8 @@ def condition(code):
 
 
 def choice(old, new, sel):
-    """The old code rewritten to take the new code when sel holds, or None. A form is prefix, choice
-    and suffix, used only if prefix + new + suffix and prefix + old + suffix give back the two texts."""
+    """The old code rewritten to take the new code when sel holds, or None. A form (prefix, old part,
+    new part, suffix) is used only if it gives back both texts."""
     forms, (before, after), (shape_old, shape_new) = [], map(condition, (old, new)), map(shape, (old, new))
     if before and after:
         forms.append((before[0], before[1], after[1], before[2], ""))
@@ -108,12 +105,14 @@ def choice(old, new, sel):
             forms.append((f"assign {o['lhs']} = ", o["body"].strip(), n["body"].strip(), ";", f"type({o['lhs']})'"))
         elif not o["head"].startswith("assign") and not n["head"].startswith("assign"):
             forms.append(("", old, new, "", "statement"))
+
+    # a lone literal of the same width and sign
     old_tok, new_tok = list(TOKEN_RE.finditer(old)), TOKEN_RE.findall(new)
     differ = [k for k in range(len(old_tok)) if len(old_tok) == len(new_tok) and old_tok[k][0] != new_tok[k]]
-    if len(differ) == 1 and width_sign(old_tok[differ[0]][0]) and width_sign(old_tok[differ[0]][0]) == width_sign(
-            new_tok[differ[0]]):
+    if len(differ) == 1 and (width := width_sign(old_tok[differ[0]][0])) and width == width_sign(new_tok[differ[0]]):
         start, end = old_tok[differ[0]].span()
         forms.append((old[:start], old_tok[differ[0]][0], new_tok[differ[0]], old[end:], ""))
+
     for prefix, old_part, new_part, suffix, kind in forms:
         if norm(prefix + old_part + suffix) == norm(old) and norm(prefix + new_part + suffix) == norm(new):
             if kind == "statement":
@@ -136,6 +135,7 @@ class Runner:
                  if text.strip() and not text.startswith("#")]
         self.tests = {name: (status, command) for name, builds, status, command in lines
                       if args.build in builds.split(",")}
+
         # The precompiled header is left out, because gcc writes a different one on every
         # compile and that would miss the cache for every file that reads it.
         self.env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"),
@@ -147,7 +147,6 @@ class Runner:
         self.sims, self.builds = threading.Semaphore(args.jobs), threading.Lock()
 
     def copy(self, folder, names=("rtl", "dv", "Makefile"), row=None):
-        """Copy the sources to folder, with the row's new text on its line if a row is given."""
         shutil.rmtree(folder, ignore_errors=True)
         shutil.copytree(ROOT, folder, ignore=lambda path, found: [name for name in found if name == "__pycache__" or (
             path == str(ROOT) and name not in names)])
@@ -157,7 +156,7 @@ class Runner:
             (folder / row["file"]).write_text("\n".join(lines))
 
     def build(self, folder, bench):
-        """Build one testbench of a copy under the wrapper; returns "", or its first error and log."""
+        """Empty once built, else the first error, a newline and the build log."""
         command = self.wrap + ["make", "-C", str(folder), f"tb-{bench}", f"BUILD={self.args.build}",
                                f"BDIR={folder / 'build'}"]
         output, code = execute(command, ROOT, self.env, self.build_limit)
@@ -168,8 +167,8 @@ class Runner:
         errors = [line for line in text.splitlines() if line.startswith("%Error")]
         return "" if code == 0 else (errors + [tail(output)])[0] + "\n" + text
 
+    # SCHEMATA COPY
     def make_schemata(self):
-        """Copy the sources with every row's line on a run-time selection."""
         self.copy(self.home)
         files = {}
         for row in (r for r in self.rows if r["id"] not in self.own and r["id"] not in self.results):
@@ -189,6 +188,7 @@ class Runner:
             if len(original) != len(lines) or changed != {n for p, n in self.placed.values() if p == path}:
                 sys.exit(f"mutants: FAILED, the schemata copy of {path} changes lines that carry no row")
             (self.home / path).write_text("\n".join(lines))
+
         (self.home / PACKAGE_FILE).write_text(PACKAGE_TEXT)
         for flist in list(self.home.glob("rtl/*.f")) + list(self.home.glob("dv/**/*.f")):
             lines = flist.read_text().split("\n")
@@ -197,7 +197,7 @@ class Runner:
                 flist.write_text("\n".join(lines[:first] + [PACKAGE_FILE] + lines[first:]))
 
     def build_schemata(self, bench):
-        """Build a schemata testbench; rows with an error on their line go to their own copies."""
+        """Rows with an error on their line go back to their old text and to their own copies."""
         start, error = time.time(), self.build(self.home, bench)
         while error:
             errors = set(re.findall(r"^%Error[^:]*: ([\w/.]+):(\d+)", error, re.M))
@@ -263,49 +263,46 @@ class Runner:
             timeouts += [message] if verdict == "timeout" else []
         if timeouts:
             return "timeout", note + "; ".join(timeouts)
+
+        # eqy on the repository rtl/ and a faulty copy of it
         proof = ROOT / "dv" / "mutants" / "equiv" / f"{row['id']}.eqy"
         if proof.is_file():
-            equivalent, detail = self.prove(row, proof)
-            if equivalent or row["waiver"] == "-":
-                return ("equivalent" if equivalent else "survived"), note + detail
+            folder = self.work / row["id"]
+            self.copy(folder / "gate", ("rtl",), row)
+            text = proof.read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(folder / "gate"))
+            (folder / proof.name).write_text(text)
+            output, code = execute(["eqy", "-f", "-d", "eqy", proof.name], folder, self.env, EQY_TIMEOUT)
+            (folder / "eqy.log").write_text(output)
+            if code == 0 and "DONE (PASS" in output:
+                return "equivalent", note + f"eqy {proof.name} passed"
+            if row["waiver"] == "-":
+                return "survived", note + f"eqy {proof.name} " + (
+                    f"rc {code}: {tail(output, 2)}" if code is not None else f"over {EQY_TIMEOUT} s")
         return ("survived", note + "every test passed") if row["waiver"] == "-" else ("waived", note + row["waiver"])
 
-    def prove(self, row, proof):
-        """The row's eqy file on the repository rtl/ and a faulty copy of it."""
-        folder = self.work / row["id"]
-        self.copy(folder / "gate", ("rtl",), row)
-        text = proof.read_text().replace("@GOLD@", str(ROOT)).replace("@GATE@", str(folder / "gate"))
-        (folder / proof.name).write_text(text)
-        output, code = execute(["eqy", "-f", "-d", "eqy", proof.name], folder, self.env, EQY_TIMEOUT)
-        (folder / "eqy.log").write_text(output)
-        if code == 0 and "DONE (PASS" in output:
-            return True, f"eqy {proof.name} passed"
-        return False, f"eqy {proof.name} " + (f"rc {code}: {tail(output, 2)}" if code is not None else
-                                               f"over {EQY_TIMEOUT} s")
+    def run_one(self, row):
+        start, way = time.time(), "schemata" if row["id"] in self.placed else "copy"
+        try:
+            if way == "schemata":
+                result, detail = self.judge(row, self.home, row["id"])
+            else:
+                result, detail = self.run_copy(row)
+        except Exception as error:  # a crash of the runner leaves the row not run
+            result, detail, way = "not-run", f"runner error: {error!r}", "-"
+        print(f"{row['id']} {result} [{time.time() - start:.0f}s]")
+        return row["id"], (result, detail, time.time() - start, way)
 
-    def run_row(self, row):
-        if row["id"] in self.placed:
-            return self.judge(row, self.home, row["id"]) + ("schemata",)
+    def run_copy(self, row):
         folder = self.work / row["id"]
         with self.builds:  # own copies run one at a time, because a test script builds its testbench too
             self.copy(folder, row=row)
             for bench in sorted({b for name in row["tests"] for b in benches(self.tests[name][1])}):
                 error = self.build(folder, bench).split("\n")[0]
                 if error:
-                    kind = "timeout" if error.startswith("timeout") else "build-error"
-                    return kind, self.where[row["id"]][1] + error, "copy"
+                    return "timeout" if error.startswith("timeout") else "build-error", self.where[row["id"]][1] + error
             outcome = self.judge(row, folder, "")
         shutil.rmtree(folder / "build", ignore_errors=True)
-        return outcome + ("copy",)
-
-    def run_one(self, row):
-        start = time.time()
-        try:
-            result, detail, way = self.run_row(row)
-        except Exception as error:  # a crash of the runner leaves the row not run
-            result, detail, way = "not-run", f"runner error: {error!r}", "-"
-        print(f"{row['id']} {result} [{time.time() - start:.0f}s]")
-        return row["id"], (result, detail, time.time() - start, way)
+        return outcome
 
     def run_baseline(self, name):
         verdict, seconds, message = self.run_test(self.home, name, BASELINE_TIMEOUT)
@@ -342,7 +339,7 @@ class Runner:
 
 
 def renumber(path):
-    """Rewrite the line of every row whose old text moved; returns the rows that are not found."""
+    """Rewrite the line of every row whose old text moved, and return the rows not found."""
     text, lost = path.read_text().split("\n"), []
     for k, row in ((k, dict(zip(COLUMNS, e.split("\t")))) for k, e in enumerate(text) if e and e[0] != "#"):
         number, note = locate(source(row["file"]), int(row["line"]), row["old"])
@@ -356,7 +353,7 @@ def renumber(path):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="small", choices=("large", "small"))
     parser.add_argument("--bdir", help="build folder, build/<build> by default")
     parser.add_argument("--table", type=pathlib.Path, default=TABLE)

@@ -255,9 +255,12 @@ it. Where a line names a test, that test shows the issue.
   copy of the settings. The two pulse engines are about half of a phase, so
   the next cut would be one trailing-edge engine per phase with a small
   leading-edge unit, which is not built.
-- The mutation scripts are two files of 723 lines against the aim of about
-  600, after two attempts. A shorter version would drop the own-copy fallback
-  for rows that take no run-time selection or change the draw rules.
+- The mutation scripts are two files of 716 lines against the aim of about
+  600, after three attempts. Every remaining part carries a rule of the
+  mutation table or an option the Makefile uses, so a shorter version would
+  drop the own-copy fallback for rows that take no run-time selection, the
+  compensator test's own build, or draw rules that decide which lines a new
+  draw picks.
 
 ## Limits of the verification
 

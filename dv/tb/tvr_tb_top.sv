@@ -366,9 +366,10 @@ module tvr_tb_top;
   `include "ref_hook.svh"
 
   // DISPATCH
-  // Each test family runs from its own process. Verilator inlines every task a process calls,
-  // and one process holding all tests compiles for many minutes.
-  localparam int unsigned NUM_FAMILIES = 11;
+  // Each test family runs from its own process, and the main, prot and sys families from two,
+  // because Verilator inlines every task a process calls, and one process holding many tests
+  // compiles for many minutes.
+  localparam int unsigned NUM_FAMILIES = 14;
 
   event tests_start;
   bit [NUM_FAMILIES-1:0] family_missed;
@@ -378,81 +379,102 @@ module tvr_tb_top;
     family_missed[family] = 1'b1;
   endtask
 
-  initial begin : dispatch_main
+  initial begin : dispatch_main_access
     bit found;
     @(tests_start);
-    run_main_test(test_name, found);
+    run_main_access_test(test_name, found);
     family_done(0, found);
+  end
+
+  initial begin : dispatch_main_start
+    bit found;
+    @(tests_start);
+    run_main_start_test(test_name, found);
+    family_done(1, found);
   end
 
   initial begin : dispatch_ref
     bit found;
     @(tests_start);
     run_ref_test(test_name, found);
-    family_done(1, found);
-  end
-
-  initial begin : dispatch_prot
-    bit found;
-    @(tests_start);
-    run_prot_test(test_name, found);
     family_done(2, found);
   end
 
-  initial begin : dispatch_sys
+  initial begin : dispatch_prot_fault
     bit found;
     @(tests_start);
-    run_sys_test(test_name, found);
+    run_prot_fault_test(test_name, found);
     family_done(3, found);
+  end
+
+  initial begin : dispatch_prot_transient
+    bit found;
+    @(tests_start);
+    run_prot_transient_test(test_name, found);
+    family_done(4, found);
+  end
+
+  initial begin : dispatch_sys_phase
+    bit found;
+    @(tests_start);
+    run_sys_phase_test(test_name, found);
+    family_done(5, found);
+  end
+
+  initial begin : dispatch_sys_other
+    bit found;
+    @(tests_start);
+    run_sys_other_test(test_name, found);
+    family_done(6, found);
   end
 
   initial begin : dispatch_rand
     bit found;
     @(tests_start);
     run_rand_test(test_name, found);
-    family_done(4, found);
+    family_done(7, found);
   end
 
   initial begin : dispatch_dither
     bit found;
     @(tests_start);
     run_dither_test(test_name, found);
-    family_done(5, found);
+    family_done(8, found);
   end
 
   initial begin : dispatch_gate
     bit found;
     @(tests_start);
     run_gate_test(test_name, found);
-    family_done(6, found);
+    family_done(9, found);
   end
 
   initial begin : dispatch_resp
     bit found;
     @(tests_start);
     run_resp_test(test_name, found);
-    family_done(7, found);
+    family_done(10, found);
   end
 
   initial begin : dispatch_uvp
     bit found;
     @(tests_start);
     run_uvp_test(test_name, found);
-    family_done(8, found);
+    family_done(11, found);
   end
 
   initial begin : dispatch_sag
     bit found;
     @(tests_start);
     run_sag_test(test_name, found);
-    family_done(9, found);
+    family_done(12, found);
   end
 
   initial begin : dispatch_mode
     bit found;
     @(tests_start);
     run_mode_test(test_name, found);
-    family_done(10, found);
+    family_done(13, found);
   end
 
   initial begin : dispatch

@@ -1307,7 +1307,7 @@ endtask
 
 
 // DISPATCH
-task automatic run_main_test(input string name, output bit found);
+task automatic run_main_access_test(input string name, output bit found);
   found = 1;
   case (name)
     "main_reg_reset": test_main_reg_reset();
@@ -1315,11 +1315,18 @@ task automatic run_main_test(input string name, output bit found);
     "main_reg_pslverr": test_main_reg_pslverr();
     "main_reg_irq": test_main_reg_irq();
     "main_reg_hold": test_main_reg_hold();
-    "main_bringup": test_main_bringup();
     "main_rst_first_cycle": test_main_rst_first_cycle();
     "main_rst_traffic": test_main_rst_traffic();
     "main_dvfs_race": test_main_dvfs_race();
     "main_dvfs_softstart": test_main_dvfs_softstart();
+    default: found = 0;
+  endcase
+endtask
+
+task automatic run_main_start_test(input string name, output bit found);
+  found = 1;
+  case (name)
+    "main_bringup": test_main_bringup();
     "main_prebias": test_main_prebias();
     "main_loop_release": test_main_loop_release();
     "main_prebias_search": test_main_prebias_search();

@@ -2118,36 +2118,124 @@ task automatic test_prot_coef_transient();
 endtask
 
 // DISPATCH
-task automatic run_prot_test(input string name, output bit found);
-  found = 1;
+// The family runs from two processes to keep each generated C++ file small. Only the process
+// that owns the test clears the monitor, because a clear from the other one at the same time
+// step could land after the first statements of the test.
+task automatic prot_begin();
   prot_act_mask = '0;
   prot_mon_clear();
+endtask
+
+task automatic run_prot_fault_test(input string name, output bit found);
+  found = 1;
   case (name)
-    "prot_ovp_timing": test_prot_ovp_timing();
-    "prot_uvp_timing": test_prot_uvp_timing();
-    "prot_otp_timing": test_prot_otp_timing();
-    "prot_aocp_timing": test_prot_aocp_timing();
-    "prot_ocp_cycle": test_prot_ocp_cycle();
-    "prot_ocp_count": test_prot_ocp_count();
-    "prot_fault_log": test_prot_fault_log();
-    "prot_hiccup_restart": test_prot_hiccup_restart();
-    "prot_hiccup_lock": test_prot_hiccup_lock();
-    "prot_hiccup_off": test_prot_hiccup_off();
-    "prot_fault_softstart": test_prot_fault_softstart();
-    "prot_fault_phase_change": test_prot_fault_phase_change();
-    "prot_fault_overlap": test_prot_fault_overlap();
-    "prot_ocp_drop": test_prot_ocp_drop();
-    "prot_load_step": test_prot_load_step();
-    "prot_blank": test_prot_blank();
-    "prot_windup": test_prot_windup();
-    "prot_cal_wait": test_prot_cal_wait();
-    "prot_prebias_high": test_prot_prebias_high();
-    "prot_auto_step": test_prot_auto_step();
-    "prot_coef_transient": test_prot_coef_transient();
-    "prot_tr_detect": test_prot_tr_detect();
-    "prot_tr_chatter": test_prot_tr_chatter();
-    "prot_restart_above_light": test_prot_restart_above_light();
-    "prot_restart_above_noload": test_prot_restart_above_noload();
+    "prot_ovp_timing": begin
+      prot_begin();
+      test_prot_ovp_timing();
+    end
+    "prot_uvp_timing": begin
+      prot_begin();
+      test_prot_uvp_timing();
+    end
+    "prot_otp_timing": begin
+      prot_begin();
+      test_prot_otp_timing();
+    end
+    "prot_aocp_timing": begin
+      prot_begin();
+      test_prot_aocp_timing();
+    end
+    "prot_ocp_cycle": begin
+      prot_begin();
+      test_prot_ocp_cycle();
+    end
+    "prot_ocp_count": begin
+      prot_begin();
+      test_prot_ocp_count();
+    end
+    "prot_fault_log": begin
+      prot_begin();
+      test_prot_fault_log();
+    end
+    "prot_hiccup_restart": begin
+      prot_begin();
+      test_prot_hiccup_restart();
+    end
+    "prot_hiccup_lock": begin
+      prot_begin();
+      test_prot_hiccup_lock();
+    end
+    "prot_hiccup_off": begin
+      prot_begin();
+      test_prot_hiccup_off();
+    end
+    "prot_fault_softstart": begin
+      prot_begin();
+      test_prot_fault_softstart();
+    end
+    "prot_fault_phase_change": begin
+      prot_begin();
+      test_prot_fault_phase_change();
+    end
+    "prot_fault_overlap": begin
+      prot_begin();
+      test_prot_fault_overlap();
+    end
+    "prot_ocp_drop": begin
+      prot_begin();
+      test_prot_ocp_drop();
+    end
+    default: found = 0;
+  endcase
+endtask
+
+task automatic run_prot_transient_test(input string name, output bit found);
+  found = 1;
+  case (name)
+    "prot_load_step": begin
+      prot_begin();
+      test_prot_load_step();
+    end
+    "prot_blank": begin
+      prot_begin();
+      test_prot_blank();
+    end
+    "prot_windup": begin
+      prot_begin();
+      test_prot_windup();
+    end
+    "prot_cal_wait": begin
+      prot_begin();
+      test_prot_cal_wait();
+    end
+    "prot_prebias_high": begin
+      prot_begin();
+      test_prot_prebias_high();
+    end
+    "prot_auto_step": begin
+      prot_begin();
+      test_prot_auto_step();
+    end
+    "prot_coef_transient": begin
+      prot_begin();
+      test_prot_coef_transient();
+    end
+    "prot_tr_detect": begin
+      prot_begin();
+      test_prot_tr_detect();
+    end
+    "prot_tr_chatter": begin
+      prot_begin();
+      test_prot_tr_chatter();
+    end
+    "prot_restart_above_light": begin
+      prot_begin();
+      test_prot_restart_above_light();
+    end
+    "prot_restart_above_noload": begin
+      prot_begin();
+      test_prot_restart_above_noload();
+    end
     default: found = 0;
   endcase
 endtask

@@ -2001,20 +2001,13 @@ task automatic sys_test_auto_ph();
 endtask
 
 // DISPATCH
-task automatic run_sys_test(input string name, output bit found);
+task automatic run_sys_phase_test(input string name, output bit found);
   found = 1;
   case (name)
     "sys_add_drop_low": sys_test_add_drop('h0800);
     "sys_add_drop_high": sys_test_add_drop('hE000);
     "sys_ton_min_shed": sys_test_ton_min_shed();
     "sys_boundary": sys_test_boundary();
-    "sys_share": sys_test_share(1);
-    "sys_share_nobal": sys_test_share(0);
-    "sys_telem": sys_test_telem();
-    "sys_energy_carry": sys_test_energy_carry();
-    "sys_cal_drift": sys_test_cal_drift(0);
-    "sys_cal_drift_late": sys_test_cal_drift(1);
-    "sys_cal_range": sys_test_cal_range();
     "sys_drop_loadline": sys_test_drop_loadline();
     "sys_add_drop_cl": sys_test_add_drop_cl();
     "sys_add_drop_fast": sys_test_add_drop_rate(6800, 'hA000, 2);
@@ -2022,8 +2015,22 @@ task automatic run_sys_test(input string name, output bit found);
     "sys_add_drop_cl_all": sys_test_add_drop_cl_all();
     "sys_diode_emu": sys_test_diode_emu();
     "sys_auto_ph": sys_test_auto_ph();
-    "sys_otp_restart": sys_test_otp_restart();
     "sys_step_up_auto": sys_test_step_up_auto();
+    default: found = 0;
+  endcase
+endtask
+
+task automatic run_sys_other_test(input string name, output bit found);
+  found = 1;
+  case (name)
+    "sys_share": sys_test_share(1);
+    "sys_share_nobal": sys_test_share(0);
+    "sys_telem": sys_test_telem();
+    "sys_energy_carry": sys_test_energy_carry();
+    "sys_cal_drift": sys_test_cal_drift(0);
+    "sys_cal_drift_late": sys_test_cal_drift(1);
+    "sys_cal_range": sys_test_cal_range();
+    "sys_otp_restart": sys_test_otp_restart();
     "sys_bal_trim": sys_test_bal_trim();
     default: found = 0;
   endcase

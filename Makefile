@@ -19,14 +19,15 @@ DV_SV := $(shell find dv -name '*.sv')
 
 NPROC := $(shell nproc)
 
-# Verilator inlines every task a test process calls, so each test family becomes one C++
-# function of several megabytes. gcc needs minutes for such a file even without optimization,
-# so files over 4 MiB are compiled at -O0 and the rest, which hold the RTL and the models, at
-# -O2. The large files are started first, and the precompiled header is left out, because
-# one header cannot serve both levels.
+# Verilator inlines every task a test process calls, so each dispatch process of the testbench
+# becomes one C++ function of several megabytes, and a large fork branch in a test becomes one
+# of its own. gcc needs minutes for such a file even without optimization, so files over 2 MiB
+# are compiled at -O0 and the rest, which hold the RTL, the models and the monitors, at -O2.
+# The large files are started first, and the precompiled header is left out, because one
+# header cannot serve both levels.
 VERILATOR_SIM := verilator --cc --exe --main --timing --assert \
 	--x-initial unique --x-assign unique -Wno-fatal $(VDEFS)
-HEAVY_CPP := 4M
+HEAVY_CPP := 2M
 BUILD_JOBS ?= $(NPROC)
 
 # $(call BUILD_TB,testbench,folder,options) builds folder/testbench/sim

@@ -1620,33 +1620,34 @@ engines of a phase are busy at once. The ``cover3`` task shows in addition, with
    * - ``trail3``
      - trailing
      - 232
-     - 832 s
-     - 457 s
+     - 5,293 s
+     - 501 s
      - ``make formal-deep``
    * - ``dual3``
      - dual
      - 232
-     - 1,394 s
-     - 790 s
+     - 5,158 s
+     - 385 s
      - ``make formal-deep``
    * - ``cover3``
      - either
      - 232
-     - 797 s
-     - 535 s
+     - 6,207 s
+     - 984 s
      - ``make formal-deep``
 
-Each task was run with ``sby`` as ``make formal`` runs it, two tasks at once,
-on a shared 8-core machine with a load average of about 15. The wall clock and
+The two-period tasks were run with ``sby`` as ``make formal`` runs it, two
+tasks at once, on a shared 8-core machine with a load average of about 15. The
+three-period tasks were run by ``make formal-deep`` on the present RTL, three at
+once, beside place-and-route runs and testbench builds at a load average of 18
+to 28, so their wall clock is mostly waiting for a core. The wall clock and
 process time are those of the sby summary. A ``cover`` task stops when every
 cover statement is reached, in cycle 171 for ``cover`` and 224 for ``cover3``.
-Every task passed as well on the RTL before the DPWM change that leaves out
-runt pairs, where ``dual3`` took 49 minutes of wall clock (1,005 s of process
-time) at a load average of about 37. That is past the 30-minute limit that
-``make formal`` sets for each task, and in ``make check`` the proofs run at low
-priority beside the builds and the mutation check. The three-period tasks
-therefore run in ``make formal-deep``, with a limit of two hours per task, and
-not in ``make check``.
+On a quieter machine ``dual3`` took 1,394 s of wall clock, which is past the
+share of the 30-minute limit of ``make formal`` that a task gets in ``make
+check``, where the proofs run at low priority beside the builds and the
+mutation check. The three-period tasks therefore run in ``make formal-deep``,
+with a limit of two hours per task, and not in ``make check``.
 
 What the small period leaves out:
 

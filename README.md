@@ -171,7 +171,7 @@ target, and the cell counts stand as measured figures only.
 | Fault drives every phase off within 4 cycles and holds | proof | proved (abc pdr, unbounded, small build) | `make formal` |
 | Shadow commits are atomic | proof | proved (abc pdr, unbounded, small build) | `make formal` |
 | One pulse per period through add and drop, trailing and dual edge, pulse skipping free | proof, depth stated | bounded, 180 cycles (two periods of 1,700 fs, one count change), small build | `make formal` |
-| The same over three periods, with a phase added back under its own dropped pulse and two count changes in a row | proof | bounded, 232 cycles (three periods of 1,700 fs), trail 832 s, dual 1,394 s, covers hit by cycle 224 | `make formal-deep` |
+| The same over three periods, with a phase added back under its own dropped pulse and two count changes in a row | proof | bounded, 232 cycles (three periods of 1,700 fs), small build, on the present RTL: trailing and dual edge pass (501 and 385 s of process time), every cover reached by cycle 224, the add-back under its own dropped pulse in cycle 124 | `make formal-deep` |
 | The proof properties as assertions in simulation | each property also as concurrent SVA run in Verilator | `a_never_both`, `a_dead_time_rise`, `a_dead_time_fall` and `a_fault_off` (`tvr_dpwm_phase`), `a_set_next_edge` (`tvr_protect`), `a_commit_at_point`, `a_active_only_at_commit` and `a_active_takes_shadow` (`tvr_regs`), `a_one_lead` and `a_lead_per_period` (`tvr_dpwm`) fired in no test of the last run on either build | `make test` (every test) |
 | RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.4% (2,391 of 2,406), branches 98.5% (794 of 806), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable (the tests and data of the last `.ci/run`, with the report taken again after the setpoint rule was dropped from the exclusions) | `make coverage BUILD=small` |
 | Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 28 killed, M09 and M25 proved equivalent with eqy, none waived, survived or gone, on this RTL with M12, M15, M27 and M28 renumbered to their moved lines | `make mutants BUILD=small` |
@@ -243,7 +243,8 @@ it. Where a line names a test, that test shows the issue.
 - The one-pulse-per-period proof in `make formal` is bounded at two periods
   of a quarter-size period and one count change. The three-period tasks of
   `make formal-deep`, which reach a phase added back under its own dropped
-  pulse, take up to 49 minutes each on a loaded machine and run outside CI.
+  pulse, pass on the present RTL and take 23 minutes (1,394 s) on a quiet
+  machine and up to 1 hour 43 minutes on a loaded one, so they run outside CI.
   No unbounded proof finished (abc pdr ran 14 minutes). The dead time at tap
   level with dual-edge dither is checked in simulation only, since abc pdr
   had no result after 25 minutes.

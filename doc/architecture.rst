@@ -1643,7 +1643,7 @@ once, beside place-and-route runs and testbench builds at a load average of 18
 to 28, so their wall clock is mostly waiting for a core. The wall clock and
 process time are those of the sby summary. A ``cover`` task stops when every
 cover statement is reached, in cycle 171 for ``cover`` and 224 for ``cover3``.
-On a quieter machine ``dual3`` took 1,394 s of wall clock, which is past the
+On a quieter machine and the RTL before, ``dual3`` took 1,394 s of wall clock, which is past the
 share of the 30-minute limit of ``make formal`` that a task gets in ``make
 check``, where the proofs run at low priority beside the builds and the
 mutation check. The three-period tasks therefore run in ``make formal-deep``,

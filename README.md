@@ -243,8 +243,9 @@ it. Where a line names a test, that test shows the issue.
 - The one-pulse-per-period proof in `make formal` is bounded at two periods
   of a quarter-size period and one count change. The three-period tasks of
   `make formal-deep`, which reach a phase added back under its own dropped
-  pulse, pass on the present RTL and take 23 minutes (1,394 s) on a quiet
-  machine and up to 1 hour 43 minutes on a loaded one, so they run outside CI.
+  pulse, pass on the present RTL. They took up to 1 hour 43 minutes each on a
+  loaded machine, and 23 minutes on a quieter one on the RTL before, so they
+  run outside CI.
   No unbounded proof finished (abc pdr ran 14 minutes). The dead time at tap
   level with dual-edge dither is checked in simulation only, since abc pdr
   had no result after 25 minutes.

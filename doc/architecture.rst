@@ -1362,6 +1362,19 @@ a change between every pair of phase counts at 5 A per phase with at most
 banks. A 60 A step in 200 cycles and its release must each start an action
 at the first or second capture after the load starts to move.
 
+The reset overlap width suits four phases, where 96 cycles add about 16 A to
+each phase and so about 65 A in all. On twelve phases the same overlap adds
+about 190 A. In ``resp_detect`` on the large build a 60 A step from 10 A
+raised the phase current sum from 10 A to 199 A, and the output rose to 78 mV
+above its level. The compensator then held the duty at zero for about 2 us,
+and by the time the output was back at its level the phase current sum was
+back at 10 A. The loop therefore met the whole step a second time, after its
+history had been driven down, and the output dipped 57 mV, against 32 mV with
+the responder off. This is the behaviour the reset settings give, not a fault.
+For a step of a given size per phase the width scales as ``1/N``, so
+``TR_OVL_WIDTH`` 384 / N (96 on four phases, 32 on twelve) matches the 60 A
+step on both builds. A full-load step then gets less help from the overlap.
+
 Protection
 ----------
 

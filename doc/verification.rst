@@ -286,7 +286,9 @@ section run in every simulation.
      - 20
    * - ``resp_brake``, ``prot_load_step``
      - full-load release in 2 us with braking off and on, gates during the
-       blank, runts and the compensator handback
+       blank, runts and the compensator handback, and a braked blank at
+       250 kHz (``resp_brake_slow``) whose phases must all switch again within a
+       period of its end
      - 21
    * - ``prot_tr_chatter``
      - at most two actions on a full-load step and release and on two
@@ -300,7 +302,9 @@ section run in every simulation.
      - 22
    * - ``resp_detect``
      - a 60 A step and its release acted on within two error samples, dip
-       and overshoot with the responder off and on
+       and overshoot with the responder off and on, and the step again with
+       ``TR_OVL_WIDTH`` at 384 / N, whose dip must not exceed the one with the
+       responder off
      - 22
 
 Mutation testing

@@ -94,6 +94,59 @@ always @(posedge clk) begin
   end
 end
 
+// STEP TRACE
+// Every capture for the first 3000 edges after the mark, every eighth after that, and each
+// start and end of an action with the summed inductor current.
+bit resp_trace_on;
+int resp_trace_from;
+int resp_trace_count;
+ph_mask_t resp_trace_mask_q;
+logic resp_trace_blank_q;
+
+function automatic real resp_il_sum();
+  real sum;
+  sum = 0.0;
+  for (int k = 0; k < NUM_PHASES; k++) sum += il[k];
+  return sum;
+endfunction
+
+always @(posedge clk) begin
+  if (started && resp_trace_on) begin
+    int at;
+    ph_mask_t mask;
+    at   = int'(cycle) - resp_trace_from;
+    mask = dut.u_transient.o_overlap_mask;
+    if (mask != resp_trace_mask_q || dut.u_transient.o_blank !== resp_trace_blank_q)
+      tb_info($sformatf(
+              "trace: +%0d edges, overlap mask %h blank %0b brake %0b, phase current sum %.1f A, load %.1f A, output %.1f mV",
+              at,
+              mask,
+              dut.u_transient.o_blank,
+              dut.u_transient.o_brake,
+              resp_il_sum(),
+              load_now,
+              vout * 1000.0
+              ));
+    resp_trace_mask_q  = mask;
+    resp_trace_blank_q = dut.u_transient.o_blank;
+    if (eadc_valid === 1'b1) begin
+      if (at < 3000 || resp_trace_count % 8 == 0)
+        tb_info($sformatf(
+                "trace: +%0d edges, sample %0d mV, hold %0b, duty %0d, y1 %0d, output %.1f mV, phase current sum %.1f A, load %.1f A",
+                at,
+                int'(eadc_data),
+                dut.u_comp.i_hold,
+                dut.u_comp.o_duty,
+                dut.u_comp.y1_r,
+                vout * 1000.0,
+                resp_il_sum(),
+                load_now
+                ));
+      resp_trace_count++;
+    end
+  end
+end
+
 // GATE MONITOR
 always @(negedge clk) begin
   int c;
@@ -484,6 +537,9 @@ task automatic test_resp_detect();
   real rise_off;
   real dip_on;
   real rise_on;
+  real dip_scaled;
+  real rise_scaled;
+  int  width;
   int  samples;
   int  latency;
   int  action;
@@ -500,7 +556,11 @@ task automatic test_resp_detect();
 
   // responder off, with OVP and UVP masked so the dip is measured in full
   wr("PROT_EN", PROT_EN_RESET & ~((32'h1 << PROT_OVP) | (32'h1 << PROT_UVP)));
+  resp_trace_from = int'(cycle);
+  resp_trace_count = 0;
+  resp_trace_on = 1;
   resp_step(base + 60.0, v_ref, 1, dip_off, samples, latency, action);
+  resp_trace_on = 0;
   resp_step_report("60 A step-up, responder off", dip_off, samples, latency, action, 1);
   if (action >= 0) tb_error("60 A step-up: action with the responder off");
   resp_step(base, v_ref, 0, rise_off, samples, latency, action);
@@ -512,7 +572,11 @@ task automatic test_resp_detect();
   wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (1 << CTRL_TR_EN));
   wr("IRQ_STATUS", 32'h1FF);
   wait_us(10.0);
+  resp_trace_from = int'(cycle);
+  resp_trace_count = 0;
+  resp_trace_on = 1;
   resp_step(base + 60.0, v_ref, 1, dip_on, samples, latency, action);
+  resp_trace_on = 0;
   resp_step_report("60 A step-up, responder on", dip_on, samples, latency, action, 1);
   if (action < 0) tb_error("60 A step-up: not detected");
   resp_step(base, v_ref, 0, rise_on, samples, latency, action);
@@ -527,6 +591,33 @@ task automatic test_resp_detect();
           dip_on,
           rise_off,
           rise_on
+          ));
+
+  // overlap width scaled to the phase count
+  // The reset width suits four phases. Each phase gains about 16 A in 96 cycles, so on
+  // twelve phases the overlap adds three times the step and the loop then meets it again.
+  width = 384 / NUM_PHASES;
+  wr("TR_OVL_WIDTH", width);
+  wait_us(10.0);
+  resp_step(base + 60.0, v_ref, 1, dip_scaled, samples, latency, action);
+  resp_step_report($sformatf("60 A step-up, TR_OVL_WIDTH %0d", width), dip_scaled, samples, latency,
+                   action, 1);
+  if (action < 0) tb_error("60 A step-up with the scaled width: not detected");
+  resp_step(base, v_ref, 0, rise_scaled, samples, latency, action);
+  wr("TR_OVL_WIDTH", TR_OVL_WIDTH_RESET);
+  if (dip_scaled > dip_off)
+    tb_error($sformatf(
+             "60 A step-up, TR_OVL_WIDTH %0d: dip %.1f mV, %.1f mV with the responder off",
+             width,
+             dip_scaled,
+             dip_off
+             ));
+  tb_info($sformatf(
+          "resp: 60 A step on %0d phases with TR_OVL_WIDTH %0d: dip %.1f mV, overshoot %.1f mV",
+          NUM_PHASES,
+          width,
+          dip_scaled,
+          rise_scaled
           ));
 endtask
 
@@ -745,6 +836,98 @@ task automatic resp_ref(output real v_ref);
   v_ref /= 2000.0;
 endtask
 
+// BRAKED BLANK AT 250 KHZ
+// A forced release sample at 5 A per phase. Each braked phase stays off until its next
+// leading edge, up to a period after the blank, while the compensator has already resumed.
+task automatic test_resp_brake_slow();
+  bit ok;
+  longint coef[7];
+  logic [31:0] data;
+  logic [31:0] width;
+  int mark;
+  int e0;
+  int hold_end;
+  int detect;
+  int period_edges;
+  int tail_end;
+  int duty_peak;
+  int duty_peak_edge;
+  int held;
+  int first_on[NUM_PHASES];
+  real v_before;
+  real v_min;
+  string what;
+  what = "braked blank at 250 kHz";
+  period_edges = 54400 / 32;
+  plant_precharge(0.0);
+  wr("PERIOD", 54400);
+  prot_bring_up(1 << CTRL_TR_EN, 100, 5.0, 1_500_000, ok);
+  if (!ok) return;
+  for (int i = 0; i < 7; i++) begin
+    rd($sformatf("COEF[%0d]", 8 + i), data);
+    coef[i] = longint'(signed'(data[23:0]));
+  end
+  rd("TR_BLANK_WIDTH", width);
+  wait_us(100.0);
+  v_before = vout;
+
+  // forced release, then the tail until every phase has switched again
+  mark = prot_action_edge.size();
+  prot_inject(-int'(TR_DN_LVL_RESET), 1, e0);
+  repeat (4) @(negedge clk);
+  if (prot_action_edge.size() != mark + 1 || prot_action_up[mark]) begin
+    tb_error($sformatf("%s: no single blank", what));
+    return;
+  end
+  hold_end = prot_action_edge[mark] + int'(width);
+  for (int k = 0; k < NUM_PHASES; k++) first_on[k] = -1;
+  v_min = vout;
+  while (int'(cycle) < hold_end + 2 * period_edges + 20 * 425) begin
+    @(negedge clk);
+    if (vout < v_min) v_min = vout;
+    for (int k = 0; k < NUM_PHASES; k++)
+    if (first_on[k] < 0 && int'(cycle) > hold_end && hs_en[k]) first_on[k] = int'(cycle);
+  end
+
+  // tri-state tail against the blank plus one period
+  tail_end = hold_end;
+  for (int k = 0; k < NUM_PHASES; k++) begin
+    if (first_on[k] < 0) tb_error($sformatf("%s: phase %0d never switched again", what, k));
+    else if (first_on[k] > tail_end) tail_end = first_on[k];
+  end
+  if (tail_end - prot_action_edge[mark] > int'(width) + period_edges + 8)
+    tb_error($sformatf(
+             "%s: last phase back %0d edges after the release, blank %0d plus a period %0d",
+             what,
+             tail_end - prot_action_edge[mark],
+             width,
+             period_edges
+             ));
+
+  // duty from the hold to the end of the tail
+  detect = resp_cap_at(prot_action_edge[mark]);
+  held = resp_duty_at(resp_cap_edge[detect]);
+  duty_peak = resp_duty_value[held];
+  duty_peak_edge = resp_duty_edge[held];
+  for (int i = held; i < resp_duty_edge.size(); i++)
+    if (resp_duty_edge[i] <= tail_end + period_edges && resp_duty_value[i] > duty_peak) begin
+      duty_peak = resp_duty_value[i];
+      duty_peak_edge = resp_duty_edge[i];
+    end
+  tb_info($sformatf(
+          "resp: %s: tail of %0d edges after the blank, output %.1f mV below its level, duty %0d held, peak %0d (+%0d) %0d edges after the hold",
+          what,
+          tail_end - hold_end,
+          (v_before - v_min) * 1000.0,
+          resp_duty_value[held],
+          duty_peak,
+          duty_peak - resp_duty_value[held],
+          duty_peak_edge - hold_end
+          ));
+  resp_bump_check(detect, hold_end, coef, what);
+  if (fault !== 1'b0) tb_error($sformatf("%s: fault", what));
+endtask
+
 // Full-load release with braking at its reset value, then without it from a fresh start.
 task automatic test_resp_brake();
   bit ok;
@@ -796,12 +979,14 @@ task automatic run_resp_test(input string name, output bit found);
   resp_sync_on = 0;
   resp_stats_on = 0;
   resp_phys_on = 0;
+  resp_trace_on = 0;
   case (name)
     "resp_no_false_start": test_resp_no_false_start();
     "resp_no_false_dvfs": test_resp_no_false_dvfs();
     "resp_no_false_phase": test_resp_no_false_phase();
     "resp_detect": test_resp_detect();
     "resp_brake": test_resp_brake();
+    "resp_brake_slow": test_resp_brake_slow();
     default: found = 0;
   endcase
 endtask

@@ -147,6 +147,34 @@ always @(posedge clk) begin
   end
 end
 
+// HANDBACK TRACE
+// Samples at the compensator port with the hold, and each duty with the histories it leaves.
+// The port sees a capture one edge later, behind the front-end register.
+bit resp_port_trace_on;
+
+always @(posedge clk) begin
+  if (started && resp_port_trace_on) begin
+    if (dut.u_comp.i_err_valid === 1'b1)
+      tb_info($sformatf(
+              "handback: edge %0d, sample %0d mV at the compensator, hold %0b, blank %0b",
+              int'(cycle),
+              int'(dut.u_comp.i_err),
+              dut.u_comp.i_hold,
+              dut.u_transient.o_blank
+              ));
+    if (dut.u_comp.o_duty_valid === 1'b1)
+      tb_info($sformatf(
+              "handback: edge %0d, duty %0d, x %0d %0d %0d (1/16 mV), y1 %0d",
+              int'(cycle),
+              dut.u_comp.o_duty,
+              int'(dut.u_comp.x1_r),
+              int'(dut.u_comp.x2_r),
+              int'(dut.u_comp.x3_r),
+              dut.u_comp.y1_r
+              ));
+  end
+end
+
 // GATE MONITOR
 always @(negedge clk) begin
   int c;
@@ -873,6 +901,7 @@ task automatic test_resp_brake_slow();
 
   // forced release, then the tail until every phase has switched again
   mark = prot_action_edge.size();
+  resp_port_trace_on = 1;
   prot_inject(-int'(TR_DN_LVL_RESET), 1, e0);
   repeat (4) @(negedge clk);
   if (prot_action_edge.size() != mark + 1 || prot_action_up[mark]) begin
@@ -884,6 +913,7 @@ task automatic test_resp_brake_slow();
   v_min = vout;
   while (int'(cycle) < hold_end + 2 * period_edges + 20 * 425) begin
     @(negedge clk);
+    if (int'(cycle) > hold_end + period_edges) resp_port_trace_on = 0;
     if (vout < v_min) v_min = vout;
     for (int k = 0; k < NUM_PHASES; k++)
     if (first_on[k] < 0 && int'(cycle) > hold_end && hs_en[k]) first_on[k] = int'(cycle);
@@ -980,6 +1010,7 @@ task automatic run_resp_test(input string name, output bit found);
   resp_stats_on = 0;
   resp_phys_on = 0;
   resp_trace_on = 0;
+  resp_port_trace_on = 0;
   case (name)
     "resp_no_false_start": test_resp_no_false_start();
     "resp_no_false_dvfs": test_resp_no_false_dvfs();

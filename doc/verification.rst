@@ -969,11 +969,10 @@ stops with an error for a unit without a budget file or for a port without a
 budget. The budgets are rebuilt whenever the RTL or the constraint files are
 newer than they are.
 
-Built this way, the small build has a setup WNS of 281.3 ps at the slow corner
-before placement, against 242.2 ps for the flat netlist of ``make synth
-BUILD=small``. Its worst path runs from the error register of ``tvr_adc_fe``
-through the hold logic of ``tvr_transient`` into the product register
-``mul_prod_r`` of ``tvr_comp``.
+Built this way, the small build on the present RTL has a setup WNS of 277.3 ps
+at the slow corner before placement, against 298.3 ps for the flat netlist of
+``make synth BUILD=small``, whose worst path runs from ``i_paddr`` into the
+read-error flop of ``tvr_regs``.
 
 Compensator path
 ^^^^^^^^^^^^^^^^
@@ -1123,9 +1122,10 @@ stay X whenever they are not valid. The test then:
   every phase over four periods of soft start, with both enables of a phase
   never high together.
 
-On the netlist of the RTL before the last changes to the pulse engines, the
-responder and the setpoint (85,972 cells), ``make gls BUILD=small`` passed, and it
-has not been run on the present RTL. It passed in about 3 minutes. Every output is low in reset and known from the
+On the netlist of the present RTL (93,332 cells), ``make gls BUILD=small``
+first failed on one reset value: the testbench still expected 128 for
+``TR_OVL_WIDTH``, whose reset value the register map had moved to 96. With
+the testbench corrected, it passes. Every output is low in reset and known from the
 first cycle after it, the register checks pass, the rail reaches soft start 320
 cycles after the enable, and every phase turns its high side on 4 times in 4
 periods. A copy of the testbench with the reset left out reports every output

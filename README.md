@@ -181,8 +181,8 @@ target, and the cell counts stand as measured figures only.
 | History: the same tests on seeds 23 to 36, both builds, on earlier RTL | every run passes | 84 runs: 37 passed and 5 failed per build; one block fault (trailing to dual edge, `sys_random_mix_s34`) and the restart into a charged output fixed after this run, two model gaps closed; every failing seed kept as a named row, of which `sys_random_faults_s25` (small) and `_s36` (large) still fail, see known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=23-36` |
 | History: `sys_random_faults` and `main_rst_random` on seeds 37 to 46, both builds, in a run whose RTL revision is not recorded | every run passes | 40 runs, all passed | `make test-run ONLY=sys_random_faults,main_rst_random SEEDS=37-46` |
 | Restart after OVP into an output above the target, light load and no load | none in the requirements (test limits: no second fault, output within 10 mV of the reference from 40 us into run) | no second OVP; 40 us into run 800.4 to 806.0 mV at 0.2 A per phase and 800.4 to 806.2 mV at no load (large build), 799.2 to 809.6 mV and 799.3 to 809.7 mV (small build) | `make test` (`prot_restart_above_light`, `_noload`) |
-| Synthesis, large build, slow corner, 425 MHz | no negative slack; at most 130,000 cells | 194,562 cells, setup WNS +281.9 ps, TNS 0; cell target missed, see known issues; measured on the RTL before the last changes to the pulse engines, the responder and the setpoint, and not rerun | `make synth` |
-| Synthesis, small build | no negative slack | 91,618 cells, setup WNS +312.9 ps, TNS 0 (worst path from the error register of `tvr_transient` into the compensator's product register); measured on the RTL before the last changes to the pulse engines, the responder and the setpoint, and not rerun | `make synth BUILD=small` |
+| Synthesis, large build, slow corner, 425 MHz | no negative slack (the requirements estimate 40,000 to 70,000 cells and set no cell target) | 194,562 cells, setup WNS +281.9 ps, TNS 0, on the RTL before the last changes to the pulse engines, the responder and the setpoint; the rerun on the present RTL was stopped by the memory limit while the DPWM was being routed | `make synth` |
+| Synthesis, small build, slow corner, 425 MHz | no negative slack (the requirements estimate under 25,000 cells) | 93,332 cells (11,042 flops), setup WNS +298.3 ps, TNS 0, worst path from `i_paddr` into the read-error flop of `tvr_regs`, on the present RTL | `make synth BUILD=small` |
 | Place and route, `tvr_sync`, small build | every net routed, no DRC, no negative slack at both corners | 61 cells, core 197.1 um2, 4%, setup +499.8 ps (slow), hold +10.8 ps (fast), pass | `make pnr BUILD=small ONLY=tvr_sync` |
 | Place and route, `tvr_dl_cal` | as above | 1,046 cells, core 161.7 um2, 69%, setup +336.5 ps, hold +5.1 ps, pass | `make pnr BUILD=small ONLY=tvr_dl_cal` |
 | Place and route, `tvr_balance` | as above | 6,391 cells, core 1,713.2 um2, 48%, setup +16.4 ps, hold +4.9 ps, pass | `make pnr BUILD=small ONLY=tvr_balance` |
@@ -190,7 +190,7 @@ target, and the cell counts stand as measured figures only.
 | Place and route, `tvr_transient` | as above | 4,333 cells, core 1,196.3 um2, 46%, setup +41.3 ps, hold +5.2 ps, pass | `make pnr BUILD=small ONLY=tvr_transient` |
 | Place and route, `tvr_adc_fe` | as above | 5,158 cells, core 1,093.9 um2, 56%, setup +24.0 ps, hold -23.6 ps on its error outputs, fail (port budgets before the responder change; the run with the present budgets did not finish) | `make pnr BUILD=small ONLY=tvr_adc_fe` |
 | Place and route, `tvr_dpwm` whole, `tvr_phase_mgr`, `tvr_regs`, `tvr_telemetry`, `tvr_setpoint`, `tvr_protect`, and the large build | as above | not finished on the present RTL, see known issues | `make pnr BUILD=small`, `make pnr BUILD=large` |
-| Gate-level simulation of the small-build netlist | known outputs out of reset, register test | passes on the 85,972-cell netlist: every output low in reset and known from the first cycle after it, 96 reset values, read-back and error responses, 4 high-side turn-ons per phase in 4 periods of soft start; measured on the RTL before the last changes to the pulse engines, the responder and the setpoint, and not rerun | `make gls BUILD=small` |
+| Gate-level simulation of the small-build netlist | passes one top-level test, every control output known from X out of reset | passes on the 93,332-cell netlist of the present RTL: every output low in reset and known from the first cycle after it, 96 reset values, read-back and error responses, 4 high-side turn-ons per phase in 4 periods of soft start | `make gls BUILD=small` |
 
 ## Known issues
 

@@ -124,9 +124,8 @@ A fine step (fs in the table) is 1/32 of a clock, 73.5 ps at 425 MHz.
 
 Targets are the requirements' own figures. Where the requirements give no
 figure, the row says so, and a limit that a test sets is labelled as the
-test's limit. The requirements set no cell count or area, so the figure of
-130,000 cells in the synthesis row and under known issues is not a requirement
-target, and the cell counts stand as measured figures only.
+test's limit. The requirements set no cell count or area target, only an
+estimate, so the cell counts stand as measured figures beside it.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
@@ -250,8 +249,9 @@ it. Where a line names a test, that test shows the issue.
   level with dual-edge dither is checked in simulation only, since abc pdr
   had no result after 25 minutes.
 - Size, after two attempts at the DPWM: `make synth` gives 194,562 cells
-  for the large build against at most 130,000, and 91,618 for the small
-  build. The first attempt shared the edge terms and a four-entry settings
+  for the large build (RTL before the last changes) against the requirements'
+  estimate of 40,000 to 70,000, and 93,332 for the small build against under
+  25,000. The first attempt shared the edge terms and a four-entry settings
   bank and was backed out, because a bank entry was reused under a long
   pulse. The second keeps the shared terms and gives each pulse engine its own
   copy of the settings. The two pulse engines are about half of a phase, so

@@ -17,6 +17,7 @@ int unsigned rnd_irq_checks;
 int unsigned rnd_ramp_checks;
 int unsigned rnd_bank_switches;
 int unsigned rnd_resets;
+int unsigned rnd_relatches;  // second OVPs allowed during a restart from above
 longint rnd_sync_edge;  // the model's ramp follows the design from this edge on
 bit rnd_trace = $test$plusargs("RND_TRACE");
 
@@ -847,6 +848,7 @@ task automatic rnd_begin();
   rnd_on = 1;
   rnd_stop = 0;
   rnd_expect_run = 0;
+  rnd_relatches = 0;
   for (int k = 0; k < NUM_PHASES; k++) dl_tpc[k] = rnd_real(41.0, 62.5);
   tb_info($sformatf("rand: seed %0d, line 0 at %.3f taps per clock", seed, dl_tpc[0]));
 endtask
@@ -1142,6 +1144,139 @@ task automatic rnd_ocp_on_drop();
   rnd_wr(ADDR_OCP_CNT, OCP_CNT_RESET);
 endtask
 
+// Capture edge of the OVP_DEB-th sample at or below -OVP_THR in a run that ends at most 4 edges
+// before the fault edge, or -1.
+function automatic int rnd_ovp_reason(input int fault_edge);
+  int thr;
+  int debounce;
+  thr = int'(rnd_reg(ADDR_OVP_CFG) & 32'h7F);
+  debounce = int'((rnd_reg(ADDR_OVP_CFG) >> 8) & 32'hFF);
+  if (debounce == 0) debounce = 1;
+  for (int i = prot_err_hist.size() - 1; i >= debounce - 1; i--) begin
+    bit over;
+    if (prot_capture_edge[i] > fault_edge) continue;
+    if (prot_capture_edge[i] < fault_edge - 4) return -1;
+    over = 1;
+    for (int j = i - debounce + 1; j <= i; j++) if (prot_err_hist[j] > -thr) over = 0;
+    if (over) return prot_capture_edge[i];
+  end
+  return -1;
+endfunction
+
+// Restarts after the latch cleared, until the rail is in run.
+// A start from above with FF_GAIN 0, or one whose target moved below the output during the soft
+// start, runs in diode emulation, so only the load discharges the output. Below C * dV/dt of the
+// ramp OVP may latch again. Such a second OVP is accepted, and the test then writes a nonzero
+// FF_GAIN and clears the latch, as a user would. Any other second fault fails the test.
+task automatic rnd_restart(input string what, input int faults_in, output bit ok);
+  int faults;
+  int state;
+  int start;
+  int entry;
+  int level;
+  int target;
+  int moved_to;
+  int rise;
+  int q;
+  real v_entry;
+  real follow;
+  bit from_above;
+  bit moved;
+  logic [31:0] ff_gain;
+  logic [31:0] ss_slew;
+  logic [31:0] d;
+  ok = 0;
+  faults = faults_in;
+  forever begin
+    // soft start entry
+    start = int'(cycle);
+    state = int'(RAIL_FAULT);
+    while (state != int'(RAIL_SOFT) && state != int'(RAIL_RUN) && prot_fault_rise.size() == faults &&
+           int'(cycle) < start + 300_000)
+    rail_state(state);
+    if (state != int'(RAIL_SOFT) && state != int'(RAIL_RUN)) begin
+      tb_error($sformatf("%s: no soft start after the latch cleared (rail state %0d)", what, state));
+      return;
+    end
+    entry = int'(cycle);
+    v_entry = vout;
+    wait_cycles(8);
+    level = int'(ref_code);
+    rd("FF_GAIN", ff_gain);
+    rd("SS_SLEW", ss_slew);
+    rd("VID_TARGET", d);
+    target = int'(d[11:0]);
+    from_above = level > target;
+    follow = c_out * real'(ss_slew) * 500.0;
+    tb_info($sformatf(
+            "rand: %s, restart at edge %0d into %.1f mV, ramp from code %0d toward %0d, FF_GAIN %0d, SS_SLEW %0d, load %.1f A, C*dV/dt %.1f A",
+            what,
+            entry,
+            v_entry * 1000.0,
+            level,
+            target,
+            ff_gain,
+            ss_slew,
+            load_now,
+            follow
+            ));
+
+    // run, or a second latch
+    while (state != int'(RAIL_RUN) && prot_fault_rise.size() == faults &&
+           int'(cycle) < entry + 300_000) begin
+      rail_state(state);
+      if (state != int'(RAIL_RUN)) wait_cycles(60);
+    end
+    if (prot_fault_rise.size() == faults) begin
+      if (state != int'(RAIL_RUN)) tb_error($sformatf("%s: no return to run after the hiccup", what));
+      else ok = 1;
+      return;
+    end
+
+    // judge the second latch
+    rise = prot_fault_rise[faults];
+    q = rnd_ovp_reason(rise);
+    moved_to = rnd_vt_at(longint'(rise) - 4);
+    moved = moved_to != target && real'(moved_to) * 0.5e-3 < vout;
+    if (state == int'(RAIL_RUN) || q < 0 || !(moved || (from_above && ff_gain == 0)) ||
+        load_now >= follow) begin
+      tb_error($sformatf(
+               "%s: fault latched again at edge %0d during the restart (OVP samples %s, FF_GAIN %0d, start code %0d, target %0d, load %.1f A, C*dV/dt %.1f A)",
+               what,
+               rise,
+               q < 0 ? "missing" : "seen",
+               ff_gain,
+               level,
+               target,
+               load_now,
+               follow
+               ));
+      return;
+    end
+    rnd_relatches++;
+    rnd_vt_set(longint'(rise), int'(rnd_reg(ADDR_BOOT_VID)));
+    tb_info($sformatf(
+            "rand: %s, OVP qualified at %0d and latched again at %0d, %.1f mV over the reference, allowed with FF_GAIN %0d below C*dV/dt",
+            what,
+            q,
+            rise,
+            vout * 1000.0 - real'(ref_code) * 0.5,
+            ff_gain
+            ));
+    prot_check_timing_skip(q, 4, $sformatf("%s, second OVP", what));
+
+    // nonzero FF_GAIN, then clear the latch
+    if (ff_gain == 0) rnd_wr(ADDR_FF_GAIN, FF_GAIN_RESET);
+    rnd_wr(ADDR_FAULT_CLR, 1 << FAULT_CLR_LATCH);
+    faults++;
+    while (prot_fault_fall.size() < faults && int'(cycle) < rise + 4096) @(negedge clk);
+    if (prot_fault_fall.size() < faults) begin
+      tb_error($sformatf("%s: latch not cleared by FAULT_CLR after the second OVP", what));
+      return;
+    end
+  end
+endtask
+
 // One fault of a random kind, its timing, log, interrupt, hiccup and restart.
 task automatic rnd_fault(input int kind, input int hiccup_units);
   int q;
@@ -1274,19 +1409,10 @@ task automatic rnd_fault(input int kind, input int hiccup_units);
              ));
   rd("PROT_STATUS", d);
   if (d[8:0] != 9'd1) tb_error($sformatf("%s: PROT_STATUS 0x%03h after the restart", what, d));
-  wait_rail(RAIL_RUN, 300_000, ok);
-  if (!ok) begin
-    tb_error($sformatf("%s: no return to run after the hiccup", what));
-    return;
-  end
-  // A second latch on the way back is the restart's own fault, so it is named here and not
+  // A second latch on the way back is the restart's own fault, so it is judged there and not
   // left to the traffic check that follows.
-  if (prot_fault_rise.size() > rises + 1) begin
-    tb_error(
-        $sformatf(
-        "%s: fault latched again at edge %0d during the restart", what, prot_fault_rise[rises+1]));
-    return;
-  end
+  rnd_restart(what, rises + 1, ok);
+  if (!ok) return;
   expect_reg("PROT_STATUS", 0, 32'h1FF);
   expect_reg("FAULT_LOG", 32'h1_0000 | 32'(src) | ((phase < 0 ? 0 : phase) << 8),
              phase < 0 ? 32'h1_000F : 32'h1_0F0F);
@@ -1330,7 +1456,7 @@ task automatic rnd_test_faults();
     stop_at = int'(cycle) + rnd_range(6, 16) * 425;
     while (int'(cycle) < stop_at && error_count == 0) begin
       rnd_op(ctrl);
-      if (prot_fault_rise.size() != f) begin
+      if (prot_fault_rise.size() != f + int'(rnd_relatches)) begin
         rnd_fault_report();
         return;
       end
@@ -1351,6 +1477,7 @@ task automatic rnd_test_faults();
     end
     rnd_fault(kind, wait_units);
   end
+  tb_info($sformatf("rand: %0d second OVPs accepted during restarts from above", rnd_relatches));
   rnd_report("faults");
 endtask
 

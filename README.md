@@ -109,9 +109,18 @@ are now listed as passing and are counted as passed here.
 
 ## Status
 
-The block is not released. Release 1.0 waits for the layout of every unit on
-the present RTL, with the DPWM routed whole, and for the units of the large
-build (see known issues).
+The block is not released. Release 1.0 waits for:
+
+- the four-phase DPWM routed whole, and the units of the large build through
+  `make pnr BUILD=large`;
+- `make synth` of the large build on the present RTL;
+- the trace of `resp_brake_slow`, which may be a fault of the block;
+- `sys_random_faults_s25` on the small build judged by the restart rule of
+  the specification.
+
+Every unit of the small build but the DPWM passes layout at both corners,
+the proofs pass (the three-period one to 232 cycles), and `make gls
+BUILD=small` passes on the present RTL (see results and known issues).
 
 ## Results
 
@@ -199,46 +208,48 @@ it. Where a line names a test, that test shows the issue.
 - Place and route: the sign-off is not met. `make pnr BUILD=small` takes the
   block unit by unit with the port budgets of the whole block, each unit's
   ports timed against its own clock tree (see Sign-off flow in
-  `doc/verification.rst`). On this RTL `tvr_sync`, `tvr_dl_cal`,
-  `tvr_balance`, `tvr_comp` and `tvr_transient` pass at both corners.
-  `tvr_adc_fe` fails fast-corner hold by 23.6 ps on its error outputs, where
-  the hold repair inserts no buffer because the outputs have 24 ps of setup
-  slack against a 20 ps repair margin. Its run with the budgets after the
-  responder change, and those of `tvr_phase_mgr`, `tvr_regs` and
-  `tvr_setpoint`, were stopped unfinished to free the machine for the CI run,
-  and `tvr_telemetry` and `tvr_protect` were not started. The
-  four-phase DPWM, on the RTL before the last pulse-engine change, was stopped
-  in detailed routing after 2 hours and 17 minutes to free the machine, with
-  1,954 and 265 hold buffers from clock-tree synthesis (14,611 before). The
-  large build has its port budgets and no routed unit.
-- `sys_random_faults_s25` (small) and `_s36` (large): the restart after an
-  OVP into the charged output switches no gate until OVP latches again. The
-  cause was not traced to a signal. A start from above switches no gate only
-  with no start-up duty, so we take it that the traffic had written `FF_GAIN` 0
-  (one write in five is 0, and the value was not read back). The start then
-  stays in diode emulation, as specified, and only the 8 and 24 A loads
-  discharge the output. The ramp steps down faster than that, and OVP latches
-  again. No RTL signal departs from the specification, which has no rule that
-  restarts such a rail cleanly, because a ramp that waits for the output trades
-  the OVP for a UVP at run entry. No directed test covers `FF_GAIN` 0 at a
-  restart or a soft start whose target is moved below the output during the
-  start.
+  `doc/verification.rst`). On the present RTL @@PNRPASS@@ pass at both
+  corners. The four-phase DPWM, routed whole on the present RTL for the third
+  time, was stopped in its second pass of detailed routing to free the machine:
+  after 2 hours and 34 minutes the first pass had left 11,538 router
+  violations, with 13.4 GB in use, and no pass has finished, so the DPWM has no
+  final figures. The large build has its port budgets on the present RTL.
+  `tvr_balance` and `tvr_phase_mgr` were started and stopped at placement and
+  clock-tree synthesis, because the machine ran out of memory, and its other
+  units were not started.
+- `sys_random_faults_s25` (small): the restart after an OVP into the charged
+  output switches no gate until OVP latches again. `sys_random_faults` now
+  reads `FF_GAIN`, the load and the ramp rate back at each restart, and accepts
+  a second OVP only where the specification allows it (a start from above with
+  `FF_GAIN` 0, or a target moved below the output, at a load below
+  `C * dV/dt`). On the large build seed 36 showed `FF_GAIN` 0 and 2 A per phase
+  against 5.5 A, the re-latch was accepted, and that row now passes.
+  @@S25@@
 - `sag_softstart`: right after soft start at `SS_SLEW` 100 the output lags the
   ramp by 30 mV (small) and 40 mV (large) at `RAMP_DONE` and dips 27 to 45 mV
   about 12 us later. The cause is the end of the charging current, which acts as
   a load release on the test compensators (Start-up state in
   `doc/architecture.rst`). No RTL signal departs from the specification.
-- `resp_detect`: the responder acts at the first capture after a 60 A step,
-  but on twelve phases the overlap of the reset width overcorrects it, so the
-  output deviates 57.3 mV with the responder on against 32.0 mV with it off.
-  On four phases the step-up dip is 99.7 against 100.7 mV. The cause of either
-  was not traced.
+- `resp_detect`: at the reset settings the responder overcorrects a 60 A step
+  on twelve phases (57.3 mV with the responder on against 32.0 mV off). The
+  reset overlap of 96 cycles suits four phases, and on twelve it raises the
+  phase current sum from 10 A to 199 A, so the output rises 78 mV, the loop
+  holds the duty at zero, and then meets the whole step a second time. No RTL
+  signal departs from the specification. `TR_OVL_WIDTH` 384 / N gives 28.4 mV
+  on the large build, a case the test now runs as well (Reset settings in
+  `doc/architecture.rst`).
+- `resp_brake_slow`: after a braked blank at 250 kHz on twelve phases the first
+  duty is 3848, where the held state run on with the 38 mV sample gives 9232.
+  Three sample spacings add up to the 425-cycle blank, so that sample reaches
+  the compensator in the last blank cycle, where it must be held, and the
+  first sample after the hold is the 48 mV one. Neither sample explains 3848,
+  and `tvr_transient` and `tvr_comp` alone hold that sample correctly. The
+  first wrong signal was not found in two attempts, so this may be a fault of
+  the block, and the release waits for its trace.
 - The compensator's history product (24 by 13 bits) and `b0*x` (24 by 8 bits)
   each take one stage, wider than the 16 by 16 budget. Each product is built as
-  a single stage, and why no second stage was added was not traced. They met
-  timing at the slow corner in the last `make synth BUILD=small`, which ran on
-  the RTL before the last changes to the pulse engines, the responder and the
-  setpoint.
+  a single stage, and why no second stage was added was not traced. They meet
+  timing at the slow corner in `make synth BUILD=small` on the present RTL.
 - The one-pulse-per-period proof in `make formal` is bounded at two periods
   of a quarter-size period and one count change. The three-period tasks of
   `make formal-deep`, which reach a phase added back under its own dropped

@@ -862,11 +862,57 @@ text moved to a single line were set by ``--renumber``.
 Sign-off flow
 -------------
 
-A release also passes ``make pnr`` and ``make gls``. Neither runs in ``make
-check``. On a shared machine at two threads a unit took from 5 minutes
-(``tvr_sync``) to 66 minutes (``tvr_comp``), and the four-phase DPWM had not
-left detailed routing after 2 hours and 17 minutes, so ``make pnr`` takes many
-hours.
+A release also passes ``make formal-deep``, ``make synth`` on both builds,
+``make pnr`` on both builds and ``make gls BUILD=small``. None of them runs in
+``make check``. On a shared machine at two threads a unit took from 5 minutes
+(``tvr_sync``) to 66 minutes (``tvr_comp``), and the four-phase DPWM has not
+finished detailed routing in any of its three runs, the longest 2 hours and
+34 minutes, so ``make pnr`` takes many hours.
+
+Sign-off status
+~~~~~~~~~~~~~~~
+
+The table gives what stands on the present RTL. The README holds every figure
+with the make target that measured it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Check
+     - Done
+     - Not done
+   * - Proofs (``make formal``, ``make formal-deep``, small build)
+     - interlock and dead time of the output stage, fault to every phase off
+       within 4 cycles, atomic shadow commits: unbounded (abc pdr); one pulse
+       per period through add and drop: bounded to 180 cycles (two periods,
+       one count change) in CI and to 232 cycles (three periods, two count
+       changes, a phase added back under its own dropped pulse) in
+       ``make formal-deep``, every cover reached
+     - no unbounded one-pulse proof; the dead time at tap level under
+       dual-edge dither only in simulation
+   * - Simulation (``make test``, both builds)
+     - every test of ``dv/tests.list`` with the assertions on, the reference
+       model and the checkers; @@SIMCOUNTS@@
+     - the known rows, see the README; closed-loop duty steps are not checked
+       edge by edge against the reference model
+   * - Coverage (``make coverage BUILD=small``)
+     - @@COVERAGE@@
+     - the large build is not measured
+   * - Mutation (``make mutants BUILD=small``)
+     - @@MUTANTS@@
+     - none
+   * - Synthesis (``make synth``)
+     - small build: 93,332 cells, setup WNS +298.3 ps at the slow corner
+     - the large build on the present RTL (its run was stopped by the memory
+       limit); its last figures, 194,562 cells and +281.9 ps, are from the
+       RTL before the last changes
+   * - Layout (``make pnr``)
+     - small build: @@PNRDONE@@ pass at both corners
+     - the four-phase DPWM whole; every unit of the large build
+   * - Gate-level simulation (``make gls BUILD=small``)
+     - passes on the netlist of the present RTL
+     - the large build's netlist
 
 Place and route
 ~~~~~~~~~~~~~~~

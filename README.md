@@ -114,9 +114,8 @@ The block is not released. Release 1.0 waits for:
 - the four-phase DPWM routed whole, and the units of the large build through
   `make pnr BUILD=large`;
 - `make synth` of the large build on the present RTL;
-- the trace of `resp_brake_slow`, which may be a fault of the block;
-- `sys_random_faults_s25` on the small build judged by the restart rule of
-  the specification.
+- the trace of `resp_brake_slow` on the large build, which may be a fault of
+  the block.
 
 Every unit of the small build but the DPWM passes layout at both corners,
 the proofs pass (the three-period one to 232 cycles), and `make gls
@@ -189,6 +188,7 @@ estimate, so the cell counts stand as measured figures beside it.
 | History: the same tests on seeds 23 to 36, both builds, on earlier RTL | every run passes | 84 runs: 37 passed and 5 failed per build; one block fault (trailing to dual edge, `sys_random_mix_s34`) and the restart into a charged output fixed after this run, two model gaps closed; every failing seed kept as a named row, of which `sys_random_faults_s25` (small) and `_s36` (large) still fail, see known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=23-36` |
 | History: `sys_random_faults` and `main_rst_random` on seeds 37 to 46, both builds, in a run whose RTL revision is not recorded | every run passes | 40 runs, all passed | `make test-run ONLY=sys_random_faults,main_rst_random SEEDS=37-46` |
 | Restart after OVP into an output above the target, light load and no load | none in the requirements (test limits: no second fault, output within 10 mV of the reference from 40 us into run) | no second OVP; 40 us into run 800.4 to 806.0 mV at 0.2 A per phase and 800.4 to 806.2 mV at no load (large build), 799.2 to 809.6 mV and 799.3 to 809.7 mV (small build) | `make test` (`prot_restart_above_light`, `_noload`) |
+| Restart after OVP into a charged output with `FF_GAIN` 0, and a soft-start target written below the output | the specification's rule: diode emulation, the output discharged by the load alone, so OVP may latch again below `C * dV/dt` | at 0.2 A per phase the capacitor fell 25.4 mV in 31.7 us, all by the load, OVP latched again and the second restart reached run; at no load OVP latched on every restart until `RETRY_MAX` locked the rail; at 1.5 A per phase no second fault; gates low 3 edges after each qualifying sample; the same on both builds. `sys_random_faults` accepts such a second OVP only under that rule (once each in seed 25 on the small build and seed 36 on the large) | `make test` (`sag_restart_ffgain0`, `sag_target_below_output`, `sys_random_faults_s25`, `_s36`) |
 | Synthesis, large build, slow corner, 425 MHz | no negative slack (the requirements estimate 40,000 to 70,000 cells and set no cell target) | 194,562 cells, setup WNS +281.9 ps, TNS 0, on the RTL before the last changes to the pulse engines, the responder and the setpoint; the rerun on the present RTL was stopped by the memory limit while the DPWM was being routed | `make synth` |
 | Synthesis, small build, slow corner, 425 MHz | no negative slack (the requirements estimate under 25,000 cells) | 93,332 cells (11,042 flops), setup WNS +298.3 ps, TNS 0, worst path from `i_paddr` into the read-error flop of `tvr_regs`, on the present RTL | `make synth BUILD=small` |
 | Place and route, `tvr_sync`, small build | every net routed, no DRC, no negative slack at both corners | 61 cells, core 197.1 um2, 4%, setup +499.8 ps (slow), hold +10.8 ps (fast), pass | `make pnr BUILD=small ONLY=tvr_sync` |
@@ -217,14 +217,6 @@ it. Where a line names a test, that test shows the issue.
   `tvr_balance` and `tvr_phase_mgr` were started and stopped at placement and
   clock-tree synthesis, because the machine ran out of memory, and its other
   units were not started.
-- `sys_random_faults_s25` (small): the restart after an OVP into the charged
-  output switches no gate until OVP latches again. `sys_random_faults` now
-  reads `FF_GAIN`, the load and the ramp rate back at each restart, and accepts
-  a second OVP only where the specification allows it (a start from above with
-  `FF_GAIN` 0, or a target moved below the output, at a load below
-  `C * dV/dt`). On the large build seed 36 showed `FF_GAIN` 0 and 2 A per phase
-  against 5.5 A, the re-latch was accepted, and that row now passes.
-  @@S25@@
 - `sag_softstart`: right after soft start at `SS_SLEW` 100 the output lags the
   ramp by 30 mV (small) and 40 mV (large) at `RAMP_DONE` and dips 27 to 45 mV
   about 12 us later. The cause is the end of the charging current, which acts as
@@ -238,14 +230,15 @@ it. Where a line names a test, that test shows the issue.
   signal departs from the specification. `TR_OVL_WIDTH` 384 / N gives 28.4 mV
   on the large build, a case the test now runs as well (Reset settings in
   `doc/architecture.rst`).
-- `resp_brake_slow`: after a braked blank at 250 kHz on twelve phases the first
-  duty is 3848, where the held state run on with the 38 mV sample gives 9232.
+- `resp_brake_slow` (large build): after a braked blank at 250 kHz on twelve
+  phases the first duty is 3848, where the held state run on with the 38 mV sample gives 9232.
   Three sample spacings add up to the 425-cycle blank, so that sample reaches
   the compensator in the last blank cycle, where it must be held, and the
   first sample after the hold is the 48 mV one. Neither sample explains 3848,
   and `tvr_transient` and `tvr_comp` alone hold that sample correctly. The
   first wrong signal was not found in two attempts, so this may be a fault of
-  the block, and the release waits for its trace.
+  the block, and the release waits for its trace. On four phases the same case
+  passes, with the first duty equal to the filter run from the held state.
 - The compensator's history product (24 by 13 bits) and `b0*x` (24 by 8 bits)
   each take one stage, wider than the 16 by 16 budget. Each product is built as
   a single stage, and why no second stage was added was not traced. They meet

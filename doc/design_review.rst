@@ -319,15 +319,16 @@ failing seeds of finding 18 and take its severity.
        the phases discharge the output along the ramp (Setpoint and soft
        start in :doc:`architecture`). With ``FF_GAIN`` at 0 the start stays
        in diode emulation.
-     - ``prot_restart_above_light``, ``prot_restart_above_noload`` and
+     - ``prot_restart_above_light``, ``prot_restart_above_noload``,
+       ``sag_restart_ffgain0``, ``sag_target_below_output`` and
        ``sys_random_faults_s29`` on both builds, ``sys_random_faults_s11``,
        ``_s25``, ``_s35`` and ``_s36`` on the large build,
        ``sys_random_faults_s22``, ``_s25`` and ``main_rst_random_s23`` on the
        small build
-     - pass, but ``sys_random_faults_s25`` (small) and ``_s36`` (large)
-       known. Their restart switches no gate until OVP latches again. A start
-       from above does that only with no start-up duty, so we infer that the
-       traffic had written ``FF_GAIN`` 0. The value was not read back
+     - pass. In ``sys_random_faults_s25`` (small) and ``_s36`` (large) the
+       traffic had written ``FF_GAIN`` 0, read back at the restart, and OVP
+       latched again below ``C * dV/dt`` as the specification allows, so the
+       test accepts that second OVP and restarts with a nonzero ``FF_GAIN``
    * - 27
      - With the faults injected at half the phase count, the restart misses
        the 20 mV settling band or reaches UVP.

@@ -185,7 +185,7 @@ estimate, so the cell counts stand as measured figures beside it.
 | Random register, DVFS, load, fault and reset traffic, fixed seeds | within 1 fine step, fault to gates low within 4 cycles | large build worst 0.771 fs over 1,395 edges, small build 0.766 fs over 1,240 edges, spacing in closed loop 0.726 fs (large build); every injected OVP, UVP, OTP and OCP count off in 3 edges on both builds | `make test` (`sys_random_mix`, `sys_random_faults`, `main_rst_random`) |
 | Reset in mid-traffic and an access in the first cycle after it | the outcome given in the specification, no figure in the requirements | reset during a ramp with an APB write in its access phase (aborted) and a DVFS request waiting (taken after the reset), `VID_SLEW` and `CTRL` back at their reset values and the gates off; in the first cycle after reset a read ends at edge 1, a write is taken and a DVFS request is accepted at edge 0; three random resets per run with 199 registers read at their reset values after each; passes on both builds | `make test` (`main_rst_traffic`, `main_rst_first_cycle`, `main_rst_random`) |
 | History: the same tests on seeds 3 to 22, both builds, on earlier RTL | every run passes | 120 runs: 43 passed and 17 failed on the small build, 39 and 21 on the large; two test faults fixed after this run, the failing seeds kept as named rows (`sys_random_*_s*`) whose present results are in the rows above and under known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=3-22` |
-| History: the same tests on seeds 23 to 36, both builds, on earlier RTL | every run passes | 84 runs: 37 passed and 5 failed per build; one block fault (trailing to dual edge, `sys_random_mix_s34`) and the restart into a charged output fixed after this run, two model gaps closed; every failing seed kept as a named row, of which `sys_random_faults_s25` (small) and `_s36` (large) still fail, see known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=23-36` |
+| History: the same tests on seeds 23 to 36, both builds, on earlier RTL | every run passes | 84 runs: 37 passed and 5 failed per build; one block fault (trailing to dual edge, `sys_random_mix_s34`) and the restart into a charged output fixed after this run, two model gaps closed; every failing seed kept as a named row, of which `sys_random_faults_s25` (small) and `_s36` (large) now pass under the restart rule of the specification | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=23-36` |
 | History: `sys_random_faults` and `main_rst_random` on seeds 37 to 46, both builds, in a run whose RTL revision is not recorded | every run passes | 40 runs, all passed | `make test-run ONLY=sys_random_faults,main_rst_random SEEDS=37-46` |
 | Restart after OVP into an output above the target, light load and no load | none in the requirements (test limits: no second fault, output within 10 mV of the reference from 40 us into run) | no second OVP; 40 us into run 800.4 to 806.0 mV at 0.2 A per phase and 800.4 to 806.2 mV at no load (large build), 799.2 to 809.6 mV and 799.3 to 809.7 mV (small build) | `make test` (`prot_restart_above_light`, `_noload`) |
 | Restart after OVP into a charged output with `FF_GAIN` 0, and a soft-start target written below the output | the specification's rule: diode emulation, the output discharged by the load alone, so OVP may latch again below `C * dV/dt` | at 0.2 A per phase the capacitor fell 25.4 mV in 31.7 us, all by the load, OVP latched again and the second restart reached run; at no load OVP latched on every restart until `RETRY_MAX` locked the rail; at 1.5 A per phase no second fault; gates low 3 edges after each qualifying sample; the same on both builds. `sys_random_faults` accepts such a second OVP only under that rule (once each in seed 25 on the small build and seed 36 on the large) | `make test` (`sag_restart_ffgain0`, `sag_target_below_output`, `sys_random_faults_s25`, `_s36`) |

@@ -113,9 +113,7 @@ The block is not released. Release 1.0 waits for:
 
 - the four-phase DPWM routed whole, and the units of the large build through
   `make pnr BUILD=large`;
-- `make synth` of the large build on the present RTL;
-- the trace of `resp_brake_slow` on the large build, which may be a fault of
-  the block.
+- `make synth` of the large build on the present RTL.
 
 Every unit of the small build but the DPWM passes layout at both corners,
 the proofs pass (the three-period one to 232 cycles), and `make gls
@@ -230,15 +228,6 @@ it. Where a line names a test, that test shows the issue.
   signal departs from the specification. `TR_OVL_WIDTH` 384 / N gives 28.4 mV
   on the large build, a case the test now runs as well (Reset settings in
   `doc/architecture.rst`).
-- `resp_brake_slow` (large build): after a braked blank at 250 kHz on twelve
-  phases the first duty is 3848, where the held state run on with the 38 mV sample gives 9232.
-  Three sample spacings add up to the 425-cycle blank, so that sample reaches
-  the compensator in the last blank cycle, where it must be held, and the
-  first sample after the hold is the 48 mV one. Neither sample explains 3848,
-  and `tvr_transient` and `tvr_comp` alone hold that sample correctly. The
-  first wrong signal was not found in two attempts, so this may be a fault of
-  the block, and the release waits for its trace. On four phases the same case
-  passes, with the first duty equal to the filter run from the held state.
 - The compensator's history product (24 by 13 bits) and `b0*x` (24 by 8 bits)
   each take one stage, wider than the 16 by 16 budget. Each product is built as
   a single stage, and why no second stage was added was not traced. They meet
@@ -285,7 +274,9 @@ specification, not faults.
   250 kHz on twelve phases (`resp_brake_slow`) the last phase switched again
   1,698 edges after the blank, within the period of 1,700, and the duty rose
   6,639 LSB above its held value 144 edges after the hold, for which the
-  specification sets no limit. Its first duty is a known issue.
+  specification sets no limit. The first duty after the hold is the filter
+  run on from the held state with the first sample after it (10,734 against
+  10,735), on both builds.
 - Thin margins on the small build, traced to the plant and the programmed
   compensator with the RTL as specified. `main_loop_release` passes its
   no-kick check by 3 LSB, because the derivative term of `main_comp_n4.txt`

@@ -893,14 +893,19 @@ with the make target that measured it.
        dual-edge dither only in simulation
    * - Simulation (``make test``, both builds)
      - every test of ``dv/tests.list`` with the assertions on, the reference
-       model and the checkers; @@SIMCOUNTS@@
+       model and the checkers; in the last ``.ci/run`` 128 passed and 1
+       known on the small build and 127 passed and 1 known on the large
+       build, none failed
      - the known rows, see the README; closed-loop duty steps are not checked
        edge by edge against the reference model
    * - Coverage (``make coverage BUILD=small``)
-     - @@COVERAGE@@
+     - lines 99.4% (2,391 of 2,406) and branches 98.5% (794 of 806) after
+       the listed exclusions, 51 of 51 cover points hit and 1 excluded as
+       unreachable, in the last ``.ci/run``
      - the large build is not measured
    * - Mutation (``make mutants BUILD=small``)
-     - @@MUTANTS@@
+     - 30 rows: 28 killed, M09 and M25 proved equivalent with eqy, none
+       waived, survived or gone, in the last ``.ci/run``
      - none
    * - Synthesis (``make synth``)
      - small build: 93,332 cells, setup WNS +298.3 ps at the slow corner
@@ -908,7 +913,7 @@ with the make target that measured it.
        limit); its last figures, 194,562 cells and +281.9 ps, are from the
        RTL before the last changes
    * - Layout (``make pnr``)
-     - small build: @@PNRDONE@@ pass at both corners
+     - small build: ``tvr_regs``, ``tvr_setpoint``, ``tvr_adc_fe``, ``tvr_comp``, ``tvr_transient``, ``tvr_balance``, ``tvr_phase_mgr``, ``tvr_protect``, ``tvr_telemetry``, ``tvr_dl_cal`` and ``tvr_sync`` pass at both corners
      - the four-phase DPWM whole; every unit of the large build
    * - Gate-level simulation (``make gls BUILD=small``)
      - passes on the netlist of the present RTL
@@ -1039,13 +1044,16 @@ small build), and the path has 281.3 ps.
 Unit results
 ^^^^^^^^^^^^
 
-The table gives the runs of ``make pnr BUILD=small`` on this landing's RTL.
-Slacks are in ps, with the register-to-register slack in parentheses, cells
-include the buffers the flow adds, and the utilisation is the final cell area
-over the core area. The units above ``tvr_transient`` in the table ran with the
-port budgets of the whole block before the responder took its rail qualifiers
-through a port register, the others with the budgets after it. No unit's RTL
-changed after its run.
+The table gives the runs of ``make pnr BUILD=small`` on the present RTL, each
+timed against the port budgets of the present RTL. Slacks are in ps, with the
+register-to-register slack in parentheses, cells include the buffers the flow
+adds, and the utilisation is the final cell area over the core area.
+``tvr_balance``, ``tvr_comp``, ``tvr_phase_mgr``, ``tvr_dl_cal`` and
+``tvr_sync`` were routed with the budgets of the RTL before the last responder
+and setpoint changes, which left their own RTL unchanged. Their routed
+databases were then timed again by ``syn/pnr_sta.tcl`` against the present
+budgets, which moved no slack by more than 43.1 ps, and the table gives those
+figures. No unit's RTL changed after its run.
 
 .. list-table::
    :header-rows: 1
@@ -1060,14 +1068,86 @@ changed after its run.
      - BC setup
      - BC hold
      - Result
-   * - ``tvr_sync``
-     - 61
-     - 197.1
-     - 4%
-     - 499.8 (2128.5)
-     - 73.8 (73.8)
-     - 654.0 (2222.5)
-     - 10.8 (10.8)
+   * - ``tvr_regs``
+     - 16,218
+     - 2,393.6
+     - 70%
+     - 16.3 (1385.5)
+     - 62.5 (62.5)
+     - 121.7 (1858.4)
+     - 5.8 (5.8)
+     - pass
+   * - ``tvr_setpoint``
+     - 5,333
+     - 1,318.8
+     - 48%
+     - 111.7 (810.0)
+     - 58.2 (58.2)
+     - 412.7 (1595.3)
+     - 4.5 (4.5)
+     - pass
+   * - ``tvr_adc_fe``
+     - 5,219
+     - 1,093.9
+     - 57%
+     - 21.2 (1097.8)
+     - 58.1 (59.5)
+     - 141.1 (1730.0)
+     - 5.4 (5.4)
+     - pass
+   * - ``tvr_comp``
+     - 9,371
+     - 2,420.0
+     - 48%
+     - 65.4 (525.1)
+     - 60.1 (60.1)
+     - 799.9 (1418.2)
+     - 3.9 (3.9)
+     - pass
+   * - ``tvr_transient``
+     - 4,333
+     - 1,196.3
+     - 46%
+     - 41.3 (775.6)
+     - 52.5 (61.0)
+     - 242.7 (1568.2)
+     - 5.2 (5.2)
+     - pass
+   * - ``tvr_balance``
+     - 6,391
+     - 1,713.2
+     - 48%
+     - 15.7 (684.2)
+     - 58.9 (58.9)
+     - 158.5 (1521.9)
+     - 4.9 (4.9)
+     - pass
+   * - ``tvr_phase_mgr``
+     - 6,123
+     - 1,534.8
+     - 50%
+     - 423.4 (1045.2)
+     - 53.6 (59.0)
+     - 694.2 (1689.3)
+     - 4.8 (4.8)
+     - pass
+   * - ``tvr_protect``
+     - 3,221
+     - 691.6
+     - 54%
+     - 252.1 (1226.1)
+     - 62.5 (62.5)
+     - 471.6 (1784.8)
+     - 5.9 (5.9)
+     - pass
+   * - ``tvr_telemetry``
+     - 9,436
+     - 2,219.8
+     - 54%
+     - 580.2 (1224.5)
+     - 58.2 (58.2)
+     - 860.0 (1750.9)
+     - 4.8 (4.8)
      - pass
    * - ``tvr_dl_cal``
      - 1,046
@@ -1078,66 +1158,34 @@ changed after its run.
      - 570.4 (2002.1)
      - 5.1 (5.1)
      - pass
-   * - ``tvr_balance``
-     - 6,391
-     - 1,713.2
-     - 48%
-     - 16.4 (684.2)
-     - 58.9 (58.9)
-     - 138.5 (1521.9)
-     - 4.9 (4.9)
+   * - ``tvr_sync``
+     - 61
+     - 197.1
+     - 4%
+     - 499.8 (2128.5)
+     - 73.8 (73.8)
+     - 654.0 (2222.5)
+     - 10.8 (10.8)
      - pass
-   * - ``tvr_comp``
-     - 9,371
-     - 2,420.0
-     - 48%
-     - 30.6 (525.1)
-     - 60.1 (60.1)
-     - 765.1 (1418.2)
-     - 3.9 (3.9)
-     - pass
-   * - ``tvr_adc_fe``
-     - 5,158
-     - 1,093.9
-     - 56%
-     - 24.0 (1087.2)
-     - 56.9 (58.8)
-     - 128.3 (1721.8)
-     - -23.6 (4.4)
-     - fail
-   * - ``tvr_transient``
-     - 4,333
-     - 1,196.3
-     - 46%
-     - 41.3 (775.6)
-     - 52.5 (61.0)
-     - 242.7 (1568.2)
-     - 5.2 (5.2)
-     - pass
+
 
 Every unit in the table has every net routed and no router violation.
-``tvr_transient`` meets timing since its rail qualifiers pass through a port
-register.
+``tvr_adc_fe``, which failed fast-corner hold by 23.6 ps on its error outputs
+with the earlier budgets, passes with the present ones, which leave those
+outputs about 100 ps more of the period.
 
-``tvr_adc_fe`` fails hold at the fast corner by 23.6 ps on its registered
-error outputs (``o_err``). The hold repair of the global-route step finds
-these endpoints but inserts no buffer, because the same outputs have 24 ps of
-setup slack at the slow corner against the 20 ps margin of the setup repair.
-The budgets after the responder change leave those outputs about 100 ps more
-of the period. The run with them, and those of ``tvr_phase_mgr``,
-``tvr_regs`` and ``tvr_setpoint``, were stopped unfinished to free the machine
-for the CI run, and ``tvr_telemetry`` and ``tvr_protect`` were not started, so
-these units have no figures on this RTL.
+The four-phase DPWM was taken through the flow whole on the present RTL.
+Clock-tree synthesis placed 1,982 and 316 hold buffers and the global route 12
+more. The first pass of detailed routing took 57 minutes at three threads and
+left 11,538 violations, with 13.4 GB in use. The run was stopped early in the
+second pass, 2 hours and 34 minutes into the flow, because it could not finish
+before the CI run and its memory was needed for the testbench builds, so it has
+no final figures. ``make pnr BUILD=large`` built its port budgets on the
+present RTL. ``tvr_balance`` and ``tvr_phase_mgr`` were started and stopped at
+placement and clock-tree synthesis, because testbench builds beside them were
+being killed for lack of memory, and the other units of the large build were
+not started.
 
-The four-phase DPWM was taken through the flow whole, on the RTL before the
-last change to the pulse engines (the dropped phase's turn-off left out after
-the leading edge of the phase added back). Clock-tree synthesis placed 1,954
-and 265 hold buffers, against 14,611 when the ports were timed against
-``i_clk``, and the design area was 6,906 um2 at 47% after it. The run was
-stopped in the first iteration of detailed routing, 2 hours and 17 minutes
-into the flow with 10 GB in use, to free the machine for the CI run, so it has
-no final figures. ``make pnr BUILD=large`` built its port budgets and routed
-no unit.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -85,27 +85,32 @@ make gls BUILD=small        # the netlist of make synth in Icarus, from X
 every mutation row (`make mutants BUILD=small`). The steps of the two builds
 and the proofs run side by side, and the mutation check starts after the small
 build's testbenches, so no more than two testbench builds run at once. Each
-step prints its time and leaves its log in `build/check`. The last `.ci/run`
-from a clean clone with an empty HOME, on this landing before its last
-coverage-rule change, ran on an 8-core machine with no other job. Lint and
-`make formal` passed (124 s), the testbench builds took 985 s (small, with
-coverage) and 988 s (large), and every test of the small build passed on the
-coverage testbench (126 passed, 2 known). The coverage step then failed,
-because the setpoint's `default` item, listed as unreachable, was reached by a
-random power-up state before reset in `sys_random_faults_s22`, which had not
-counted while it was a known row. The rule is dropped, and the report on the
-same data passes. The large build's tests passed (124 passed, 2 known, in
-376 s), and the mutation check passed (867 s). So every step but coverage
-passed in that run, and the fixed coverage rule has not been through `.ci/run`.
-`make pnr` and `make gls` are sign-off steps and run outside CI.
+step prints its time and leaves its log in `build/check`.
+
+The CI run of the previous revision took 1,825 s. In a clean-clone run of
+that revision on an idle machine the critical path was the small build's
+testbench (985 s) and then the mutation check (867 s), and in each top
+testbench the prot family's one generated file took 6 to 8 minutes to compile
+alone. The main, prot and sys families now each run from two
+processes and every generated file over 2 MiB compiles at -O0, so the longest
+single compile takes about 2.5 minutes alone. A clean-clone `.ci/run` of this
+revision with an empty HOME passed in 2,171 s on the 8-core machine while a
+place-and-route run of `tvr_regs` took two threads and up to 4 GB beside it:
+lint and elab 11 s, `make formal` 163 s, testbenches 1,127 s (small, with
+coverage) and 1,208 s (large), coverage 244 s, the large build's tests 415 s
+and the mutation check 1,038 s. The half-hour aim is therefore not shown on
+an idle machine for this revision.
+
+`make formal-deep`, `make synth`, `make pnr` and `make gls` are sign-off steps
+and run outside CI.
 
 `dv/tests.list` names every test, the builds it runs on and whether it is a
 known issue. A known issue runs but does not fail `make test`, unless it
-crashes, times out or ends without a verdict. The last full `make test-run`
-on both builds, on the present RTL, gave 126 passed, 0 failed and 2 known
-issues on the small build and 124 passed, 0 failed and 2 known issues on the
-large build. Nine rows passed in that run while still listed as known. They
-are now listed as passing and are counted as passed here.
+crashes, times out or ends without a verdict. In the `.ci/run` above the small
+build gave 128 passed, 0 failed and 1 known issue (`sag_softstart`), on the
+coverage testbench, and the large build 127 passed, 0 failed and 1 known issue
+(`sag_softstart`); `sys_random_faults_s25` (small) and `resp_brake_slow` then
+ran as known rows, passed, and are now listed as passing.
 
 ## Status
 
@@ -178,8 +183,8 @@ estimate, so the cell counts stand as measured figures beside it.
 | One pulse per period through add and drop, trailing and dual edge, pulse skipping free | proof, depth stated | bounded, 180 cycles (two periods of 1,700 fs, one count change), small build | `make formal` |
 | The same over three periods, with a phase added back under its own dropped pulse and two count changes in a row | proof | bounded, 232 cycles (three periods of 1,700 fs), small build, on the present RTL: trailing and dual edge pass (501 and 385 s of process time), every cover reached by cycle 224, the add-back under its own dropped pulse in cycle 124 | `make formal-deep` |
 | The proof properties as assertions in simulation | each property also as concurrent SVA run in Verilator | `a_never_both`, `a_dead_time_rise`, `a_dead_time_fall` and `a_fault_off` (`tvr_dpwm_phase`), `a_set_next_edge` (`tvr_protect`), `a_commit_at_point`, `a_active_only_at_commit` and `a_active_takes_shadow` (`tvr_regs`), `a_one_lead` and `a_lead_per_period` (`tvr_dpwm`) fired in no test of the last run on either build | `make test` (every test) |
-| RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.4% (2,391 of 2,406), branches 98.5% (794 of 806), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable (the tests and data of the last `.ci/run`, with the report taken again after the setpoint rule was dropped from the exclusions) | `make coverage BUILD=small` |
-| Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 28 killed, M09 and M25 proved equivalent with eqy, none waived, survived or gone, on this RTL with M12, M15, M27 and M28 renumbered to their moved lines | `make mutants BUILD=small` |
+| RTL coverage, small build | 90% of lines and branches, every test-plan cover point hit | lines 99.4% (2,391 of 2,406), branches 98.5% (794 of 806), after the listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable; over the 128 passing tests of the `.ci/run` of this revision | `make coverage BUILD=small` |
+| Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 28 killed, M09 and M25 proved equivalent with eqy, none waived, survived or gone, in the `.ci/run` of this revision | `make mutants BUILD=small` |
 | Random register, DVFS, load, fault and reset traffic, fixed seeds | within 1 fine step, fault to gates low within 4 cycles | large build worst 0.771 fs over 1,395 edges, small build 0.766 fs over 1,240 edges, spacing in closed loop 0.726 fs (large build); every injected OVP, UVP, OTP and OCP count off in 3 edges on both builds | `make test` (`sys_random_mix`, `sys_random_faults`, `main_rst_random`) |
 | Reset in mid-traffic and an access in the first cycle after it | the outcome given in the specification, no figure in the requirements | reset during a ramp with an APB write in its access phase (aborted) and a DVFS request waiting (taken after the reset), `VID_SLEW` and `CTRL` back at their reset values and the gates off; in the first cycle after reset a read ends at edge 1, a write is taken and a DVFS request is accepted at edge 0; three random resets per run with 199 registers read at their reset values after each; passes on both builds | `make test` (`main_rst_traffic`, `main_rst_first_cycle`, `main_rst_random`) |
 | History: the same tests on seeds 3 to 22, both builds, on earlier RTL | every run passes | 120 runs: 43 passed and 17 failed on the small build, 39 and 21 on the large; two test faults fixed after this run, the failing seeds kept as named rows (`sys_random_*_s*`) whose present results are in the rows above and under known issues | `make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random SEEDS=3-22` |
@@ -189,13 +194,19 @@ estimate, so the cell counts stand as measured figures beside it.
 | Restart after OVP into a charged output with `FF_GAIN` 0, and a soft-start target written below the output | the specification's rule: diode emulation, the output discharged by the load alone, so OVP may latch again below `C * dV/dt` | at 0.2 A per phase the capacitor fell 25.4 mV in 31.7 us, all by the load, OVP latched again and the second restart reached run; at no load OVP latched on every restart until `RETRY_MAX` locked the rail; at 1.5 A per phase no second fault; gates low 3 edges after each qualifying sample; the same on both builds. `sys_random_faults` accepts such a second OVP only under that rule (once each in seed 25 on the small build and seed 36 on the large) | `make test` (`sag_restart_ffgain0`, `sag_target_below_output`, `sys_random_faults_s25`, `_s36`) |
 | Synthesis, large build, slow corner, 425 MHz | no negative slack (the requirements estimate 40,000 to 70,000 cells and set no cell target) | 194,562 cells, setup WNS +281.9 ps, TNS 0, on the RTL before the last changes to the pulse engines, the responder and the setpoint; the rerun on the present RTL was stopped by the memory limit while the DPWM was being routed | `make synth` |
 | Synthesis, small build, slow corner, 425 MHz | no negative slack (the requirements estimate under 25,000 cells) | 93,332 cells (11,042 flops), setup WNS +298.3 ps, TNS 0, worst path from `i_paddr` into the read-error flop of `tvr_regs`, on the present RTL | `make synth BUILD=small` |
-| Place and route, `tvr_sync`, small build | every net routed, no DRC, no negative slack at both corners | 61 cells, core 197.1 um2, 4%, setup +499.8 ps (slow), hold +10.8 ps (fast), pass | `make pnr BUILD=small ONLY=tvr_sync` |
-| Place and route, `tvr_dl_cal` | as above | 1,046 cells, core 161.7 um2, 69%, setup +336.5 ps, hold +5.1 ps, pass | `make pnr BUILD=small ONLY=tvr_dl_cal` |
-| Place and route, `tvr_balance` | as above | 6,391 cells, core 1,713.2 um2, 48%, setup +16.4 ps, hold +4.9 ps, pass | `make pnr BUILD=small ONLY=tvr_balance` |
-| Place and route, `tvr_comp` | as above | 9,371 cells, core 2,420.0 um2, 48%, setup +30.6 ps, hold +3.9 ps, pass | `make pnr BUILD=small ONLY=tvr_comp` |
-| Place and route, `tvr_transient` | as above | 4,333 cells, core 1,196.3 um2, 46%, setup +41.3 ps, hold +5.2 ps, pass | `make pnr BUILD=small ONLY=tvr_transient` |
-| Place and route, `tvr_adc_fe` | as above | 5,158 cells, core 1,093.9 um2, 56%, setup +24.0 ps, hold -23.6 ps on its error outputs, fail (port budgets before the responder change; the run with the present budgets did not finish) | `make pnr BUILD=small ONLY=tvr_adc_fe` |
-| Place and route, `tvr_dpwm` whole, `tvr_phase_mgr`, `tvr_regs`, `tvr_telemetry`, `tvr_setpoint`, `tvr_protect`, and the large build | as above | not finished on the present RTL, see known issues | `make pnr BUILD=small`, `make pnr BUILD=large` |
+| Place and route, `tvr_regs`, small build | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 16,218 cells, core 2,393.6 um2, 70%; setup +16.3 ps (slow) and +121.7 ps (fast), hold +62.5 ps (slow) and +5.8 ps (fast); pass | `make pnr BUILD=small ONLY=tvr_regs` |
+| Place and route, `tvr_setpoint`, small build | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 5,333 cells, core 1,318.8 um2, 48%; setup +111.7 ps (slow) and +412.7 ps (fast), hold +58.2 ps (slow) and +4.5 ps (fast); pass | `make pnr BUILD=small ONLY=tvr_setpoint` |
+| Place and route, `tvr_adc_fe`, small build | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 5,219 cells, core 1,093.9 um2, 57%; setup +21.2 ps (slow) and +141.1 ps (fast), hold +58.1 ps (slow) and +5.4 ps (fast); pass | `make pnr BUILD=small ONLY=tvr_adc_fe` |
+| Place and route, `tvr_comp`, small build | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 9,371 cells, core 2,420.0 um2, 48%; setup +65.4 ps (slow) and +799.9 ps (fast), hold +60.1 ps (slow) and +3.9 ps (fast); pass | `make pnr BUILD=small ONLY=tvr_comp` |
+| Place and route, `tvr_transient`, small build | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 4,333 cells, core 1,196.3 um2, 46%; setup +41.3 ps (slow) and +242.7 ps (fast), hold +52.5 ps (slow) and +5.2 ps (fast); pass | `make pnr BUILD=small ONLY=tvr_transient` |
+| Place and route, `tvr_balance`, small build | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 6,391 cells, core 1,713.2 um2, 48%; setup +15.7 ps (slow) and +158.5 ps (fast), hold +58.9 ps (slow) and +4.9 ps (fast); pass | `make pnr BUILD=small ONLY=tvr_balance` |
+| Place and route, `tvr_phase_mgr`, small build | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 6,123 cells, core 1,534.8 um2, 50%; setup +423.4 ps (slow) and +694.2 ps (fast), hold +53.6 ps (slow) and +4.8 ps (fast); pass | `make pnr BUILD=small ONLY=tvr_phase_mgr` |
+| Place and route, `tvr_protect`, small build | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 3,221 cells, core 691.6 um2, 54%; setup +252.1 ps (slow) and +471.6 ps (fast), hold +62.5 ps (slow) and +5.9 ps (fast); pass | `make pnr BUILD=small ONLY=tvr_protect` |
+| Place and route, `tvr_telemetry`, small build | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 9,436 cells, core 2,219.8 um2, 54%; setup +580.2 ps (slow) and +860.0 ps (fast), hold +58.2 ps (slow) and +4.8 ps (fast); pass | `make pnr BUILD=small ONLY=tvr_telemetry` |
+| Place and route, `tvr_dl_cal`, small build | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 1,046 cells, core 161.7 um2, 69%; setup +336.5 ps (slow) and +570.4 ps (fast), hold +62.5 ps (slow) and +5.1 ps (fast); pass | `make pnr BUILD=small ONLY=tvr_dl_cal` |
+| Place and route, `tvr_sync`, small build | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 61 cells, core 197.1 um2, 4%; setup +499.8 ps (slow) and +654.0 ps (fast), hold +73.8 ps (slow) and +10.8 ps (fast); pass | `make pnr BUILD=small ONLY=tvr_sync` |
+| Place and route, `tvr_dpwm`, small build | as above | not finished on the present RTL, see known issues | `make pnr BUILD=small ONLY=tvr_dpwm` |
+| Place and route, large build, the units whose size depends on the phase count | as above | port budgets built on the present RTL; no unit finished, see known issues (the twelve-phase DPWM is not routed whole, since its per-phase logic is that of the small build) | `make pnr BUILD=large` |
 | Gate-level simulation of the small-build netlist | passes one top-level test, every control output known from X out of reset | passes on the 93,332-cell netlist of the present RTL: every output low in reset and known from the first cycle after it, 96 reset values, read-back and error responses, 4 high-side turn-ons per phase in 4 periods of soft start | `make gls BUILD=small` |
 
 ## Known issues
@@ -206,7 +217,7 @@ it. Where a line names a test, that test shows the issue.
 - Place and route: the sign-off is not met. `make pnr BUILD=small` takes the
   block unit by unit with the port budgets of the whole block, each unit's
   ports timed against its own clock tree (see Sign-off flow in
-  `doc/verification.rst`). On the present RTL @@PNRPASS@@ pass at both
+  `doc/verification.rst`). On the present RTL `tvr_regs`, `tvr_setpoint`, `tvr_adc_fe`, `tvr_comp`, `tvr_transient`, `tvr_balance`, `tvr_phase_mgr`, `tvr_protect`, `tvr_telemetry`, `tvr_dl_cal` and `tvr_sync` pass at both
   corners. The four-phase DPWM, routed whole on the present RTL for the third
   time, was stopped in its second pass of detailed routing to free the machine:
   after 2 hours and 34 minutes the first pass had left 11,538 router

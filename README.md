@@ -217,8 +217,8 @@ it. Where a line names a test, that test shows the issue.
 - Place and route: the sign-off is not met. `make pnr BUILD=small` takes the
   block unit by unit with the port budgets of the whole block, each unit's
   ports timed against its own clock tree (see Sign-off flow in
-  `doc/verification.rst`). On the present RTL `tvr_regs`, `tvr_setpoint`, `tvr_adc_fe`, `tvr_comp`, `tvr_transient`, `tvr_balance`, `tvr_phase_mgr`, `tvr_protect`, `tvr_telemetry`, `tvr_dl_cal` and `tvr_sync` pass at both
-  corners. The four-phase DPWM, routed whole on the present RTL for the third
+  `doc/verification.rst`). On the present RTL the eleven units other than the
+  DPWM pass at both corners. The four-phase DPWM, routed whole on the present RTL for the third
   time, was stopped in its second pass of detailed routing to free the machine:
   after 2 hours and 34 minutes the first pass had left 11,538 router
   violations, with 13.4 GB in use, and no pass has finished, so the DPWM has no

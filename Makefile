@@ -237,16 +237,18 @@ synth:
 
 # PLACE AND ROUTE, unit by unit, outside the repository
 # The controller is past what the flow routes in one piece, so every unit is taken as its
-# own top. The small build routes every unit, with the four-phase DPWM whole. The large build
-# routes only the units whose size depends on the phase count, because the DPWM's per-phase
-# logic and the other units are the same in both builds. Every unit starts from a clean folder, because
-# the flow does not rebuild when the configuration changes. The machine is shared, so the
-# flow runs on PNR_THREADS threads.
+# own top. The DPWM is past it too, so it is taken by its sub-units, with one instance of
+# the edge unit and of the output stage, which every phase builds alike. The large build
+# routes only the units whose size depends on the phase count, because the per-phase logic
+# and the other units are the same in both builds. Every unit starts from a clean folder,
+# because the flow does not rebuild when the configuration changes. The machine is shared,
+# so the flow runs on PNR_THREADS threads.
 PNR_DIR ?= /tmp/tvr-pnr-$(BUILD)
 PNR_THREADS ?= 2
 PNR_SCALED := tvr_sync tvr_dl_cal tvr_balance tvr_phase_mgr tvr_protect tvr_telemetry \
-	tvr_adc_fe tvr_regs tvr_transient
-PNR_UNITS := $(PNR_SCALED) $(if $(filter small,$(BUILD)),tvr_setpoint tvr_comp tvr_dpwm)
+	tvr_adc_fe tvr_regs tvr_transient tvr_dpwm_ontime
+PNR_DPWM := tvr_dpwm_timebase tvr_dpwm_terms tvr_dpwm_edge tvr_dpwm_phase
+PNR_UNITS := $(PNR_SCALED) $(if $(filter small,$(BUILD)),tvr_setpoint tvr_comp $(PNR_DPWM))
 comma := ,
 PNR_RUN := $(if $(ONLY),$(subst $(comma), ,$(ONLY)),$(PNR_UNITS))
 
@@ -265,7 +267,7 @@ $(BUDGET_NETLIST): $(RTL_F) $(RTL_SV) syn/config.mk
 
 $(BUDGETS): $(BUDGET_NETLIST) syn/tvr.sdc syn/unit_budgets.tcl syn/corner_libs.tcl
 	cd $(BUDGET_DIR) && RESULTS_DIR=$(dir $(BUDGET_NETLIST)) \
-		UNITS="$(sort $(PNR_UNITS) tvr_dpwm tvr_dpwm_timebase tvr_dpwm_edge tvr_dpwm_phase)" BUDGETS=$@.new \
+		UNITS="$(sort $(PNR_UNITS) $(PNR_DPWM))" BUDGETS=$@.new \
 		sta -no_splash -exit $(CURDIR)/syn/unit_budgets.tcl > $(BUDGET_DIR)/sta.log 2>&1 || \
 		{ tail -n 20 $(BUDGET_DIR)/sta.log; exit 1; }
 	mv $@.new $@

@@ -12,6 +12,7 @@ rtl/tvr_transient.sv
 rtl/tvr_phase_mgr.sv
 rtl/tvr_balance.sv
 rtl/tvr_dpwm_timebase.sv
+rtl/tvr_dpwm_ontime.sv
 rtl/tvr_dpwm_pulse.sv
 rtl/tvr_dpwm_terms.sv
 rtl/tvr_dpwm_edge.sv

@@ -36,11 +36,6 @@ module tvr_dpwm
     output ph_mask_t                               o_ocp_trunc_evt
 );
 
-  localparam int unsigned HALF_W = PERIOD_W / 2;
-  localparam int unsigned PP_W = DUTY_W + HALF_W;
-  localparam int unsigned PRODUCT_W = DUTY_W + PERIOD_W;
-  localparam int unsigned DUTY_SHIFT = 12;
-
   // TIME BASE
   coarse_t now;
   coarse_t now_lead;
@@ -60,38 +55,23 @@ module tvr_dpwm
   );
 
   // DUTY AND ON-TIME
-  // ton_raw = (duty * P) >> 12, split over two stages; each result carries its period.
-  duty_t                   duty_r;
-  logic    [     PP_W-1:0] pp_lo_r;
-  logic    [     PP_W-1:0] pp_hi_r;
-  period_t                 pp_period_r;
-  span_t                   ton_raw_r;
-  period_t                 ton_period_r;
-  logic    [PRODUCT_W-1:0] product;
+  span_t    ton_raw;
+  period_t  ton_period;
+  ph_mask_t active;
 
-  assign product = PRODUCT_W'(pp_lo_r) + (PRODUCT_W'(pp_hi_r) << HALF_W);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      duty_r       <= '0;
-      pp_lo_r      <= '0;
-      pp_hi_r      <= '0;
-      pp_period_r  <= '0;
-      ton_raw_r    <= '0;
-      ton_period_r <= '0;
-    end else begin
-      if (i_open_loop) begin
-        duty_r <= i_duty_ol;
-      end else if (i_duty_valid) begin
-        duty_r <= i_duty;
-      end
-      pp_lo_r      <= PP_W'(duty_r) * PP_W'(i_cfg.period[HALF_W-1:0]);
-      pp_hi_r      <= PP_W'(duty_r) * PP_W'(i_cfg.period[PERIOD_W-1:HALF_W]);
-      pp_period_r  <= i_cfg.period;
-      ton_raw_r    <= span_t'(product >> DUTY_SHIFT);
-      ton_period_r <= pp_period_r;
-    end
-  end
+  tvr_dpwm_ontime u_ontime (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_period    (i_cfg.period),
+      .i_active_cnt(i_active_cnt),
+      .i_duty_valid(i_duty_valid),
+      .i_duty      (i_duty),
+      .i_open_loop (i_open_loop),
+      .i_duty_ol   (i_duty_ol),
+      .o_ton_raw   (ton_raw),
+      .o_ton_period(ton_period),
+      .o_active    (active)
+  );
 
   // GENERATION TERMS
   gen_terms_t terms;
@@ -111,9 +91,6 @@ module tvr_dpwm
     gate_evt_t  hs_evt;
     gate_evt_t  ls_evt;
     pulse_cfg_t cfg;  // settings of the pulse whose leading edge is in the output stage
-    logic       active;
-
-    assign active = (PH_CNT_W'(k) < i_active_cnt);
 
     tvr_dpwm_edge u_edge (
         .i_clk       (i_clk),
@@ -123,9 +100,9 @@ module tvr_dpwm
         .i_arm_t0    (arm_t0),
         .i_terms     (terms),
         .i_terms_gen (terms_gen),
-        .i_ton_raw   (ton_raw_r),
-        .i_ton_period(ton_period_r),
-        .i_active    (active),
+        .i_ton_raw   (ton_raw),
+        .i_ton_period(ton_period),
+        .i_active    (active[k]),
         .i_diode_emu (i_pre_bias),
         .i_offset    (i_offset[k]),
         .i_trim      (i_trim[k]),
@@ -167,14 +144,7 @@ module tvr_dpwm
   // one leading edge per active phase in every master period
   ph_mask_t lead_due_r;
   ph_mask_t lead_seen_r;
-  ph_mask_t lead_active;
   logic     lead_started_r;
-
-  always_comb begin
-    for (int k = 0; k < NUM_PHASES; k++) begin
-      lead_active[k] = PH_CNT_W'(k) < i_active_cnt;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -184,7 +154,7 @@ module tvr_dpwm
     end else begin
       lead_seen_r <= (o_period_tick ? '0 : lead_seen_r) | o_phase_start;
       if (o_period_tick) begin
-        lead_due_r     <= lead_active;
+        lead_due_r     <= active;
         lead_started_r <= 1'b1;
       end
     end

@@ -1,6 +1,7 @@
 rtl/tvr_pkg.sv
 rtl/tvr_dpwm_pkg.sv
 rtl/tvr_dpwm_timebase.sv
+rtl/tvr_dpwm_ontime.sv
 rtl/tvr_dpwm_pulse.sv
 rtl/tvr_dpwm_terms.sv
 rtl/tvr_dpwm_edge.sv

@@ -1081,6 +1081,23 @@ after it, a strobe that waits for blanking comes ``IADC_BLANK + 1`` cycles
 after the edge. Shed phases keep being sampled, so the current still
 decaying in a dropped phase stays in the total.
 
+A request waits until blanking allows its strobe. A request that arrives
+while the phase's previous one still waits joins it, so both are served by one
+strobe and one sample. The phase is therefore strobed at most once per
+request and never loses a request that an edge-free window follows.
+
+Blanking can outlast every edge-free interval of a phase. At 2 MHz (212.5
+cycles per period) the longest interval is about ``P`` less the on-time and
+both dead times, and the largest ``IADC_BLANK`` of 255 cycles is longer than
+that at any duty. While no interval of ``IADC_BLANK + 1`` cycles occurs the
+phase gets no strobe. Its corrected current, its filter and the total keep the
+values of its last sample, and ``ISAT`` is not touched. The first edge-free
+interval long enough ends the wait with one strobe, and a phase that stops
+switching (shed, a fault or the tri-state) is strobed ``IADC_BLANK + 1``
+cycles after its last edge. To sample every period, ``IADC_BLANK`` must stay
+below the shortest of the longest edge-free intervals that the programmed
+period, duty range and dead times give.
+
 .. code-block:: text
 
    I(k)     = sat16(((raw - IOFFSET(k)) * IGAIN(k)) >>> 12)          1/64 A

@@ -1708,8 +1708,8 @@ The half-hour aim is therefore not shown on an idle machine for this revision.
 Known issues
 ~~~~~~~~~~~~
 
-Each known-issue test in ``dv/tests.list`` shows the issue it is named with.
-The README lists these issues in one line each.
+Where an item names a test, that test shows the issue and runs in ``make test``
+without failing it. The README gives each item in one line.
 
 Layout. ``make pnr BUILD=small`` takes the block unit by unit with the port
 budgets of the whole block, each unit's ports timed against its own clock tree

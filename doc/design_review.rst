@@ -76,7 +76,7 @@ A test runs on both builds unless its row names one build.
        ``prot_hiccup_restart``, and above ``BOOT_VID`` ``prot_prebias_high``,
        ``prot_restart_above_light`` and ``prot_restart_above_noload``
      - pass, with a thin current margin in ``prot_hiccup_restart`` on the
-       small build (see the README)
+       small build (see Limits of the verification in the verification notes)
    * - 7
      - A blank or fault that ends inside a scheduled pulse leaves a runt pulse.
      - medium

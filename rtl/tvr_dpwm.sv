@@ -7,7 +7,7 @@ module tvr_dpwm
     input  logic                                   i_rst_n,
     input  pwm_cfg_t                               i_cfg,
     input  logic                                   i_commit,
-    input  ph_cnt_t                                i_active_cnt,
+    input  ph_mask_t                               i_active,
     input  logic     [NUM_PHASES-1:0][ SPAN_W-1:0] i_offset,
     input  logic     [NUM_PHASES-1:0][ TRIM_W-1:0] i_trim,
     input  logic                                   i_duty_valid,
@@ -55,22 +55,19 @@ module tvr_dpwm
   );
 
   // DUTY AND ON-TIME
-  span_t    ton_raw;
-  period_t  ton_period;
-  ph_mask_t active;
+  span_t   ton_raw;
+  period_t ton_period;
 
   tvr_dpwm_ontime u_ontime (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_period    (i_cfg.period),
-      .i_active_cnt(i_active_cnt),
       .i_duty_valid(i_duty_valid),
       .i_duty      (i_duty),
       .i_open_loop (i_open_loop),
       .i_duty_ol   (i_duty_ol),
       .o_ton_raw   (ton_raw),
-      .o_ton_period(ton_period),
-      .o_active    (active)
+      .o_ton_period(ton_period)
   );
 
   // GENERATION TERMS
@@ -102,7 +99,7 @@ module tvr_dpwm
         .i_terms_gen (terms_gen),
         .i_ton_raw   (ton_raw),
         .i_ton_period(ton_period),
-        .i_active    (active[k]),
+        .i_active    (i_active[k]),
         .i_diode_emu (i_pre_bias),
         .i_offset    (i_offset[k]),
         .i_trim      (i_trim[k]),
@@ -154,7 +151,7 @@ module tvr_dpwm
     end else begin
       lead_seen_r <= (o_period_tick ? '0 : lead_seen_r) | o_phase_start;
       if (o_period_tick) begin
-        lead_due_r     <= active;
+        lead_due_r     <= i_active;
         lead_started_r <= 1'b1;
       end
     end

@@ -1,19 +1,17 @@
-// Duty register, shared on-time multiplier and active-phase decode of the DPWM.
+// Duty register and shared on-time multiplier of the DPWM.
 module tvr_dpwm_ontime
   import tvr_pkg::*;
   import tvr_dpwm_pkg::*;
 (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  period_t  i_period,
-    input  ph_cnt_t  i_active_cnt,
-    input  logic     i_duty_valid,
-    input  duty_t    i_duty,
-    input  logic     i_open_loop,
-    input  duty_t    i_duty_ol,
-    output span_t    o_ton_raw,
-    output period_t  o_ton_period,
-    output ph_mask_t o_active
+    input  logic    i_clk,
+    input  logic    i_rst_n,
+    input  period_t i_period,
+    input  logic    i_duty_valid,
+    input  duty_t   i_duty,
+    input  logic    i_open_loop,
+    input  duty_t   i_duty_ol,
+    output span_t   o_ton_raw,
+    output period_t o_ton_period
 );
 
   localparam int unsigned HALF_W = PERIOD_W / 2;
@@ -57,19 +55,5 @@ module tvr_dpwm_ontime
 
   assign o_ton_raw    = ton_raw_r;
   assign o_ton_period = ton_period_r;
-
-  // ACTIVE PHASES
-  always_comb begin
-    for (int k = 0; k < NUM_PHASES; k++) begin
-      o_active[k] = PH_CNT_W'(k) < i_active_cnt;
-    end
-  end
-
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  a_active_low_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((o_active + ph_mask_t'(1)) & o_active) == '0);
-`endif
 
 endmodule

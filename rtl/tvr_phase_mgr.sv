@@ -16,6 +16,7 @@ module tvr_phase_mgr
     input  logic                                   i_soft_start,
     output logic                                   o_table_busy,
     output ph_cnt_t                                o_active_cnt,
+    output ph_mask_t                               o_active_mask,
     output logic      [NUM_PHASES-1:0][SPAN_W-1:0] o_offset,
     output recip_t                                 o_recip,
     output logic                                   o_ph_change_evt
@@ -256,6 +257,7 @@ module tvr_phase_mgr
   // ACTIVE VALUES
   logic        commit_take;
   ph_cnt_t     act_cnt_r;
+  ph_mask_t    act_mask_r;  // phases below the active count
   offset_tab_t act_offset_r;
   recip_t      act_recip_r;
   logic        change_evt_r;
@@ -265,6 +267,7 @@ module tvr_phase_mgr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       act_cnt_r <= CNT_MAX;
+      act_mask_r <= '1;
       act_offset_r <= OFFSET_RESET;
       act_recip_r <= recip_of(CNT_MAX);
       change_evt_r <= 1'b0;
@@ -272,14 +275,22 @@ module tvr_phase_mgr
       change_evt_r <= commit_take && (tab_cnt_r != act_cnt_r);
       if (commit_take) begin
         act_cnt_r <= tab_cnt_r;
+        act_mask_r <= mask_of(tab_cnt_r);
         act_offset_r <= pend_offset_r;
         act_recip_r <= tab_recip_r;
       end
     end
   end
 
+  function automatic ph_mask_t mask_of(input ph_cnt_t cnt);
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      mask_of[k] = PH_CNT_W'(k) < cnt;
+    end
+  endfunction
+
   assign o_table_busy = busy_r;
   assign o_active_cnt = act_cnt_r;
+  assign o_active_mask = act_mask_r;
   assign o_offset = act_offset_r;
   assign o_recip = act_recip_r;
   assign o_ph_change_evt = change_evt_r;
@@ -317,6 +328,8 @@ module tvr_phase_mgr
 
   a_recip_matches_cnt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_recip == recip_of(o_active_cnt));
+  a_active_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_active_mask == mask_of(o_active_cnt));
 
   a_offset_zero_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_offset[0] == '0);

@@ -126,6 +126,7 @@ module tvr_top
   // PHASE MANAGER AND BALANCER
   logic                                      table_busy;
   ph_cnt_t                                   active_cnt;
+  ph_mask_t                                  active_mask;
   logic        [NUM_PHASES-1:0][ SPAN_W-1:0] offset;
   recip_t                                    active_recip;
   logic                                      ph_change_evt;
@@ -342,6 +343,7 @@ module tvr_top
       .i_soft_start   (rail_state == RAIL_SOFT),
       .o_table_busy   (table_busy),
       .o_active_cnt   (active_cnt),
+      .o_active_mask  (active_mask),
       .o_offset       (offset),
       .o_recip        (active_recip),
       .o_ph_change_evt(ph_change_evt)
@@ -369,7 +371,7 @@ module tvr_top
       .i_rst_n        (i_rst_n),
       .i_cfg          (pwm_cfg),
       .i_commit       (commit),
-      .i_active_cnt   (active_cnt),
+      .i_active       (active_mask),
       .i_offset       (offset),
       .i_trim         (trim),
       .i_duty_valid   (duty_valid),

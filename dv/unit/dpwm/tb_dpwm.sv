@@ -15,7 +15,7 @@ module tb_dpwm;
   logic                           rst_n;
   pwm_cfg_t                       cfg;
   logic                           commit;
-  ph_cnt_t                        active_cnt;
+  ph_mask_t                       active;
   logic     [NP-1:0][ SPAN_W-1:0] offset;
   logic     [NP-1:0][ TRIM_W-1:0] trim;
   logic                           duty_valid;
@@ -47,7 +47,7 @@ module tb_dpwm;
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
       .i_commit       (commit),
-      .i_active_cnt   (active_cnt),
+      .i_active       (active),
       .i_offset       (offset),
       .i_trim         (trim),
       .i_duty_valid   (duty_valid),
@@ -140,8 +140,8 @@ module tb_dpwm;
     cfg.ton_min = TON_MIN_W'(s.ton_min);
     cfg.toff_min = TOFF_MIN_W'(s.toff_min);
     cfg.de_thr = cur_t'(s.de_thr);
-    active_cnt = ph_cnt_t'(s.cnt);
     for (int k = 0; k < NP; k++) begin
+      active[k] = k < s.cnt;
       offset[k] = (k < s.cnt) ? SPAN_W'(off_of(k, s.period, s.cnt)) : '0;
       trim[k]   = (k < s.cnt) ? TRIM_W'(s.trim[k]) : '0;
     end

@@ -936,21 +936,20 @@ file (``syn/tvr.sdc``), with the port budgets described below. The units are:
 - ``tvr_regs``, ``tvr_setpoint``, ``tvr_adc_fe``, ``tvr_comp``,
   ``tvr_transient``, ``tvr_protect``, ``tvr_balance``, ``tvr_phase_mgr``,
   ``tvr_telemetry``, ``tvr_dl_cal`` and ``tvr_sync`` (built ``N_PH`` wide);
-- ``tvr_dpwm_ontime`` (built ``N_PH`` wide), which holds the duty register,
-  the on-time multiplier and the active-phase decode of the DPWM;
-- ``tvr_dpwm_timebase``, ``tvr_dpwm_terms``, ``tvr_dpwm_edge`` and
-  ``tvr_dpwm_phase``, the rest of the DPWM, with one instance of each per-phase
-  unit, because every phase is built alike.
+- ``tvr_dpwm_ontime`` (the duty register and the on-time multiplier),
+  ``tvr_dpwm_timebase``, ``tvr_dpwm_terms``, ``tvr_dpwm_edge`` and
+  ``tvr_dpwm_phase``, which hold every cell of the DPWM, with one instance of
+  each per-phase unit, because every phase is built alike.
 
 The four-phase DPWM, at about 45,000 cells, is past the 40,000 cells at which
 the requirements allow a block to go through layout unit by unit, and routed
 whole it did not finish in three runs, so we sign it off by its sub-units.
 
 ``make pnr BUILD=large`` takes only the units whose size depends on the phase
-count: ``tvr_sync``, ``tvr_dl_cal``, ``tvr_dpwm_ontime``, ``tvr_protect``,
+count: ``tvr_sync``, ``tvr_dl_cal``, ``tvr_protect``,
 ``tvr_phase_mgr``, ``tvr_balance``, ``tvr_telemetry``, ``tvr_regs``,
-``tvr_adc_fe`` and ``tvr_transient``. The other sub-units of the DPWM are the
-same in both builds.
+``tvr_adc_fe`` and ``tvr_transient``. The sub-units of the DPWM are the same
+in both builds.
 
 The clock is 425 MHz on ``i_clk`` with 50 ps of uncertainty. The controller's
 own ports have the board-level budgets: a maximum input delay of 40% of the

@@ -39,9 +39,9 @@ parameter set.
 - Three-pole, three-zero direct form I compensator with two coefficient banks,
   saturation and anti-windup, one sample every 17 cycles.
 - Multiphase DPWM with the commit rule, per-pulse configuration, dead-time
-  interlock, overrides and tap conversion. The duty register, the on-time
-  multiplier and the active-phase decode sit in a unit of their own,
-  `tvr_dpwm_ontime`. The output stage keeps every on and off interval of a
+  interlock, overrides and tap conversion. The duty register and the on-time
+  multiplier sit in a unit of their own, `tvr_dpwm_ontime`, and the phase
+  manager registers the active-phase mask beside the count. The output stage keeps every on and off interval of a
   switch at two clock edges or more, except for an immediate turn-off by a
   fault, OCP or a blank.
 - Phase manager with the offset table, commanded and automatic phase count.
@@ -149,7 +149,6 @@ are in ps, and cells include the buffers the flow adds.
 | **Large build** | | | | | |
 | `tvr_sync` | running | running | running | running | running |
 | `tvr_dl_cal` | running | running | running | running | running |
-| `tvr_dpwm_ontime` | running | running | running | running | running |
 | `tvr_protect` | running | running | running | running | running |
 | `tvr_phase_mgr` | running | running | running | running | running |
 | `tvr_balance` | running | running | running | running | running |

@@ -568,7 +568,7 @@ int ref_start_cycles;
 task automatic ref_latency_monitor();
   while (ref_mon_run) begin
     @(negedge clk);
-    ref_duty_seen[tvr_ref_pkg::ref_cycle] = int'(dut.u_dpwm.duty_r);
+    ref_duty_seen[tvr_ref_pkg::ref_cycle] = int'(dut.u_dpwm.u_ontime.duty_r);
     ref_eadc_force = 8'(1 + tvr_ref_pkg::ref_cycle % 127);
     if (dut.u_adc_fe.i_en && (|dut.u_adc_fe.i_phase_start)) ref_start_cycles++;
     tvr_tb_pkg::eadc_latency = ref_adc_jitter ? $urandom_range(4, ref_adc_latency_max) : 4;
@@ -973,7 +973,7 @@ longint ref_outputs[$];  // cycles with a compensator output
 task automatic ref_replace_monitor();
   while (ref_mon_run) begin
     @(negedge clk);
-    ref_duty_seen[tvr_ref_pkg::ref_cycle] = int'(dut.u_dpwm.duty_r);
+    ref_duty_seen[tvr_ref_pkg::ref_cycle] = int'(dut.u_dpwm.u_ontime.duty_r);
     ref_eadc_force = 8'(1 + tvr_ref_pkg::ref_cycle % 127);
     if (dut.err_valid === 1'b1) ref_arrivals.push_back(tvr_ref_pkg::ref_cycle);
     if (dut.duty_valid === 1'b1) ref_outputs.push_back(tvr_ref_pkg::ref_cycle);

@@ -42,70 +42,92 @@ module tvr_transient
   typedef logic [HOLDOFF_W-1:0] holdoff_t;
   typedef logic [$bits(i_cfg.up_lvl)-1:0] level_t;
 
+  // per-phase width times 2^24 / n, in two partial products
+  localparam int unsigned RECIP_LOW_W = 13;
+  localparam int unsigned RECIP_HIGH_W = RECIP_W - RECIP_LOW_W;
+  localparam int unsigned PART_LOW_W = WIDTH_W + RECIP_LOW_W;
+  localparam int unsigned PART_HIGH_W = WIDTH_W + RECIP_HIGH_W;
+  localparam int unsigned PRODUCT_W = WIDTH_W + RECIP_SHIFT;  // 4095 * 2^24 fits
+  localparam logic [PRODUCT_W-1:0] PRODUCT_HALF = PRODUCT_W'(1) << (RECIP_SHIFT - 1);
+
+  typedef logic [PART_LOW_W-1:0] part_low_t;
+  typedef logic [PART_HIGH_W-1:0] part_high_t;
+  typedef logic [PRODUCT_W-1:0] product_t;
+
   // ERROR HISTORY
-  err_t     err1_r;
-  err_t     err2_r;
+  err_t       err1_r;
+  err_t       err2_r;
 
   // PORT REGISTERS
-  level_t   up_lvl_r;
-  level_t   dn_lvl_r;
-  logic     live_r;  // run, no fault and no ramp in the cycle before
+  level_t     up_lvl_r;
+  level_t     dn_lvl_r;
+  logic       live_r;  // run, no fault and no ramp in the cycle before
 
   // SLOPE LIMITS
-  rate_t    up_rate_r;
-  rate_t    dn_rate_r;
-  limit_t   up_since_r;
-  limit_t   up_window_r;
-  limit_t   dn_since_r;
-  limit_t   dn_window_r;
+  rate_t      up_rate_r;
+  rate_t      dn_rate_r;
+  limit_t     up_since_r;
+  limit_t     up_window_r;
+  limit_t     dn_since_r;
+  limit_t     dn_window_r;
 
   // DETECTION
-  logic     live;
-  logic     up_armed_r;
-  logic     up_armed_nxt;
-  logic     dn_armed_r;
-  logic     dn_armed_nxt;
-  logic     up_inside;
-  logic     dn_inside;
-  settle_t  up_settle_r;
-  settle_t  dn_settle_r;
-  logic     up_settled;
-  logic     dn_settled;
-  logic     acting;
-  logic     detect;
-  compare_t err_wide;
-  compare_t rise;
-  compare_t fall;
-  compare_t rise_last;
-  compare_t fall_last;
-  compare_t up_level;
-  compare_t up_slope;
-  compare_t down_level;
-  compare_t down_slope;
-  compare_t up_step;
-  compare_t down_step;
-  logic     up_rate_hit;
-  logic     down_rate_hit;
-  logic     up_hit;
-  logic     down_hit;
-  holdoff_t holdoff_r;
-  logic     level_on;
-  logic     up_fire;
-  logic     down_fire;
-  logic     step_up;
-  logic     release_hit;
-  ph_mask_t active_mask;
+  logic       live;
+  logic       up_armed_r;
+  logic       up_armed_nxt;
+  logic       dn_armed_r;
+  logic       dn_armed_nxt;
+  logic       up_inside;
+  logic       dn_inside;
+  settle_t    up_settle_r;
+  settle_t    dn_settle_r;
+  logic       up_settled;
+  logic       dn_settled;
+  logic       acting;
+  logic       detect;
+  compare_t   err_wide;
+  compare_t   rise;
+  compare_t   fall;
+  compare_t   rise_last;
+  compare_t   fall_last;
+  compare_t   up_level;
+  compare_t   up_slope;
+  compare_t   down_level;
+  compare_t   down_slope;
+  compare_t   up_step;
+  compare_t   down_step;
+  logic       up_rate_hit;
+  logic       down_rate_hit;
+  logic       up_hit;
+  logic       down_hit;
+  holdoff_t   holdoff_r;
+  logic       level_on;
+  logic       up_fire;
+  logic       down_fire;
+  logic       step_up;
+  logic       release_hit;
+  ph_mask_t   active_mask;
+
+  // OVERLAP WIDTH
+  ph_cnt_t    ovl_phases;
+  recip_t     ovl_recip;
+  part_low_t  ovl_part_low_r;
+  part_high_t ovl_part_high_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // the fraction below 2^24 only rounds
+  product_t   ovl_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  width_t     ovl_cycles_r;  // rounded, 0 acts as 1
 
   // ACTION
-  width_t   overlap_left;
-  width_t   blank_left;
-  logic     overlap_r;
-  logic     blank_r;
-  logic     brake_r;
-  width_t   left_r;
-  ph_mask_t mask_r;
-  logic     step_up_evt_r;
-  logic     event_evt_r;
+  width_t     overlap_left;
+  width_t     blank_left;
+  logic       overlap_r;
+  logic       blank_r;
+  logic       brake_r;
+  width_t     left_r;
+  ph_mask_t   mask_r;
+  logic       step_up_evt_r;
+  logic       event_evt_r;
 
   // PORT REGISTERS
   // The levels are taken a cycle late, as the slope rates are, so the hold masks can be
@@ -264,9 +286,36 @@ module tvr_transient
     end
   end
 
+  // OVERLAP WIDTH
+  // TR_OVL_WIDTH is the width for one phase, and the overlap on n phases runs
+  // round(TR_OVL_WIDTH / n) cycles, so it adds the same charge at every count. The product
+  // runs continuously, two cycles behind the register and the count, and a step-up takes the
+  // last result.
+  assign ovl_phases = i_auto ? PH_CNT_W'(NUM_PHASES) : i_active_cnt;
+  assign ovl_recip  = recip_of(ovl_phases);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ovl_part_low_r  <= '0;
+      ovl_part_high_r <= '0;
+    end else begin
+      ovl_part_low_r <= PART_LOW_W'(i_cfg.ovl_width) * PART_LOW_W'(ovl_recip[RECIP_LOW_W-1:0]);
+      ovl_part_high_r <= PART_HIGH_W'(i_cfg.ovl_width)
+          * PART_HIGH_W'(ovl_recip[RECIP_W-1:RECIP_LOW_W]);
+    end
+  end
+
+  assign ovl_product = (PRODUCT_W'(ovl_part_high_r) << RECIP_LOW_W) + PRODUCT_W'(ovl_part_low_r)
+      + PRODUCT_HALF;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ovl_cycles_r <= '0;
+    else ovl_cycles_r <= ovl_product[PRODUCT_W-1:RECIP_SHIFT];
+  end
+
   // ACTION TIMER
-  // A programmed width of 0 runs for one cycle, like a width of 1.
-  assign overlap_left = (i_cfg.ovl_width == '0) ? '0 : i_cfg.ovl_width - 1'b1;
+  // A width of 0 runs for one cycle, like a width of 1.
+  assign overlap_left = (ovl_cycles_r == '0) ? '0 : ovl_cycles_r - 1'b1;
   assign blank_left   = (i_cfg.blank_width == '0) ? '0 : i_cfg.blank_width - 1'b1;
 
   always_ff @(posedge i_clk) begin
@@ -456,6 +505,36 @@ module tvr_transient
 `ifndef SYNTHESIS
   width_t act_len_r;
   width_t act_width_r;
+  width_t ovl_expect;  // max(1, round(TR_OVL_WIDTH * recip_of(n) / 2^24))
+  width_t ovl_expect_d1_r;
+  width_t ovl_expect_d2_r;
+  width_t ovl_target_r;
+  width_t ovl_len_r;
+
+  always_comb begin
+    longint unsigned cycles;
+    cycles = (longint'(i_cfg.ovl_width) * longint'(recip_of(ovl_phases)) +
+              (longint'(1) << (RECIP_SHIFT - 1))) >> RECIP_SHIFT;
+    ovl_expect = (cycles == 0) ? width_t'(1) : width_t'(cycles);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ovl_expect_d1_r <= width_t'(1);
+      ovl_expect_d2_r <= width_t'(1);
+      ovl_target_r    <= '0;
+      ovl_len_r       <= '0;
+    end else begin
+      ovl_expect_d1_r <= ovl_expect;
+      ovl_expect_d2_r <= ovl_expect_d1_r;
+      if (step_up) begin
+        ovl_target_r <= ovl_expect_d2_r;
+        ovl_len_r    <= '0;
+      end else if (overlap_r) begin
+        ovl_len_r <= ovl_len_r + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -550,6 +629,19 @@ module tvr_transient
   ) == $past(
       act_width_r
   ));
+
+  a_ovl_width_pipeline :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n, 2
+  ) |-> overlap_left + 1'b1 == ovl_expect_d2_r);
+
+  a_ovl_width_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+      overlap_r
+  ) |-> ovl_len_r == ovl_target_r);
+
+  a_ovl_width_at_least_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_up |=> overlap_r);
 `endif
 
 endmodule

@@ -1184,10 +1184,21 @@ spacing is about 35 cycles on twelve phases and 106 on four, so the reset rate
 of 40 mV/us asks for a rise of 5 mV and 11 mV over one spacing, and of 7 mV
 and 21 mV over two.
 
-A step-up asserts the overlap on every active phase (every built phase in auto
-mode) for ``TR_OVL_WIDTH`` cycles. A release blanks every high side for
-``TR_BLANK_WIDTH`` cycles. The action starts at most 3 edges after ``E0`` of the
-detecting sample. The compensator is held from the detecting sample, which it
+A step-up asserts the overlap on every active phase, or on every built phase in
+auto mode. ``TR_OVL_WIDTH`` is the overlap width for one phase, and an overlap
+on ``n`` phases lasts
+
+.. code-block:: text
+
+   W(n) = max(1, (TR_OVL_WIDTH * RECIP[n] + 2^23) >> 24)      cycles
+
+with ``RECIP[n]`` the reciprocal table of Phase offsets, and ``n`` the active
+count, or ``NUM_PHASES`` in auto mode. Each phase in the overlap gains about
+``(Vin - Vout) / L`` per cycle of it, so the overlap adds about the same
+current in total at every count, and one width serves every count of both
+builds. A width of 0 gives one cycle. A release blanks every high side for
+``TR_BLANK_WIDTH`` cycles (0 acts as 1). The action starts at most 3 edges
+after ``E0`` of the detecting sample. The compensator is held from the detecting sample, which it
 never takes, until the action ends, and on exit the loop resumes from the held
 state. Taking the detecting sample would leave the step in the history and kick
 the duty at the first sample after the hold.
@@ -1204,6 +1215,18 @@ ports:
   change, so a capture in the first cycle of a ramp or a fault is still judged
   as in run. The fault override of the output stage outranks any action it
   starts.
+
+The overlap width is computed all the time, two cycles behind its inputs, so
+the multiply adds nothing to the detection or the hold. An overlap whose
+detecting sample has capture edge ``E0`` takes ``TR_OVL_WIDTH``,
+``CTRL.AUTO_PH`` and the active count as they stand after edge ``E0 - 2``:
+
+- a ``TR_OVL_WIDTH`` or ``CTRL.AUTO_PH`` write that takes effect at edge ``E``
+  applies to a detecting sample captured at ``E + 2`` or later, and an earlier
+  one gets the old width;
+- a count change at the commit edge ``E`` likewise applies from a capture at
+  ``E + 2``. The overlap mask follows the count from ``E``, so a step-up
+  captured at ``E`` or ``E + 1`` drives the new count for ``W`` of the old one.
 
 The hold reaches the compensator in the cycle of the sample. Its copy of the
 rules looks the sample up in hit masks for the rates and for the levels, which
@@ -1357,13 +1380,12 @@ same error waveform on both builds.
        start at ``SS_SLEW`` 100, and 36 mV below OVP. The arming band of 32 mV lies
        well outside the steady-state error of a few mV
    * - ``TR_OVL_WIDTH``
-     - 96 cycles
-     - An overlap of 96 cycles adds about 17 A to every phase. At the reset
-       rates a full-load step in 2 us is caught in its first 0.25 us, and a
-       second overlap can follow about 1.5 us later. In ``prot_tr_chatter``
-       on the small build, with the width written before the rail starts,
-       96 cycles passed, while 48 cycles let the full-load step reach UVP
-       and 128 cycles let it reach OVP
+     - 384 cycles
+     - The overlap lasts 384 cycles on one phase, 96 on four and 32 on
+       twelve, and adds about 65 A in total at every count, close to the
+       60 A step of ``resp_detect``. At the reset rates a full-load step in
+       2 us is caught in its first 0.25 us, and a second overlap can follow
+       about 1.5 us later
    * - ``TR_BLANK_WIDTH``
      - 425 cycles
      - With braking each phase then loses about 10 A in the blank and more
@@ -1379,18 +1401,16 @@ a change between every pair of phase counts at 5 A per phase with at most
 banks. A 60 A step in 200 cycles and its release must each start an action
 at the first or second capture after the load starts to move.
 
-The reset overlap width suits four phases, where 96 cycles add about 16 A to
-each phase and so about 65 A in all. On twelve phases the same overlap adds
-about 190 A. In ``resp_detect`` on the large build a 60 A step from 10 A
-raised the phase current sum from 10 A to 199 A, and the output rose to 78 mV
-above its level. The compensator then held the duty at zero for about 2 us,
-and by the time the output was back at its level the phase current sum was
-back at 10 A. The loop therefore met the whole step a second time, after its
-history had been driven down, and the output dipped 57 mV, against 32 mV with
-the responder off. This is the behaviour the reset settings give, not a fault.
-For a step of a given size per phase the width scales as ``1/N``, so
-``TR_OVL_WIDTH`` 384 / N (96 on four phases, 32 on twelve) matches the 60 A
-step on both builds. A full-load step then gets less help from the overlap.
+The overlap width is given for one phase because the step it has to meet is
+a current, not a current per phase. With one width on every active phase,
+96 cycles added about 65 A on four phases but about 190 A on twelve. In
+``resp_detect`` on the large build a 60 A step from 10 A then raised the
+phase current sum to 199 A, the output rose 78 mV above its level and the
+compensator held the duty at zero for about 2 us. By the time the output was
+back at its level the phase currents were back at 10 A, so the loop met the
+whole step a second time with its history driven down, and the output dipped
+57 mV against 32 mV with the responder off. Dividing the width by the count
+keeps the charge of an overlap the same at every count.
 
 Protection
 ----------

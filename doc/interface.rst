@@ -605,12 +605,10 @@ values. The transient-responder blank width resets to the value below. A trim of
      - 1024
      - reset value, enough for the DCR spread at full load
    * - ``TR_OVL_WIDTH``
-     - 48
-     - an overlap of 128 cycles adds about 22 A to every phase, close to
-       the whole full-load step on 12 phases (300 A). After a smaller step
-       the output then overshoots and a blank follows. Each action also moves the phase
-       currents apart by up to 22 A, depending on where each phase is in its
-       period
+     - 384
+     - reset value. The overlap adds about 65 A in total at every count
+       (96 cycles on four phases, 32 on twelve). A larger step gets part of
+       its current from the overlap and the rest from the loop
    * - ``TR_BLANK_WIDTH``
      - 425
      - with ``TR_CTRL.BRAKE`` set, the reset value. A braked phase loses
@@ -910,8 +908,11 @@ Transient responder
      - ``TR_OVL_WIDTH``
      - 11:0
      - RW
-     - 96
-     - overlap width, cycles (0 acts as 1)
+     - 384
+     - overlap width for one phase, cycles. An overlap on ``n`` phases lasts
+       ``max(1, (TR_OVL_WIDTH * RECIP[n] + 2^23) >> 24)`` cycles, about
+       ``TR_OVL_WIDTH / n``, from the value two cycles before the detecting
+       capture
    * - 0x254
      - ``TR_BLANK_WIDTH``
      - 11:0

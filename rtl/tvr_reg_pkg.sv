@@ -212,7 +212,7 @@ package tvr_reg_pkg;
   localparam logic [31:0] TR_UP_SLOPE_RESET = 32'd40;  // mV/us
   localparam logic [31:0] TR_DN_LVL_RESET = 32'd64;
   localparam logic [31:0] TR_DN_SLOPE_RESET = 32'd40;  // mV/us
-  localparam logic [31:0] TR_OVL_WIDTH_RESET = 32'd384;
+  localparam logic [31:0] TR_OVL_WIDTH_RESET = 32'd216;
   localparam logic [31:0] TR_BLANK_WIDTH_RESET = 32'd425;
   localparam logic [31:0] TR_CTRL_RESET = 32'h1;  // braking on
   localparam logic [31:0] TELEM_CFG_RESET = 32'd4;

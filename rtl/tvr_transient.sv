@@ -42,7 +42,7 @@ module tvr_transient
   typedef logic [HOLDOFF_W-1:0] holdoff_t;
   typedef logic [$bits(i_cfg.up_lvl)-1:0] level_t;
 
-  // per-phase width times 2^24 / n, in two partial products
+  // width times 2^24 / sqrt(n), in two partial products
   localparam int unsigned RECIP_LOW_W = 13;
   localparam int unsigned RECIP_HIGH_W = RECIP_W - RECIP_LOW_W;
   localparam int unsigned PART_LOW_W = WIDTH_W + RECIP_LOW_W;
@@ -53,6 +53,25 @@ module tvr_transient
   typedef logic [PART_LOW_W-1:0] part_low_t;
   typedef logic [PART_HIGH_W-1:0] part_high_t;
   typedef logic [PRODUCT_W-1:0] product_t;
+
+  // round(2^24 / sqrt(n))
+  function automatic recip_t root_recip_of(input ph_cnt_t n);
+    unique case (n)
+      4'd1: root_recip_of = 25'd16777216;
+      4'd2: root_recip_of = 25'd11863283;
+      4'd3: root_recip_of = 25'd9686330;
+      4'd4: root_recip_of = 25'd8388608;
+      4'd5: root_recip_of = 25'd7502999;
+      4'd6: root_recip_of = 25'd6849270;
+      4'd7: root_recip_of = 25'd6341192;
+      4'd8: root_recip_of = 25'd5931642;
+      4'd9: root_recip_of = 25'd5592405;
+      4'd10: root_recip_of = 25'd5305422;
+      4'd11: root_recip_of = 25'd5058521;
+      4'd12: root_recip_of = 25'd4843165;
+      default: root_recip_of = 25'd0;
+    endcase
+  endfunction
 
   // ERROR HISTORY
   err_t       err1_r;
@@ -287,12 +306,12 @@ module tvr_transient
   end
 
   // OVERLAP WIDTH
-  // TR_OVL_WIDTH is the width for one phase, and the overlap on n phases runs
-  // round(TR_OVL_WIDTH / n) cycles, so it adds the same charge at every count. The product
-  // runs continuously, two cycles behind the register and the count, and a step-up takes the
-  // last result.
+  // The overlap on n phases runs TR_OVL_WIDTH / sqrt(n) cycles. A width in 1 / n would add the
+  // same current at every count, which suits a load step of fixed size, but a full-load step
+  // grows with the count and then gets too little on twelve phases. The product runs all the
+  // time, two cycles behind the register and the count, and a step-up takes the last result.
   assign ovl_phases = i_auto ? PH_CNT_W'(NUM_PHASES) : i_active_cnt;
-  assign ovl_recip  = recip_of(ovl_phases);
+  assign ovl_recip  = root_recip_of(ovl_phases);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -505,7 +524,7 @@ module tvr_transient
 `ifndef SYNTHESIS
   width_t act_len_r;
   width_t act_width_r;
-  width_t ovl_expect;  // max(1, round(TR_OVL_WIDTH * recip_of(n) / 2^24))
+  width_t ovl_expect;  // max(1, round(TR_OVL_WIDTH * root_recip_of(n) / 2^24))
   width_t ovl_expect_d1_r;
   width_t ovl_expect_d2_r;
   width_t ovl_target_r;
@@ -513,7 +532,7 @@ module tvr_transient
 
   always_comb begin
     longint unsigned cycles;
-    cycles = (longint'(i_cfg.ovl_width) * longint'(recip_of(ovl_phases)) +
+    cycles = (longint'(i_cfg.ovl_width) * longint'(root_recip_of(ovl_phases)) +
               (longint'(1) << (RECIP_SHIFT - 1))) >> RECIP_SHIFT;
     ovl_expect = (cycles == 0) ? width_t'(1) : width_t'(cycles);
   end

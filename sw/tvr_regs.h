@@ -250,7 +250,7 @@
 #define TVR_TR_UP_SLOPE_RESET          40u  /* mV/us */
 #define TVR_TR_DN_LVL_RESET            64u
 #define TVR_TR_DN_SLOPE_RESET          40u  /* mV/us */
-#define TVR_TR_OVL_WIDTH_RESET         384u
+#define TVR_TR_OVL_WIDTH_RESET         216u
 #define TVR_TR_BLANK_WIDTH_RESET       425u
 #define TVR_TR_CTRL_RESET              1u  /* braking on */
 #define TVR_TELEM_CFG_RESET            4u

@@ -1185,20 +1185,21 @@ of 40 mV/us asks for a rise of 5 mV and 11 mV over one spacing, and of 7 mV
 and 21 mV over two.
 
 A step-up asserts the overlap on every active phase, or on every built phase in
-auto mode. ``TR_OVL_WIDTH`` is the overlap width for one phase, and an overlap
+auto mode. ``TR_OVL_WIDTH`` is the overlap width on one phase, and an overlap
 on ``n`` phases lasts
 
 .. code-block:: text
 
-   W(n) = max(1, (TR_OVL_WIDTH * RECIP[n] + 2^23) >> 24)      cycles
+   W(n) = max(1, (TR_OVL_WIDTH * RSQRT[n] + 2^23) >> 24)      cycles
+   RSQRT[n] = round(2^24 / sqrt(n)) = 16777216, 11863283, 9686330, 8388608,
+              7502999, 6849270, 6341192, 5931642, 5592405, 5305422, 5058521,
+              4843165
 
-with ``RECIP[n]`` the reciprocal table of Phase offsets, and ``n`` the active
-count, or ``NUM_PHASES`` in auto mode. Each phase in the overlap gains about
-``(Vin - Vout) / L`` per cycle of it, so the overlap adds about the same
-current in total at every count, and one width serves every count of both
-builds. A width of 0 gives one cycle. A release blanks every high side for
-``TR_BLANK_WIDTH`` cycles (0 acts as 1). The action starts at most 3 edges
-after ``E0`` of the detecting sample. The compensator is held from the detecting sample, which it
+with ``n`` the active count, or ``NUM_PHASES`` in auto mode. A width of 0
+gives one cycle. The reason for the square root is given under Reset
+settings. A release blanks every high side for ``TR_BLANK_WIDTH`` cycles
+(0 acts as 1). The action starts at most 3 edges after ``E0`` of the
+detecting sample. The compensator is held from the detecting sample, which it
 never takes, until the action ends, and on exit the loop resumes from the held
 state. Taking the detecting sample would leave the step in the history and kick
 the duty at the first sample after the hold.
@@ -1380,12 +1381,10 @@ same error waveform on both builds.
        start at ``SS_SLEW`` 100, and 36 mV below OVP. The arming band of 32 mV lies
        well outside the steady-state error of a few mV
    * - ``TR_OVL_WIDTH``
-     - 384 cycles
-     - The overlap lasts 384 cycles on one phase, 96 on four and 32 on
-       twelve, and adds about 65 A in total at every count, close to the
-       60 A step of ``resp_detect``. At the reset rates a full-load step in
-       2 us is caught in its first 0.25 us, and a second overlap can follow
-       about 1.5 us later
+     - 216 cycles
+     - The overlap lasts 216 cycles on one phase, 108 on four and 62 on
+       twelve. At the reset rates a full-load step in 2 us is caught in its
+       first 0.25 us, and a second overlap can follow about 1.5 us later
    * - ``TR_BLANK_WIDTH``
      - 425 cycles
      - With braking each phase then loses about 10 A in the blank and more
@@ -1401,16 +1400,23 @@ a change between every pair of phase counts at 5 A per phase with at most
 banks. A 60 A step in 200 cycles and its release must each start an action
 at the first or second capture after the load starts to move.
 
-The overlap width is given for one phase because the step it has to meet is
-a current, not a current per phase. With one width on every active phase,
-96 cycles added about 65 A on four phases but about 190 A on twelve. In
-``resp_detect`` on the large build a 60 A step from 10 A then raised the
-phase current sum to 199 A, the output rose 78 mV above its level and the
-compensator held the duty at zero for about 2 us. By the time the output was
-back at its level the phase currents were back at 10 A, so the loop met the
-whole step a second time with its history driven down, and the output dipped
-57 mV against 32 mV with the responder off. Dividing the width by the count
-keeps the charge of an overlap the same at every count.
+Each phase in an overlap gains about ``(Vin - Vout) / L`` per cycle, 17 A in
+96 cycles, so an overlap of ``W`` cycles on ``n`` phases adds about
+``0.18 A * n * W``. With one width on every active phase, 96 cycles added
+about 65 A on four phases but about 190 A on twelve. In ``resp_detect`` on the
+large build a 60 A step from 10 A then raised the phase current sum to 199 A,
+the output rose 78 mV above its level and the compensator held the duty at zero
+for about 2 us. By the time the output was back at its level the phase
+currents were back at 10 A, so the loop met the whole step a second time with
+its history driven down, and the output dipped 57 mV against 32 mV with the
+responder off.
+
+A width in ``1 / n`` adds the same current at every count, which suits a step
+of fixed size such as the 60 A of ``resp_detect``. The full-load step of
+``prot_tr_chatter`` grows with the count (25 A per phase), and it needs a width
+per phase that does not fall with the count. So the width falls as
+``1 / sqrt(n)``, and the overlap adds about 38 A on one phase, 76 A on four and
+135 A on twelve.
 
 Protection
 ----------

@@ -605,10 +605,10 @@ values. The transient-responder blank width resets to the value below. A trim of
      - 1024
      - reset value, enough for the DCR spread at full load
    * - ``TR_OVL_WIDTH``
-     - 384
-     - reset value. The overlap adds about 65 A in total at every count
-       (96 cycles on four phases, 32 on twelve). A larger step gets part of
-       its current from the overlap and the rest from the loop
+     - 216
+     - reset value, 62 cycles on twelve phases and 108 on four. A 10 A per
+       phase step then gets about 11 A per phase on twelve phases and 19 A on
+       four
    * - ``TR_BLANK_WIDTH``
      - 425
      - with ``TR_CTRL.BRAKE`` set, the reset value. A braked phase loses
@@ -908,11 +908,11 @@ Transient responder
      - ``TR_OVL_WIDTH``
      - 11:0
      - RW
-     - 384
-     - overlap width for one phase, cycles. An overlap on ``n`` phases lasts
-       ``max(1, (TR_OVL_WIDTH * RECIP[n] + 2^23) >> 24)`` cycles, about
-       ``TR_OVL_WIDTH / n``, from the value two cycles before the detecting
-       capture
+     - 216
+     - overlap width on one phase, cycles. An overlap on ``n`` phases lasts
+       ``max(1, (TR_OVL_WIDTH * RSQRT[n] + 2^23) >> 24)`` cycles, about
+       ``TR_OVL_WIDTH / sqrt(n)`` (see Transient responder in
+       :doc:`architecture`)
    * - 0x254
      - ``TR_BLANK_WIDTH``
      - 11:0

@@ -1414,9 +1414,66 @@ responder off.
 A width in ``1 / n`` adds the same current at every count, which suits a step
 of fixed size such as the 60 A of ``resp_detect``. The full-load step of
 ``prot_tr_chatter`` grows with the count (25 A per phase), and it needs a width
-per phase that does not fall with the count. So the width falls as
-``1 / sqrt(n)``, and the overlap adds about 38 A on one phase, 76 A on four and
-135 A on twelve.
+per phase that does not fall with the count. On twelve phases it reached UVP
+with overlaps of 32 and 48 cycles and passed with 56 (lowest error -92 mV) and
+62. On four phases it passed with 96 and 108 cycles and reached OVP with 128.
+In ``1 / n`` no width meets both builds (56 cycles on twelve phases is 168 on
+four), and on one phase of the large build 768 cycles ended the 60 A step of
+``resp_detect`` in a protection fault. So the width falls as ``1 / sqrt(n)``, and the overlap adds
+about 38 A on one phase, 76 A on four and 135 A on twelve.
+
+We measured the reset width at 1, half and every built phase, with
+``PHASE_CNT`` written once the rail was in run. Each entry gives the output
+deviation with the responder off and on, in mV: the dip of the 60 A step of
+``resp_detect`` and of the 10 A per phase step of ``prot_load_step`` (in
+200 cycles, with ``TR_OVL_WIDTH`` 216), and the overshoot of the 60 A
+release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, phases
+     - ``W(n)``
+     - 60 A step
+     - 60 A release
+     - 10 A per phase step
+   * - large, 12
+     - 62
+     - 32.0, 28.8
+     - 32.9, 31.9
+     - 59.2, 15.6
+   * - large, 6
+     - 88
+     - 39.4, 34.3
+     - 34.1, 26.3
+     - 34.8, 19.1
+   * - large, 1
+     - 216
+     - 76.8, 31.6
+     - 165.7, 127.5
+     - 12.0, 13.1 (no action)
+   * - small, 4
+     - 108
+     - 100.7, 99.7
+     - 127.9, 98.5
+     - 65.8, 31.9
+   * - small, 2
+     - 153
+     - 108.5, 103.3
+     - 197.4, 110.1
+     - 39.4, 36.2
+   * - small, 1
+     - 216
+     - 144.2, UVP
+     - 336.7, not reached
+     - 27.4, 27.2 (no action)
+
+On one and two phases of the small build the 60 A step takes the output past
+the UVP and OVP levels with the responder off as well. It is first caught at
+99 mV on two phases and 125 mV on one, one sample spacing (212 and 425 cycles)
+after the load starts to move, so no width keeps it inside them. A 10 A step on
+one phase meets no rule. On one phase of the large build the 60 A release is
+caught only at the fourth capture.
 
 Protection
 ----------

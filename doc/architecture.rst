@@ -1184,9 +1184,21 @@ spacing is about 35 cycles on twelve phases and 106 on four, so the reset rate
 of 40 mV/us asks for a rise of 5 mV and 11 mV over one spacing, and of 7 mV
 and 21 mV over two.
 
-A step-up asserts the overlap on every active phase (every built phase in auto
-mode) for ``TR_OVL_WIDTH`` cycles. A release blanks every high side for
-``TR_BLANK_WIDTH`` cycles. The action starts at most 3 edges after ``E0`` of the
+A step-up asserts the overlap on every active phase, or on every built phase in
+auto mode. ``TR_OVL_WIDTH`` is the overlap width on one phase, and an overlap
+on ``n`` phases lasts
+
+.. code-block:: text
+
+   W(n) = max(1, (TR_OVL_WIDTH * RSQRT[n] + 2^23) >> 24)      cycles
+   RSQRT[n] = round(2^24 / sqrt(n)) = 16777216, 11863283, 9686330, 8388608,
+              7502999, 6849270, 6341192, 5931642, 5592405, 5305422, 5058521,
+              4843165
+
+with ``n`` the active count, or ``NUM_PHASES`` in auto mode. A width of 0
+gives one cycle. The reason for the square root is given under Reset
+settings. A release blanks every high side for ``TR_BLANK_WIDTH`` cycles
+(0 acts as 1). The action starts at most 3 edges after ``E0`` of the
 detecting sample. The compensator is held from the detecting sample, which it
 never takes, until the action ends, and on exit the loop resumes from the held
 state. Taking the detecting sample would leave the step in the history and kick
@@ -1204,6 +1216,18 @@ ports:
   change, so a capture in the first cycle of a ramp or a fault is still judged
   as in run. The fault override of the output stage outranks any action it
   starts.
+
+The overlap width is computed all the time, two cycles behind its inputs, so
+the multiply adds nothing to the detection or the hold. An overlap whose
+detecting sample has capture edge ``E0`` takes ``TR_OVL_WIDTH``,
+``CTRL.AUTO_PH`` and the active count as they stand after edge ``E0 - 2``:
+
+- a ``TR_OVL_WIDTH`` or ``CTRL.AUTO_PH`` write that takes effect at edge ``E``
+  applies to a detecting sample captured at ``E + 2`` or later, and an earlier
+  one gets the old width;
+- a count change at the commit edge ``E`` likewise applies from a capture at
+  ``E + 2``. The overlap mask follows the count from ``E``, so a step-up
+  captured at ``E`` or ``E + 1`` drives the new count for ``W`` of the old one.
 
 The hold reaches the compensator in the cycle of the sample. Its copy of the
 rules looks the sample up in hit masks for the rates and for the levels, which
@@ -1357,13 +1381,10 @@ same error waveform on both builds.
        start at ``SS_SLEW`` 100, and 36 mV below OVP. The arming band of 32 mV lies
        well outside the steady-state error of a few mV
    * - ``TR_OVL_WIDTH``
-     - 96 cycles
-     - An overlap of 96 cycles adds about 17 A to every phase. At the reset
-       rates a full-load step in 2 us is caught in its first 0.25 us, and a
-       second overlap can follow about 1.5 us later. In ``prot_tr_chatter``
-       on the small build, with the width written before the rail starts,
-       96 cycles passed, while 48 cycles let the full-load step reach UVP
-       and 128 cycles let it reach OVP
+     - 216 cycles
+     - The overlap lasts 216 cycles on one phase, 108 on four and 62 on
+       twelve. At the reset rates a full-load step in 2 us is caught in its
+       first 0.25 us, and a second overlap can follow about 1.5 us later
    * - ``TR_BLANK_WIDTH``
      - 425 cycles
      - With braking each phase then loses about 10 A in the blank and more
@@ -1379,18 +1400,80 @@ a change between every pair of phase counts at 5 A per phase with at most
 banks. A 60 A step in 200 cycles and its release must each start an action
 at the first or second capture after the load starts to move.
 
-The reset overlap width suits four phases, where 96 cycles add about 16 A to
-each phase and so about 65 A in all. On twelve phases the same overlap adds
-about 190 A. In ``resp_detect`` on the large build a 60 A step from 10 A
-raised the phase current sum from 10 A to 199 A, and the output rose to 78 mV
-above its level. The compensator then held the duty at zero for about 2 us,
-and by the time the output was back at its level the phase current sum was
-back at 10 A. The loop therefore met the whole step a second time, after its
-history had been driven down, and the output dipped 57 mV, against 32 mV with
-the responder off. This is the behaviour the reset settings give, not a fault.
-For a step of a given size per phase the width scales as ``1/N``, so
-``TR_OVL_WIDTH`` 384 / N (96 on four phases, 32 on twelve) matches the 60 A
-step on both builds. A full-load step then gets less help from the overlap.
+Each phase in an overlap gains about ``(Vin - Vout) / L`` per cycle, 17 A in
+96 cycles, so an overlap of ``W`` cycles on ``n`` phases adds about
+``0.18 A * n * W``. With one width on every active phase, 96 cycles added
+about 65 A on four phases but about 190 A on twelve. In ``resp_detect`` on the
+large build a 60 A step from 10 A then raised the phase current sum to 199 A,
+the output rose 78 mV above its level and the compensator held the duty at zero
+for about 2 us. By the time the output was back at its level the phase
+currents were back at 10 A, so the loop met the whole step a second time with
+its history driven down, and the output dipped 57 mV against 32 mV with the
+responder off.
+
+A width in ``1 / n`` adds the same current at every count, which suits a step
+of fixed size such as the 60 A of ``resp_detect``. The full-load step of
+``prot_tr_chatter`` grows with the count (25 A per phase), and it needs a width
+per phase that does not fall with the count. On twelve phases it reached UVP
+with overlaps of 32 and 48 cycles and passed with 56 (lowest error -92 mV) and
+62. On four phases it passed with 96 and 108 cycles and reached OVP with 128.
+In ``1 / n`` no width meets both builds (56 cycles on twelve phases is 168 on
+four), and on one phase of the large build 768 cycles ended the 60 A step of
+``resp_detect`` in a protection fault. So the width falls as ``1 / sqrt(n)``, and the overlap adds
+about 38 A on one phase, 76 A on four and 135 A on twelve.
+
+We measured the reset width at 1, half and every built phase, with
+``PHASE_CNT`` written once the rail was in run. Each entry gives the output
+deviation with the responder off and on, in mV: the dip of the 60 A step of
+``resp_detect`` and of the 10 A per phase step of ``prot_load_step`` (in
+200 cycles, with ``TR_OVL_WIDTH`` 216), and the overshoot of the 60 A
+release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, phases
+     - ``W(n)``
+     - 60 A step
+     - 60 A release
+     - 10 A per phase step
+   * - large, 12
+     - 62
+     - 32.0, 28.8
+     - 32.9, 31.9
+     - 59.2, 15.6
+   * - large, 6
+     - 88
+     - 39.4, 34.3
+     - 34.1, 26.3
+     - 34.8, 19.1
+   * - large, 1
+     - 216
+     - 76.8, 31.6
+     - 165.7, 127.5
+     - 12.0, 13.1 (no action)
+   * - small, 4
+     - 108
+     - 100.7, 99.7
+     - 127.9, 98.5
+     - 65.8, 31.9
+   * - small, 2
+     - 153
+     - 108.5, 103.3
+     - 197.4, 110.1
+     - 39.4, 36.2
+   * - small, 1
+     - 216
+     - 144.2, UVP
+     - 336.7, not reached
+     - 27.4, 27.2 (no action)
+
+On one and two phases of the small build the 60 A step takes the output past
+the UVP and OVP levels with the responder off as well. It is first caught at
+99 mV on two phases and 125 mV on one, one sample spacing (212 and 425 cycles)
+after the load starts to move, so no width keeps it inside them. A 10 A step on
+one phase meets no rule. On one phase of the large build the 60 A release is
+caught only at the fourth capture.
 
 Protection
 ----------

@@ -605,12 +605,10 @@ values. The transient-responder blank width resets to the value below. A trim of
      - 1024
      - reset value, enough for the DCR spread at full load
    * - ``TR_OVL_WIDTH``
-     - 48
-     - an overlap of 128 cycles adds about 22 A to every phase, close to
-       the whole full-load step on 12 phases (300 A). After a smaller step
-       the output then overshoots and a blank follows. Each action also moves the phase
-       currents apart by up to 22 A, depending on where each phase is in its
-       period
+     - 216
+     - reset value, 62 cycles on twelve phases and 108 on four. A 10 A per
+       phase step in 200 cycles dipped 15.6 mV on twelve phases and 31.9 mV
+       on four, against 59.2 and 65.8 mV with the responder off
    * - ``TR_BLANK_WIDTH``
      - 425
      - with ``TR_CTRL.BRAKE`` set, the reset value. A braked phase loses
@@ -910,8 +908,11 @@ Transient responder
      - ``TR_OVL_WIDTH``
      - 11:0
      - RW
-     - 96
-     - overlap width, cycles (0 acts as 1)
+     - 216
+     - overlap width on one phase, cycles. An overlap on ``n`` phases lasts
+       ``max(1, (TR_OVL_WIDTH * RSQRT[n] + 2^23) >> 24)`` cycles, about
+       ``TR_OVL_WIDTH / sqrt(n)`` (see Transient responder in
+       :doc:`architecture`)
    * - 0x254
      - ``TR_BLANK_WIDTH``
      - 11:0

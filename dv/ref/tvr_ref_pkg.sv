@@ -129,6 +129,15 @@ package tvr_ref_pkg;
     return longint'(recip_of(ph_cnt_t'(n)));
   endfunction
 
+  // Overlap of one step-up in cycles. TR_OVL_WIDTH is the width on one phase, and n phases
+  // take it times round(2^24 / n) / 2^24, rounded, and at least one cycle. The reciprocal is
+  // worked out here rather than taken from the package table.
+  function automatic int ovl_cycles(int width, int count);
+    longint inverse = ((64'sd1 <<< 25) / longint'(count) + 1) >>> 1;
+    longint cycles = (longint'(width) * inverse + (64'sd1 <<< 23)) >>> 24;
+    return (cycles < 1) ? 1 : int'(cycles);
+  endfunction
+
   // Offset of phase k in 1/16 fs.
   function automatic longint offset(int k, longint period, int n);
     return (longint'(k) * period * recip(n) + (64'sd1 <<< 19)) >>> 20;
@@ -159,7 +168,7 @@ package tvr_ref_pkg;
     int tr_up_slope;
     int tr_dn_lvl;
     int tr_dn_slope;
-    int tr_ovl_width;
+    int tr_ovl_width;  // register, the width on one phase
     int tr_blank_width;
     bit brake;
     bit tr_en;
@@ -970,6 +979,11 @@ package tvr_ref_pkg;
     endfunction
 
     // TRANSIENT RULES
+    // Overlap width in force, on the active count, or on every built phase in auto mode
+    function int tr_overlap_cycles();
+      return ovl_cycles(tr_ovl_width, auto_ph ? int'(NUM_PHASES) : active.phase_cnt);
+    endfunction
+
     function longint tr_limit(int rate, longint span);
       longint raw = longint'(rate) * 154 * span;
       if (raw > (64'sd1 <<< 24)) raw = 64'sd1 <<< 24;

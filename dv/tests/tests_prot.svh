@@ -1349,13 +1349,17 @@ task automatic test_prot_load_step();
   int overlap_longest;
   int release_count;
   int ovl_width;
+  int ovl_cycles;
   int blank_width;
   bit retriggered;
   int actions_before;
   real full_rise[3];
   real full_back[3];
+  // TR_OVL_WIDTH is the width on one phase, so 48 cycles on every phase, which suits a step
+  // of 10 A per phase, take 48 times the phase count.
   retriggered = 0;
-  ovl_width   = 48;
+  ovl_width   = 48 * NUM_PHASES;
+  ovl_cycles  = tvr_ref_pkg::ovl_cycles(ovl_width, NUM_PHASES);
   blank_width = 425;
   prot_bring_up(0, 100, 5.0, 300_000, ok);
   if (!ok) return;
@@ -1392,20 +1396,23 @@ task automatic test_prot_load_step();
   release_count   = prot_release_edge.size();
   prot_act_mask   = '0;
   tb_info($sformatf(
-          "prot: longest all-phase HS overlap %0d cycles (TR_OVL_WIDTH %0d), %0d step-up and %0d release captures, %0d actions",
+          "prot: longest all-phase HS overlap %0d cycles (TR_OVL_WIDTH %0d, %0d cycles on %0d phases), %0d step-up and %0d release captures, %0d actions",
           overlap_longest,
           ovl_width,
+          ovl_cycles,
+          NUM_PHASES,
           prot_stepup_edge.size(),
           release_count,
           prot_action_edge.size() - actions_before
           ));
   for (int i = 1; i < prot_stepup_edge.size(); i++)
-    if (prot_stepup_edge[i] - prot_stepup_edge[i-1] <= ovl_width + 3) retriggered = 1;
+    if (prot_stepup_edge[i] - prot_stepup_edge[i-1] <= ovl_cycles + 3) retriggered = 1;
   if (overlap_longest == 0) tb_error("load step: no overlap with the transient responder on");
-  else if ((overlap_longest > ovl_width + 1 && !retriggered) || overlap_longest < ovl_width - 136 / 32 - 3)
+  else if ((overlap_longest > ovl_cycles + 1 && !retriggered) || overlap_longest < ovl_cycles - 136 / 32 - 3)
     tb_error($sformatf(
-             "load step: overlap held every HS on for %0d cycles, TR_OVL_WIDTH %0d",
+             "load step: overlap held every HS on for %0d cycles, %0d expected from TR_OVL_WIDTH %0d",
              overlap_longest,
+             ovl_cycles,
              ovl_width
              ));
   if (prot_runts(1) != 0) tb_error("load step, responder on: HS pulse shorter than TON_MIN");

@@ -499,9 +499,23 @@ task automatic test_resp_no_false_phase();
 endtask
 
 // DETECTION
-// Returns the output extreme, and for the responder the capture count from the first
-// capture that reflects the load edge to the detecting capture, 1 for the first.
-task automatic resp_step(input real amps, input real v_ref, input bit up, output real extreme_mv,
+// Waits for a high-side turn-on of phase 0 and 50 edges more, so that the runs with the
+// responder off and on step the load at the same point of the period.
+task automatic resp_align();
+  bit was_on;
+  was_on = 1;
+  for (int i = 0; i < 2 * int'(PERIOD_MAX) / 32; i++) begin
+    @(negedge clk);
+    if (hs_en[0] && !was_on) break;
+    was_on = hs_en[0];
+  end
+  wait_cycles(50);
+endtask
+
+// Moves the load in 200 cycles and returns the dip below and the rise above the level over
+// 40 us from the load edge, and for the responder the capture count from the first capture
+// that reflects the load edge to the detecting capture, 1 for the first.
+task automatic resp_step(input real amps, input real v_ref, output real dip_mv, output real rise_mv,
                          output int samples, output int latency, output int action);
   int  load_edge;
   int  mark;
@@ -509,10 +523,11 @@ task automatic resp_step(input real amps, input real v_ref, input bit up, output
   int  detect;
   real v_min;
   real v_max;
+  resp_align();
   mark = prot_action_edge.size();
   @(posedge clk);
   load_edge = int'(cycle);
-  load_set(amps);
+  load_ramp(amps, 200);
   v_min = 1.0e9;
   v_max = -1.0e9;
   while (int'(cycle) < load_edge + 40 * 425) begin
@@ -520,10 +535,11 @@ task automatic resp_step(input real amps, input real v_ref, input bit up, output
     if (vout < v_min) v_min = vout;
     if (vout > v_max) v_max = vout;
   end
-  extreme_mv = up ? (v_ref - v_min) * 1000.0 : (v_max - v_ref) * 1000.0;
+  dip_mv  = (v_ref - v_min) * 1000.0;
+  rise_mv = (v_max - v_ref) * 1000.0;
   samples = -1;
   latency = -1;
-  action = -1;
+  action  = -1;
   if (prot_action_edge.size() > mark) begin
     action = mark;
     first  = resp_cap_after(load_edge);
@@ -533,17 +549,28 @@ task automatic resp_step(input real amps, input real v_ref, input bit up, output
   end
 endtask
 
-task automatic resp_step_report(input string what, input real extreme_mv, input int samples,
-                                input int latency, input int action, input bit up);
-  int first;
+function automatic real resp_larger(input real a, input real b);
+  return (a > b) ? a : b;
+endfunction
+
+// Ternaries of string literals pad the shorter one with spaces.
+function automatic string resp_pick(input bit first, input string yes, input string no);
+  if (first) return yes;
+  return no;
+endfunction
+
+task automatic resp_step_report(input string what, input real dip_mv, input real rise_mv,
+                                input int samples, input int latency, input int action,
+                                input bit up);
   if (action < 0) begin
-    tb_info($sformatf("resp: %s: %.1f mV, no action", what, extreme_mv));
+    tb_info($sformatf("resp: %s: dip %.1f mV, rise %.1f mV, no action", what, dip_mv, rise_mv));
     return;
   end
   tb_info($sformatf(
-          "resp: %s: %.1f mV, %s on capture %0d after the load edge (sample %0d mV), action %0d edges after the load edge",
+          "resp: %s: dip %.1f mV, rise %.1f mV, %s on capture %0d after the load edge (sample %0d mV), action %0d edges after the load edge",
           what,
-          extreme_mv,
+          dip_mv,
+          rise_mv,
           prot_action_up[action] ? "overlap" : "blank",
           samples,
           prot_action_err[action],
@@ -557,45 +584,40 @@ task automatic resp_step_report(input string what, input real extreme_mv, input 
              "%s: detected on capture %0d after the load edge, at most 2 allowed", what, samples));
 endtask
 
+// The deviation of a step is the larger of its dip and its rise, so an overlap or a blank
+// that overshoots the other way counts against the responder.
 task automatic test_resp_detect();
-  bit  ok;
+  bit ok;
   real v_ref;
   real base;
-  real dip_off;
-  real rise_off;
-  real dip_on;
-  real rise_on;
-  real dip_scaled;
-  real rise_scaled;
-  int  width;
-  int  samples;
-  int  latency;
-  int  action;
+  real dip[2][2];  // responder, release
+  real rise[2][2];
+  real dev[2][2];
+  int samples;
+  int latency;
+  int action;
   base = 10.0;
   prot_bring_up(0, 100, base / NUM_PHASES, 300_000, ok);
   if (!ok) return;
   wait_us(20.0);
-  v_ref = 0.0;
-  for (int i = 0; i < 2000; i++) begin
-    @(negedge clk);
-    v_ref += vout;
-  end
-  v_ref /= 2000.0;
+  resp_ref(v_ref);
 
   // responder off, with OVP and UVP masked so the dip is measured in full
   wr("PROT_EN", PROT_EN_RESET & ~((32'h1 << PROT_OVP) | (32'h1 << PROT_UVP)));
   resp_trace_from = int'(cycle);
   resp_trace_count = 0;
   resp_trace_on = 1;
-  resp_step(base + 60.0, v_ref, 1, dip_off, samples, latency, action);
+  resp_step(base + 60.0, v_ref, dip[0][0], rise[0][0], samples, latency, action);
   resp_trace_on = 0;
-  resp_step_report("60 A step-up, responder off", dip_off, samples, latency, action, 1);
+  resp_step_report("60 A step-up, responder off", dip[0][0], rise[0][0], samples, latency, action,
+                   1);
   if (action >= 0) tb_error("60 A step-up: action with the responder off");
-  resp_step(base, v_ref, 0, rise_off, samples, latency, action);
-  resp_step_report("60 A release, responder off", rise_off, samples, latency, action, 0);
+  resp_step(base, v_ref, dip[0][1], rise[0][1], samples, latency, action);
+  resp_step_report("60 A release, responder off", dip[0][1], rise[0][1], samples, latency, action,
+                   0);
   if (action >= 0) tb_error("60 A release: action with the responder off");
 
-  // responder on with its reset settings
+  // responder on with every setting at reset
   wr("PROT_EN", PROT_EN_RESET);
   wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (1 << CTRL_TR_EN));
   wr("IRQ_STATUS", 32'h1FF);
@@ -603,50 +625,39 @@ task automatic test_resp_detect();
   resp_trace_from = int'(cycle);
   resp_trace_count = 0;
   resp_trace_on = 1;
-  resp_step(base + 60.0, v_ref, 1, dip_on, samples, latency, action);
+  resp_step(base + 60.0, v_ref, dip[1][0], rise[1][0], samples, latency, action);
   resp_trace_on = 0;
-  resp_step_report("60 A step-up, responder on", dip_on, samples, latency, action, 1);
+  resp_step_report("60 A step-up, responder on", dip[1][0], rise[1][0], samples, latency, action,
+                   1);
   if (action < 0) tb_error("60 A step-up: not detected");
-  resp_step(base, v_ref, 0, rise_on, samples, latency, action);
-  resp_step_report("60 A release, responder on", rise_on, samples, latency, action, 0);
+  resp_step(base, v_ref, dip[1][1], rise[1][1], samples, latency, action);
+  resp_step_report("60 A release, responder on", dip[1][1], rise[1][1], samples, latency, action,
+                   0);
   if (action < 0) tb_error("60 A release: not detected");
   expect_reg("IRQ_STATUS", 1 << IRQ_TRANSIENT, 1 << IRQ_TRANSIENT);
   if (fault !== 1'b0) tb_error("60 A steps: fault");
-  tb_info($sformatf(
-          "resp: 60 A step on %0d phases: dip %.1f mV with the responder off, %.1f mV on; overshoot %.1f and %.1f mV",
-          NUM_PHASES,
-          dip_off,
-          dip_on,
-          rise_off,
-          rise_on
-          ));
 
-  // overlap width scaled to the phase count
-  // The reset width suits four phases. Each phase gains about 16 A in 96 cycles, so on
-  // twelve phases the overlap adds three times the step and the loop then meets it again.
-  width = 384 / NUM_PHASES;
-  wr("TR_OVL_WIDTH", width);
-  wait_us(10.0);
-  resp_step(base + 60.0, v_ref, 1, dip_scaled, samples, latency, action);
-  resp_step_report($sformatf("60 A step-up, TR_OVL_WIDTH %0d", width), dip_scaled, samples, latency,
-                   action, 1);
-  if (action < 0) tb_error("60 A step-up with the scaled width: not detected");
-  resp_step(base, v_ref, 0, rise_scaled, samples, latency, action);
-  wr("TR_OVL_WIDTH", TR_OVL_WIDTH_RESET);
-  if (dip_scaled > dip_off)
-    tb_error($sformatf(
-             "60 A step-up, TR_OVL_WIDTH %0d: dip %.1f mV, %.1f mV with the responder off",
-             width,
-             dip_scaled,
-             dip_off
-             ));
+  // on against off
+  for (int on = 0; on < 2; on++)
+    for (int down = 0; down < 2; down++) dev[on][down] = resp_larger(dip[on][down], rise[on][down]);
   tb_info($sformatf(
-          "resp: 60 A step on %0d phases with TR_OVL_WIDTH %0d: dip %.1f mV, overshoot %.1f mV",
+          "resp: 60 A step on %0d phases, reset settings: step-up deviation %.1f mV off, %.1f mV on; release deviation %.1f mV off, %.1f mV on",
           NUM_PHASES,
-          width,
-          dip_scaled,
-          rise_scaled
+          dev[0][0],
+          dev[1][0],
+          dev[0][1],
+          dev[1][1]
           ));
+  if (dev[1][0] >= dev[0][0])
+    tb_error(
+        $sformatf(
+        "60 A step-up: deviation %.1f mV with the responder on, %.1f mV off", dev[1][0], dev[0][0]
+        ));
+  if (dev[1][1] >= dev[0][1])
+    tb_error(
+        $sformatf(
+        "60 A release: deviation %.1f mV with the responder on, %.1f mV off", dev[1][1], dev[0][1]
+        ));
 endtask
 
 // BRAKING
@@ -1002,6 +1013,285 @@ task automatic test_resp_brake();
           ));
 endtask
 
+// ACTIVE COUNTS
+// Loads. The 60 A step of resp_detect starts from 10 A, and on few phases its top is held to
+// 30 A per active phase, the most that the specification puts on a phase (10 to 30 A on one
+// phase, 10 to 60 A on two). The step of prot_load_step is 5 to 15 A per active phase. Both
+// take 200 cycles. The average OCP
+// threshold stays at its reset value, far above every load, and the comparators of the
+// testbench stay off, so the overlap current of a phase is reported rather than cut.
+real resp_dev[2][2][2];  // step, responder, release
+real resp_il_peak[2][2];  // step, responder
+int resp_actions[2][2];
+
+task automatic resp_swing(input real amps, input int ramp_cycles, input real v_ref,
+                          output real dip_mv, output real rise_mv, output int actions,
+                          output real il_peak);
+  int  load_edge;
+  int  mark;
+  real v_min;
+  real v_max;
+  resp_align();
+  mark = prot_action_edge.size();
+  @(posedge clk);
+  load_edge = int'(cycle);
+  load_ramp(amps, ramp_cycles);
+  v_min   = 1.0e9;
+  v_max   = -1.0e9;
+  il_peak = 0.0;
+  while (int'(cycle) < load_edge + 40 * 425) begin
+    @(negedge clk);
+    if (vout < v_min) v_min = vout;
+    if (vout > v_max) v_max = vout;
+    for (int k = 0; k < NUM_PHASES; k++) if (il[k] > il_peak) il_peak = il[k];
+  end
+  dip_mv  = (v_ref - v_min) * 1000.0;
+  rise_mv = (v_max - v_ref) * 1000.0;
+  actions = prot_action_edge.size() - mark;
+endtask
+
+// One step and its release with the responder off, then on at its reset settings. OVP and UVP
+// are masked in both runs, so both deviations are measured in full.
+task automatic resp_step_pair(input int step, input real low, input real high,
+                              input int ramp_cycles, input string what);
+  real v_ref;
+  real dip;
+  real rise;
+  real peak;
+  int actions;
+  logic [31:0] data;
+  wr("PROT_EN", PROT_EN_RESET & ~((32'h1 << PROT_OVP) | (32'h1 << PROT_UVP)));
+  for (int on = 0; on < 2; on++) begin
+    wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (on << CTRL_TR_EN));
+    load_ramp(low, 850);
+    wait_us(30.0);
+    resp_ref(v_ref);
+    resp_il_peak[step][on] = 0.0;
+    resp_actions[step][on] = 0;
+    for (int down = 0; down < 2; down++) begin
+      resp_swing(down ? low : high, ramp_cycles, v_ref, dip, rise, actions, peak);
+      resp_dev[step][on][down] = resp_larger(dip, rise);
+      if (peak > resp_il_peak[step][on]) resp_il_peak[step][on] = peak;
+      resp_actions[step][on] += actions;
+      tb_info($sformatf(
+              "resp: %s %s, responder %s: dip %.1f mV, rise %.1f mV, %0d actions, largest phase current %.1f A",
+              what,
+              resp_pick(
+                  down, "release", "step-up"
+              ),
+              resp_pick(
+                  on, "on", "off"
+              ),
+              dip,
+              rise,
+              actions,
+              peak
+              ));
+    end
+    if (on == 0 && resp_actions[step][on] != 0)
+      tb_error($sformatf("%s: action with the responder off", what));
+    if (fault !== 1'b0) begin
+      rd("FAULT_LOG", data);
+      tb_error($sformatf(
+               "%s, responder %s: fault (FAULT_LOG 0x%05h)", what, resp_pick(on, "on", "off"), data
+               ));
+      return;
+    end
+  end
+  wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN));
+  wr("PROT_EN", PROT_EN_RESET);
+endtask
+
+task automatic resp_wait_count(input int count, input int max_us, output bit reached);
+  logic [31:0] data;
+  reached = 0;
+  for (int waited = 0; waited <= max_us; waited++) begin
+    rd("ACTIVE_PH", data);
+    if (int'(data[3:0]) == count) begin
+      reached = 1;
+      return;
+    end
+    wait_us(1.0);
+  end
+endtask
+
+// +ACTIVE=one, half or all picks the count.
+task automatic test_resp_steps();
+  bit ok;
+  int count;
+  real high;
+  string which;
+  string names[2];
+  if (!$value$plusargs("ACTIVE=%s", which)) which = "all";
+  case (which)
+    "one":  count = 1;
+    "half": count = NUM_PHASES / 2;
+    "all":  count = NUM_PHASES;
+    default: begin
+      tb_error($sformatf("+ACTIVE=%s, expected one, half or all", which));
+      return;
+    end
+  endcase
+  prot_bring_up(0, 100, 10.0 / NUM_PHASES, 300_000, ok);
+  if (!ok) return;
+  wr("PHASE_CNT", count);
+  resp_wait_count(count, 20, ok);
+  if (!ok) begin
+    tb_error($sformatf("ACTIVE_PH not %0d after the PHASE_CNT write", count));
+    return;
+  end
+
+  high = 30.0 * count;
+  if (high > 70.0) high = 70.0;
+  names[0] = $sformatf("%.0f to %.0f A step on %0d of %0d phases", 10.0, high, count, NUM_PHASES);
+  names[1] = $sformatf("%.0f to %.0f A step on %0d of %0d phases", 5.0 * count, 15.0 * count, count,
+                       NUM_PHASES);
+  resp_step_pair(0, 10.0, high, 200, names[0]);
+  resp_step_pair(1, 5.0 * count, 15.0 * count, 200, names[1]);
+
+  for (int step = 0; step < 2; step++) begin
+    tb_info($sformatf(
+            "resp: %s: step-up deviation %.1f mV off, %.1f mV on; release %.1f mV off, %.1f mV on; %0d actions, largest phase current %.1f A off, %.1f A on",
+            names[step],
+            resp_dev[step][0][0],
+            resp_dev[step][1][0],
+            resp_dev[step][0][1],
+            resp_dev[step][1][1],
+            resp_actions[step][1],
+            resp_il_peak[step][0],
+            resp_il_peak[step][1]
+            ));
+    for (int down = 0; down < 2; down++)
+    if (resp_dev[step][1][down] >= resp_dev[step][0][down])
+      tb_error($sformatf(
+               "%s %s: deviation %.1f mV with the responder on, %.1f mV off",
+               names[step],
+               resp_pick(
+                   down, "release", "step-up"
+               ),
+               resp_dev[step][1][down],
+               resp_dev[step][0][down]
+               ));
+  end
+endtask
+
+// OVERLAP WIDTH
+// A forced step-up sample, and the overlap seen at the gates against the reference model. The
+// overlap starts at the first override edge (a low side off, or the high side of a tri-stated
+// phase on) and ends at the first high-side turn-off of a phase it covers.
+function automatic bit resp_idle(input int k, input int from, input int to);
+  for (int c = from; c <= to; c++)
+  if (resp_hs_ring[c%RESP_RING][k] || resp_ls_ring[c%RESP_RING][k]) return 0;
+  return 1;
+endfunction
+
+// On one phase the strobe falls on the phase's own leading edge, so the capture is delayed by
+// 100 cycles, past the pulse, or the start would not show at the gates.
+task automatic resp_ovl_case(input int count, input bit auto_mode, input int width);
+  bit ok;
+  int e0;
+  int start;
+  int stop;
+  int expect_cycles;
+  int model_cycles;
+  int saved_latency;
+  int bad;
+  string what;
+  ph_mask_t mask;
+  logic [31:0] data;
+  apply_reset(10);
+  plant_precharge(0.0);
+  prot_bring_up((1 << CTRL_TR_EN) | (auto_mode << CTRL_AUTO_PH), 100, 1.0, 300_000, ok);
+  if (!ok) return;
+  if (auto_mode) wr("PH_DWELL", 1);
+  else wr("PHASE_CNT", count);
+  resp_wait_count(auto_mode ? 1 : count, 200, ok);
+  if (!ok) begin
+    tb_error($sformatf("ACTIVE_PH not %0d", auto_mode ? 1 : count));
+    return;
+  end
+  if (width >= 0) wr("TR_OVL_WIDTH", width);
+  rd("TR_OVL_WIDTH", data);
+  width = int'(data[11:0]);
+  if (auto_mode)
+    what = $sformatf(
+        "overlap in auto mode from one of %0d phases, TR_OVL_WIDTH %0d", NUM_PHASES, width
+    );
+  else what = $sformatf("overlap on %0d of %0d phases, TR_OVL_WIDTH %0d", count, NUM_PHASES, width);
+  saved_latency = eadc_latency;
+  if (count == 1 && !auto_mode) eadc_latency = 100;
+  wait_us(20.0);
+  wr("PROT_EN", PROT_EN_RESET & ~((32'h1 << PROT_OVP) | (32'h1 << PROT_UVP)));
+  mask = auto_mode ? prot_mask(NUM_PHASES) : prot_mask(count);
+  prot_inject(prot_tr_up_lvl, 1, e0);
+  model_cycles  = tvr_ref_pkg::model.tr_overlap_cycles();
+  expect_cycles = tvr_ref_pkg::ovl_cycles(width, auto_mode ? NUM_PHASES : count);
+  while (int'(cycle) < e0 + width + 100) @(negedge clk);
+  eadc_latency = saved_latency;
+
+  // start and end at the gates
+  start = -1;
+  for (int c = e0; c <= e0 + 8; c++) begin
+    for (int k = 0; k < NUM_PHASES; k++)
+    if (mask[k] && start < 0) begin
+      if (resp_ls_ring[(c-1)%RESP_RING][k] && !resp_ls_ring[c%RESP_RING][k]) start = c;
+      if (!resp_hs_ring[(c-1)%RESP_RING][k] && resp_hs_ring[c%RESP_RING][k] && resp_idle(
+              k, c - 8, c - 1
+          ))
+        start = c;
+    end
+    if (start >= 0) break;
+  end
+  if (start < 0) begin
+    tb_error($sformatf(
+             "%s: no override at the gates within 8 edges of the capture at edge %0d", what, e0));
+    return;
+  end
+  stop = -1;
+  for (int c = start + 1; c <= start + width + 80; c++) begin
+    for (int k = 0; k < NUM_PHASES; k++)
+    if (mask[k] && resp_hs_ring[(c-1)%RESP_RING][k] && !resp_hs_ring[c%RESP_RING][k]) stop = c;
+    if (stop >= 0) break;
+  end
+  bad = 0;
+  for (int c = start + RESP_LEAD_EDGES; c < stop; c++)
+    if ((resp_hs_ring[c%RESP_RING] & mask) != mask && bad++ == 0)
+      tb_error($sformatf(
+               "%s: HS %h at edge %0d inside the overlap", what, resp_hs_ring[c%RESP_RING], c));
+  tb_info($sformatf(
+          "resp: %s: capture at edge %0d, overlap from edge %0d to %0d, %0d cycles, rule %0d, reference model %0d",
+          what,
+          e0,
+          start,
+          stop,
+          stop - start,
+          expect_cycles,
+          model_cycles
+          ));
+  if (model_cycles != expect_cycles)
+    tb_error($sformatf(
+             "%s: reference model gives %0d cycles, the rule %0d", what, model_cycles, expect_cycles
+             ));
+  if (start - e0 > 3)
+    tb_error($sformatf("%s: overlap starts %0d edges after the capture", what, start - e0));
+  if (stop < 0) tb_error($sformatf("%s: no HS turn-off within %0d edges", what, width + 80));
+  else if (stop - start != expect_cycles)
+    tb_error($sformatf("%s: %0d cycles, expected %0d", what, stop - start, expect_cycles));
+  if (fault !== 1'b0) tb_error($sformatf("%s: fault", what));
+endtask
+
+// The reset width, and 100, which rounds up on six phases and down on twelve.
+task automatic test_resp_ovl_width();
+  int counts[3];
+  counts = '{1, NUM_PHASES / 2, NUM_PHASES};
+  foreach (counts[i]) begin
+    resp_ovl_case(counts[i], 0, -1);
+    resp_ovl_case(counts[i], 0, 100);
+  end
+  resp_ovl_case(1, 1, -1);
+  resp_ovl_case(1, 1, 100);
+endtask
+
 // DISPATCH
 task automatic run_resp_test(input string name, output bit found);
   found = 1;
@@ -1016,6 +1306,8 @@ task automatic run_resp_test(input string name, output bit found);
     "resp_no_false_dvfs": test_resp_no_false_dvfs();
     "resp_no_false_phase": test_resp_no_false_phase();
     "resp_detect": test_resp_detect();
+    "resp_steps": test_resp_steps();
+    "resp_ovl_width": test_resp_ovl_width();
     "resp_brake": test_resp_brake();
     "resp_brake_slow": test_resp_brake_slow();
     default: found = 0;

@@ -130,11 +130,11 @@ package tvr_ref_pkg;
   endfunction
 
   // Overlap of one step-up in cycles. TR_OVL_WIDTH is the width on one phase, and n phases
-  // take it times round(2^24 / n) / 2^24, rounded, and at least one cycle. The reciprocal is
-  // worked out here rather than taken from the package table.
+  // take it times round(2^24 / sqrt(n)) / 2^24, rounded, and at least one cycle. The factor is
+  // worked out here in floating point rather than taken from a table.
   function automatic int ovl_cycles(int width, int count);
-    longint inverse = ((64'sd1 <<< 25) / longint'(count) + 1) >>> 1;
-    longint cycles = (longint'(width) * inverse + (64'sd1 <<< 23)) >>> 24;
+    longint factor = longint'(16777216.0 / $sqrt(real'(count)));
+    longint cycles = (longint'(width) * factor + (64'sd1 <<< 23)) >>> 24;
     return (cycles < 1) ? 1 : int'(cycles);
   endfunction
 

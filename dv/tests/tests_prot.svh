@@ -1355,10 +1355,9 @@ task automatic test_prot_load_step();
   int actions_before;
   real full_rise[3];
   real full_back[3];
-  // TR_OVL_WIDTH is the width on one phase, so 48 cycles on every phase, which suits a step
-  // of 10 A per phase, take 48 times the phase count.
+  // The width recommended for the plant is the reset value.
   retriggered = 0;
-  ovl_width   = 48 * NUM_PHASES;
+  ovl_width   = int'(TR_OVL_WIDTH_RESET);
   ovl_cycles  = tvr_ref_pkg::ovl_cycles(ovl_width, NUM_PHASES);
   blank_width = 425;
   prot_bring_up(0, 100, 5.0, 300_000, ok);

@@ -1280,7 +1280,7 @@ task automatic resp_ovl_case(input int count, input bit auto_mode, input int wid
   if (fault !== 1'b0) tb_error($sformatf("%s: fault", what));
 endtask
 
-// The reset width, and 100, which rounds up on six phases and down on twelve.
+// The reset width and 100, which between them round the width up and down.
 task automatic test_resp_ovl_width();
   int counts[3];
   counts = '{1, NUM_PHASES / 2, NUM_PHASES};

@@ -1022,7 +1022,8 @@ endtask
 // testbench stay off, so the overlap current of a phase is reported rather than cut.
 real resp_dev[2][2][2];  // step, responder, release
 real resp_il_peak[2][2];  // step, responder
-int resp_actions[2][2];
+int resp_actions[2][2];  // step, responder
+int resp_on_actions[2][2];  // step, release
 
 task automatic resp_swing(input real amps, input int ramp_cycles, input real v_ref,
                           output real dip_mv, output real rise_mv, output int actions,
@@ -1073,6 +1074,7 @@ task automatic resp_step_pair(input int step, input real low, input real high,
       resp_dev[step][on][down] = resp_larger(dip, rise);
       if (peak > resp_il_peak[step][on]) resp_il_peak[step][on] = peak;
       resp_actions[step][on] += actions;
+      if (on) resp_on_actions[step][down] = actions;
       tb_info($sformatf(
               "resp: %s %s, responder %s: dip %.1f mV, rise %.1f mV, %0d actions, largest phase current %.1f A",
               what,
@@ -1161,8 +1163,17 @@ task automatic test_resp_steps();
             resp_il_peak[step][0],
             resp_il_peak[step][1]
             ));
+    // With no action the two runs differ only by the state of the loop.
     for (int down = 0; down < 2; down++)
-    if (resp_dev[step][1][down] >= resp_dev[step][0][down])
+    if (resp_on_actions[step][down] == 0)
+      tb_error($sformatf(
+               "%s %s: no action with the responder on",
+               names[step],
+               resp_pick(
+                   down, "release", "step-up"
+               )
+               ));
+    else if (resp_dev[step][1][down] >= resp_dev[step][0][down])
       tb_error($sformatf(
                "%s %s: deviation %.1f mV with the responder on, %.1f mV off",
                names[step],

@@ -440,10 +440,23 @@ section run in every simulation.
        every pair of phase counts
      - 22
    * - ``resp_detect``
-     - a 60 A step and its release acted on within two error samples, dip
-       and overshoot with the responder off and on, and the step again with
-       ``TR_OVL_WIDTH`` at 384 / N, whose dip must not exceed the one with the
-       responder off
+     - a 60 A step in 200 cycles and its release at the reset settings, each
+       acted on within two error samples. The deviation (the larger of the
+       dip and the rise over 40 us) must be smaller with the responder on
+       than off
+     - 22
+   * - ``resp_steps_one``, ``resp_steps_half``, ``resp_steps_all``
+     - the step of ``resp_detect``, held to 30 A per active phase, and the 5
+       to 15 A per phase step of ``prot_load_step`` on one phase, half the
+       built phases and every phase. At the reset settings the responder must
+       act on each step and release, and the output must deviate less than
+       with the responder off
+     - 22
+   * - ``resp_ovl_width``
+     - a forced step-up sample on one phase, half and every phase, and in
+       auto mode with one phase left, at the reset ``TR_OVL_WIDTH`` and at
+       100. The overlap at the gates must last the width of the reference
+       model
      - 22
 
 Mutation testing

@@ -125,8 +125,11 @@ module tvr_adc_fe
   // HOLDING REGISTERS
   logic     [NUM_PHASES-1:0][IADC_W-1:0] raw_r;
   ph_mask_t                              hold_r;
+  ph_mask_t                              hold_nxt;
   ph_mask_t                              isat_r;
   ph_mask_t                              grant;
+
+  assign hold_nxt = i_iadc_valid | (hold_r & ~grant);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -140,11 +143,46 @@ module tvr_adc_fe
         end
         isat_r[k] <= i_iadc_valid[k] && ((i_iadc_data[k] == '0) || (i_iadc_data[k] == '1));
       end
-      hold_r <= i_iadc_valid | (hold_r & ~grant);
+      hold_r <= hold_nxt;
     end
   end
 
   assign o_isat_evt = isat_r;
+
+  // SAMPLES DUE
+  // Two strobes of a phase can be two cycles apart, and round robin over
+  // every phase can take longer than that. A phase with a held sample and a
+  // strobe still out is therefore granted first, so its next sample never
+  // overwrites the held one.
+  localparam int unsigned DUE_W = 3;  // strobes two cycles apart, 12 cycles of latency
+  localparam logic [DUE_W-1:0] DUE_MAX = '1;
+
+  logic     [NUM_PHASES-1:0][DUE_W-1:0] due_r;  // strobes whose sample has not arrived
+  logic     [NUM_PHASES-1:0][DUE_W-1:0] due_nxt;
+  ph_mask_t                             urgent_r;
+
+  always_comb begin
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      due_nxt[k] = due_r[k];
+      if (iadc_strobe_r[k] && !i_iadc_valid[k] && (due_r[k] != DUE_MAX)) begin
+        due_nxt[k] = due_r[k] + 1'b1;
+      end else if (!iadc_strobe_r[k] && i_iadc_valid[k] && (due_r[k] != '0)) begin
+        due_nxt[k] = due_r[k] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      due_r    <= '0;
+      urgent_r <= '0;
+    end else begin
+      due_r <= due_nxt;
+      for (int k = 0; k < NUM_PHASES; k++) begin
+        urgent_r[k] <= hold_nxt[k] && (due_nxt[k] != '0);
+      end
+    end
+  end
 
   // ROUND-ROBIN ARBITER
   // A phase is not granted again while its previous sample is still ahead of
@@ -152,13 +190,25 @@ module tvr_adc_fe
   ph_mask_t prio_r;  // phases after the last grant
   ph_mask_t inflight;
   ph_mask_t eligible;
+  ph_mask_t eligible_urgent;
   ph_mask_t eligible_hi;
   ph_mask_t candidates;
 
-  assign eligible    = hold_r & ~inflight;
-  assign eligible_hi = eligible & prio_r;
-  assign candidates  = (eligible_hi != '0) ? eligible_hi : eligible;
-  assign grant       = candidates & (~candidates + 1'b1);
+  assign eligible        = hold_r & ~inflight;
+  assign eligible_urgent = eligible & urgent_r;
+  assign eligible_hi     = eligible & prio_r;
+
+  always_comb begin
+    if (eligible_urgent != '0) begin
+      candidates = eligible_urgent;
+    end else if (eligible_hi != '0) begin
+      candidates = eligible_hi;
+    end else begin
+      candidates = eligible;
+    end
+  end
+
+  assign grant = candidates & (~candidates + 1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -408,13 +458,72 @@ module tvr_adc_fe
       filt_total_now, TREE_LVL
   )));
 
+  // request model
+  ph_mask_t unserved_r;  // a request up to the last cycle that no strobe has served
+  ph_mask_t strobe_prev_r;
+  ph_mask_t blank_over;
+  logic [NUM_PHASES-1:0][DUE_W-1:0] taken_r;  // samples received and not yet corrected
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unserved_r    <= '0;
+      strobe_prev_r <= '0;
+      taken_r       <= '0;
+    end else begin
+      unserved_r    <= (unserved_r & ~o_iadc_strobe) | i_isample_req;
+      strobe_prev_r <= o_iadc_strobe;
+      for (int k = 0; k < NUM_PHASES; k++) begin
+        taken_r[k] <= taken_r[k] + DUE_W'(i_iadc_valid[k]) - DUE_W'(o_iph_valid[k]);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_PHASES; k++) begin : g_blank_over
+    assign blank_over[k] = since_edge_r[k] >= (BLANK_W + 1)'(blank_seen_r[k]);
+  end
+
   for (genvar k = 0; k < NUM_PHASES; k++) begin : g_assert
     a_iadc_strobe_single :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iadc_strobe[k] |=> !o_iadc_strobe[k]);
 
     a_iadc_strobe_blank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iadc_strobe[k] |-> blank_over[k]);
+
+    // one strobe serves every request before it
+    a_iadc_strobe_req :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iadc_strobe[k] |-> unserved_r[k]);
+
+    a_iadc_strobe_due :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_iadc_strobe[k] |-> (since_edge_r[k] >= (BLANK_W + 1)'(blank_seen_r[k])));
+        (unserved_r[k] && blank_over[k] && !strobe_prev_r[k]) |-> o_iadc_strobe[k]);
+
+    a_iadc_sample_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (hold_r[k] && !grant[k]) |-> !i_iadc_valid[k]);
+
+    // held values
+    a_iph_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (since_reset_r != '0) && !o_iph_valid[k] |-> $stable(
+        o_iph[k]
+    ));
+
+    a_iph_from_sample :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iph_valid[k] |-> (taken_r[k] != '0));
+
+    a_iph_filt_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (since_reset_r > (TREE_LVL + 1)'(1)) && !$past(
+        o_iph_valid[k], 2
+    ) |-> $stable(
+        o_iph_filt[k]
+    ));
+
+    a_isat_code :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (since_reset_r != '0) |-> (o_isat_evt[k] == $past(
+        i_iadc_valid[k] && ((i_iadc_data[k] == IADC_W'(0)) || (i_iadc_data[k] == IADC_W'(1023)))
+    )));
   end
 `endif
 

@@ -1084,7 +1084,8 @@ decaying in a dropped phase stays in the total.
 A request waits until blanking allows its strobe. A request that arrives
 while the phase's previous one still waits joins it, so both are served by one
 strobe and one sample. The phase is therefore strobed at most once per
-request and never loses a request that an edge-free window follows.
+request and never loses a request that an edge-free window follows. A waiting
+request is cleared only by reset.
 
 Blanking can outlast every edge-free interval of a phase. At 2 MHz (212.5
 cycles per period) the longest interval is about ``P`` less the on-time and
@@ -1105,9 +1106,15 @@ period, duty range and dead times give.
    Ifilt(k) = F(k) >>> 8
    itotal   = sum of Ifilt(k) over every built phase
 
-A raw code of 0 or 1023 sets the phase's bit in ``ISAT``. The offset and gain
-correction uses one shared pipelined multiplier with per-phase holding
-registers.
+A raw code of 0 or 1023 sets the phase's bit in ``ISAT``, and the sample is
+otherwise corrected and filtered like any other.
+
+The offset and gain correction uses one shared pipelined multiplier with
+per-phase holding registers. Samples of several phases that arrive together
+are taken one per cycle in round-robin order. Two strobes of one phase can be
+as close as two cycles, which is shorter than a full round. A phase whose held
+sample is still waiting when its next strobe has gone out is taken ahead of
+the round, so no sample is lost.
 
 Current balancer
 ~~~~~~~~~~~~~~~~

@@ -1067,6 +1067,12 @@ Requests that meet
        off until then. After an overlap the schedule resumes at once.
    * - ``IRQ_STATUS``, ``ISAT`` or ``CAL_ERR`` clear against a new event
      - The bit stays set.
+   * - Current sample request in the cycle after the phase's strobe
+     - The request gets a strobe of its own, one cycle later than blanking
+       alone allows, because a strobe lasts one cycle.
+   * - ``IADC_BLANK`` write while a phase's blank runs
+     - The blank keeps the length it started with. The new value applies from
+       the phase's next gate edge.
    * - ``FAULT_CLR`` log clear against a new fault
      - The new fault is logged.
    * - ``ENERGY_LO`` read against an accumulation

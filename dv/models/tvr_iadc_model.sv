@@ -13,10 +13,12 @@ module tvr_iadc_model
   } sample_t;
 
   sample_t pending[NUM_PHASES][$];
+  int code_force[NUM_PHASES];  // raw code per phase, -1 converts the inductor current
 
   initial begin
     valid = '0;
     data  = '0;
+    foreach (code_force[k]) code_force[k] = -1;
   end
 
   function automatic iadc_t convert(int k, real amps);
@@ -38,8 +40,9 @@ module tvr_iadc_model
         data[k]  <= sample.value;
       end
       if (strobe[k] === 1'b1) begin
-        sample.value = convert(k, tvr_tb_pkg::il[k]);
-        sample.due   = tvr_tb_pkg::tick + longint'(tvr_tb_pkg::iadc_latency) - 2;
+        if (code_force[k] >= 0) sample.value = iadc_t'(code_force[k]);
+        else sample.value = convert(k, tvr_tb_pkg::il[k]);
+        sample.due = tvr_tb_pkg::tick + longint'(tvr_tb_pkg::iadc_latency) - 2;
         if (tvr_tb_pkg::iadc_latency <= 2) begin
           valid[k] <= 1;
           data[k]  <= sample.value;

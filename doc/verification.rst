@@ -335,6 +335,32 @@ tests added for the mutation check are described further in Mutation testing.
      - the energy counter driven as fast as the formats allow, so the low
        word carries. A read of ``ENERGY_LO`` latches the high word across the
        carry, and ``TELEM_VOUT`` saturates at 4095
+   * - current ADC
+     - ``adc_blank_250k_te``, ``adc_blank_250k_dual``, ``adc_blank_1m_te``,
+       ``adc_blank_1m_dual``, ``adc_blank_2m_te``, ``adc_blank_2m_dual``
+     - open loop at one frequency and mode, with ``IADC_BLANK`` 0, 16 and 255
+       at one, half and every phase and four duties. A monitor rebuilds the
+       sample requests from the reference model's periods and every gate edge
+       at the ports, and checks each phase's strobes edge by edge, with waits,
+       joined requests and shed phases
+   * -
+     - ``adc_blank_long``
+     - 2 MHz with a short pulse and ``IADC_BLANK`` 255. No switching phase is
+       strobed, ``IPHASE``, ``ITOTAL`` and ``ISAT`` keep their values while the
+       codes change, and each phase gets its strobe when it stops switching
+       after a drop or when 250 kHz gives it a long enough interval
+   * -
+     - ``adc_sat_high``, ``adc_sat_low``
+     - one phase at code 1023 from the converter model and at code 0 from the
+       model's offset. Only its ``ISAT`` bit sets, ``IRQ_STATUS.ISAT`` and
+       ``o_irq`` follow ``IRQ_ENABLE``, the clear holds while the phase stays
+       saturated, and ``IPHASE``, ``ITOTAL``, the telemetry phase currents and
+       an average-OCP trip one LSB under the total take the corrected value
+   * -
+     - ``adc_sat_clear``
+     - ``ISAT`` clears ending from two edges before to two edges after the edge
+       at which a saturated sample sets the bit. The bit stays set when both
+       meet
 
 Gate, start-up and responder tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

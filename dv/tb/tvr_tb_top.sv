@@ -363,13 +363,14 @@ module tvr_tb_top;
   `include "tests_uvp.svh"
   `include "tests_sag.svh"
   `include "tests_mode.svh"
+  `include "tests_adc.svh"
   `include "ref_hook.svh"
 
   // DISPATCH
   // Each test family runs from its own process, and the main, prot and sys families from two,
   // because Verilator inlines every task a process calls, and one process holding many tests
   // compiles for many minutes.
-  localparam int unsigned NUM_FAMILIES = 14;
+  localparam int unsigned NUM_FAMILIES = 15;
 
   event tests_start;
   bit [NUM_FAMILIES-1:0] family_missed;
@@ -475,6 +476,13 @@ module tvr_tb_top;
     @(tests_start);
     run_mode_test(test_name, found);
     family_done(13, found);
+  end
+
+  initial begin : dispatch_adc
+    bit found;
+    @(tests_start);
+    run_adc_test(test_name, found);
+    family_done(14, found);
   end
 
   initial begin : dispatch

@@ -357,10 +357,16 @@ tests added for the mutation check are described further in Mutation testing.
        saturated, and ``IPHASE``, ``ITOTAL``, the telemetry phase currents and
        an average-OCP trip one LSB under the total take the corrected value
    * -
+     - ``adc_blank_write``
+     - dual edge at 250 kHz with a short pulse, ``IADC_BLANK`` written
+       alternately 255 and 16 while blanks run. The rule takes the new value
+       from the edge after the write. The sweep tests accept the old or the new
+       value for a blank in progress
+   * -
      - ``adc_sat_clear``
-     - ``ISAT`` clears ending from two edges before to two edges after the edge
-       at which a saturated sample sets the bit. The bit stays set when both
-       meet
+     - ``ISAT`` and ``IRQ_STATUS.ISAT`` clears ending from two edges before to
+       two edges after the edge at which a saturated sample sets the bit, found
+       from ``o_irq`` and from reads. The bit stays set when both meet
 
 Gate, start-up and responder tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

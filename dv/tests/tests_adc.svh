@@ -3,6 +3,7 @@
 // strobe rule is replayed from the gate edges at the ports. Every edge is compared: a strobe
 // is due at the first edge e at or after a waiting request with no gate edge of its phase in
 // edges e - IADC_BLANK to e - 1, and requests that meet while one waits share one strobe.
+// A request at time (c, f, s) is raised at edge c, like a gate event.
 typedef struct {
   longint at;
   bit shed;
@@ -10,7 +11,7 @@ typedef struct {
 
 bit adc_watch;
 bit adc_begun;
-bit adc_req_floor;  // +ADC_REQ_FLOOR takes the edge at or before the request time
+bit adc_req_ceil;  // +ADC_REQ_CEIL takes the first edge at or after the request time
 bit adc_same_edge;  // +ADC_SAME_EDGE lets a gate edge block a strobe at its own edge
 bit adc_trace;  // +ADC_TRACE prints every strobe
 int unsigned adc_index;
@@ -25,6 +26,11 @@ bit adc_ls_q[NUM_PHASES];
 int adc_blank_old = int'(IADC_BLANK_RESET);
 int adc_blank_new = int'(IADC_BLANK_RESET);
 longint adc_blank_edge = -1;  // edge that ended the newest IADC_BLANK write
+// The blank running at an IADC_BLANK write is taken at the old or the new value until the
+// phase's next gate edge, unless adc_blank_strict is set.
+bit adc_blank_strict;
+bit adc_loose[NUM_PHASES];
+longint adc_loose_taken;
 longint adc_valid_edge[NUM_PHASES];  // newest edge that took a current sample
 
 // statistics while watching
@@ -57,7 +63,7 @@ function automatic void adc_period(longint t0, longint period, int count);
   for (int k = 0; k < NUM_PHASES; k++) begin
     t = 16 * t0 + 8 * period;
     if (k < count) t += tvr_ref_pkg::offset(k, period, count);
-    adc_push(k, adc_req_floor ? (t >>> 9) : ((t + 511) >>> 9), k >= count);
+    adc_push(k, adc_req_ceil ? ((t + 511) >>> 9) : (t >>> 9), k >= count);
   end
   adc_starts.push_back(t0 >>> 5);
 endfunction
@@ -66,6 +72,7 @@ always @(negedge clk) begin
   longint e;
   int blank;
   bit due;
+  bit due_old;
   bit seen;
   if (tvr_ref_pkg::ref_cycle < 0) begin
     adc_begun = 0;
@@ -73,7 +80,7 @@ always @(negedge clk) begin
     e = tvr_ref_pkg::ref_cycle;
     if (!adc_begun || tvr_ref_pkg::model.index != adc_index) begin
       if (!adc_begun) begin
-        adc_req_floor = $test$plusargs("ADC_REQ_FLOOR");
+        adc_req_ceil = $test$plusargs("ADC_REQ_CEIL");
         adc_same_edge = $test$plusargs("ADC_SAME_EDGE");
         adc_trace = $test$plusargs("ADC_TRACE");
         for (int k = 0; k < NUM_PHASES; k++) begin
@@ -119,7 +126,12 @@ always @(negedge clk) begin
       // strobe rule
       if (adc_same_edge && (hs_en[k] !== adc_hs_q[k] || ls_en[k] !== adc_ls_q[k]))
         adc_last_edge[k] = e;
-      due  = adc_waiting[k] && (e - adc_last_edge[k] > longint'(blank));
+      due = adc_waiting[k] && (e - adc_last_edge[k] > longint'(blank));
+      due_old = adc_waiting[k] && (e - adc_last_edge[k] > longint'(adc_blank_old));
+      if (adc_loose[k] && e > adc_blank_edge && due != due_old) begin
+        if (adc_watch && iadc_strobe[k] === due_old) adc_loose_taken++;
+        due = iadc_strobe[k] === 1'b1;
+      end
       seen = iadc_strobe[k] === 1'b1;
       if (adc_trace && (seen || due))
         $display(
@@ -163,7 +175,10 @@ always @(negedge clk) begin
       if (due || seen) adc_waiting[k] = 0;
 
       // gate edges, seen by the rule from the next edge on
-      if (hs_en[k] !== adc_hs_q[k] || ls_en[k] !== adc_ls_q[k]) adc_last_edge[k] = e;
+      if (hs_en[k] !== adc_hs_q[k] || ls_en[k] !== adc_ls_q[k]) begin
+        adc_last_edge[k] = e;
+        if (e > adc_blank_edge) adc_loose[k] = 0;
+      end
       adc_hs_q[k] = hs_en[k];
       adc_ls_q[k] = ls_en[k];
       if (iadc_valid[k] === 1'b1) adc_valid_edge[k] = e + 1;
@@ -178,6 +193,7 @@ task automatic adc_arm();
   adc_shed_served = 0;
   adc_longest = 0;
   adc_starts_checked = 0;
+  adc_loose_taken = 0;
   for (int k = 0; k < NUM_PHASES; k++) adc_strobes[k] = 0;
   @(negedge clk);
   adc_watch = 1;
@@ -186,8 +202,9 @@ endtask
 task automatic adc_disarm(input longint min_served);
   adc_watch = 0;
   $display(
-      "adc: %0d strobes against the rule, %0d after a wait (longest %0d cycles), %0d joined requests, %0d on shed phases, %0d period starts",
-      adc_served, adc_waited, adc_longest, adc_joins, adc_shed_served, adc_starts_checked);
+      "adc: %0d strobes against the rule, %0d after a wait (longest %0d cycles), %0d joined requests, %0d on shed phases, %0d period starts, %0d edges on the old IADC_BLANK",
+      adc_served, adc_waited, adc_longest, adc_joins, adc_shed_served, adc_starts_checked,
+      adc_loose_taken);
   if (adc_served < min_served)
     ref_fail($sformatf("only %0d strobes checked, expected at least %0d", adc_served, min_served));
   if (tvr_ref_pkg::model.ambiguous != 0) ref_fail("a commit fell within the table time");
@@ -199,6 +216,7 @@ task automatic adc_blank_set(input int blank);
   adc_blank_old  = adc_blank_new;
   adc_blank_new  = blank;
   adc_blank_edge = longint'(u_apb.last_end);
+  for (int k = 0; k < NUM_PHASES; k++) adc_loose[k] = !adc_blank_strict;
 endtask
 
 task automatic adc_periods(input int period, input int count);
@@ -443,10 +461,14 @@ task automatic adc_test_sat(input bit high);
 
   // clear while the phase stays saturated, then after it recovers
   ref_wr(ADDR_ISAT, 1 << sat);
+  ref_wr(ADDR_IRQ_STATUS, 1 << IRQ_ISAT);
   adc_periods(PERIOD_RESET, 2);
   ref_rd(ADDR_ISAT, data);
   if (data != (1 << sat))
     adc_error($sformatf("ISAT reads 0x%0h with the phase still saturated", data));
+  ref_rd(ADDR_IRQ_STATUS, data);
+  if (!data[IRQ_ISAT]) adc_error("IRQ_STATUS.ISAT clear with the phase still saturated");
+  adc_irq_expect(1, "phase still saturated");
   if (high) u_iadc.code_force[sat] = 500;
   else tvr_tb_pkg::iadc_offset[sat] = 0.0;
   adc_periods(PERIOD_RESET, 2);
@@ -454,9 +476,11 @@ task automatic adc_test_sat(input bit high);
   ref_cycles(3);
   ref_rd(ADDR_ISAT, data);
   if (data != 0) adc_error($sformatf("ISAT reads 0x%0h after the clear", data));
+  ref_wr(ADDR_IRQ_STATUS, 1 << IRQ_ISAT);
+  ref_cycles(3);
   ref_rd(ADDR_IRQ_STATUS, data);
-  if (data[IRQ_ISAT]) adc_error("IRQ_STATUS.ISAT set after ISAT was cleared");
-  adc_irq_expect(0, "ISAT cleared");
+  if (data[IRQ_ISAT]) adc_error("IRQ_STATUS.ISAT set after its clear");
+  adc_irq_expect(0, "IRQ_STATUS.ISAT cleared");
   if (high) u_iadc.code_force[sat] = 1023;
   else tvr_tb_pkg::iadc_offset[sat] = -400.0;
   adc_periods(PERIOD_RESET, 3);
@@ -493,18 +517,63 @@ task automatic adc_test_sat(input bit high);
 endtask
 
 // CLEAR AGAINST A SATURATED SAMPLE
-// One phase stays at code 1023 and o_irq shows IRQ_STATUS.ISAT one edge late. The set edge
-// of a sample is found from the interrupt after a clear, and ISAT writes then end from two
-// edges before to two edges after the set edge of a later sample.
+// One phase stays at code 1023. Reads return the state after the edge before their setup
+// edge, which gives the set edge of ISAT and of IRQ_STATUS.ISAT after the sample edge, and
+// o_irq is timed against the latter. Clears of each bit then end from two edges before to
+// two edges after the set edge of a later sample.
+task automatic adc_next_sample(input int sat, output longint next);
+  longint first;
+  first = adc_valid_edge[sat];
+  while (adc_valid_edge[sat] == first) @(negedge clk);
+  first = adc_valid_edge[sat];
+  while (adc_valid_edge[sat] == first) @(negedge clk);
+  next = 2 * adc_valid_edge[sat] - first;
+endtask
+
+task automatic adc_access_at(input longint setup, input bit write, input logic [11:0] addr,
+                             input logic [31:0] value, output logic [31:0] data);
+  while (longint'(tvr_tb_pkg::cycle) < setup - 1) @(posedge clk);
+  if (write) ref_wr(addr, value);
+  else ref_rd(addr, data);
+  if (longint'(u_apb.last_end) != setup + 1)
+    adc_error($sformatf("access ended at edge %0d, not %0d", u_apb.last_end, setup + 1));
+endtask
+
+function automatic void adc_sample_at(input int sat, input longint next);
+  if (adc_valid_edge[sat] != next)
+    adc_error($sformatf("sample at edge %0d, predicted %0d", adc_valid_edge[sat], next));
+endfunction
+
+// Edge after the sample edge at which a read first sees the bit, one probe per sample.
+task automatic adc_set_lag(input int sat, input logic [11:0] addr, input int bit_index,
+                           output longint lag);
+  longint next;
+  logic [31:0] data;
+  lag = -1;
+  for (int o = 1; o < 12 && lag < 0; o++) begin
+    adc_next_sample(sat, next);
+    ref_cycles(40);
+    ref_wr(addr, 1 << bit_index);
+    adc_access_at(next + longint'(o), 0, addr, 0, data);
+    adc_sample_at(sat, next);
+    if (data[bit_index]) lag = longint'(o) - 1;
+  end
+  if (lag < 0)
+    adc_error($sformatf("bit %0d of 0x%03h not set within 10 edges of a sample", bit_index, addr));
+endtask
+
 task automatic adc_test_sat_clear();
   int sat = 1;
   int codes[NUM_PHASES];
-  longint v;
-  longint rise;
-  longint lag = -1;
-  longint spacing;
-  longint target;
+  longint next;
+  longint lag_irq;
+  longint lag_isat;
+  longint delay = -1;
+  longint set_edge;
+  longint clear_edge;
   int lows;
+  int expected;
+  int d;
   logic [31:0] data;
   adc_sat_setup(sat, codes);
   ref_start_open_loop(PERIOD_RESET, NUM_PHASES, 'h1000);
@@ -512,62 +581,100 @@ task automatic adc_test_sat_clear();
   u_iadc.code_force[sat] = 1023;
   ref_wr(ADDR_IRQ_ENABLE, 1 << IRQ_ISAT);
   adc_periods(PERIOD_RESET, 3);
+  adc_set_lag(sat, ADDR_ISAT, sat, lag_isat);
+  adc_set_lag(sat, ADDR_IRQ_STATUS, IRQ_ISAT, lag_irq);
+  if (lag_isat < 0 || lag_irq < 0) return;
 
-  // set edge after the sample edge
+  // o_irq after the set edge of IRQ_STATUS.ISAT
   for (int i = 0; i < 3; i++) begin
-    v = adc_valid_edge[sat];
-    while (adc_valid_edge[sat] == v) @(negedge clk);
+    adc_next_sample(sat, next);
     ref_cycles(40);
-    ref_wr(ADDR_ISAT, 1 << sat);
-    ref_cycles(2);
+    ref_wr(ADDR_IRQ_STATUS, 1 << IRQ_ISAT);
+    ref_cycles(3);
     adc_irq_expect(0, "after the clear");
-    v = adc_valid_edge[sat];
-    while (irq !== 1'b1 && longint'(tvr_tb_pkg::cycle) < v + 1000) @(negedge clk);
-    rise = longint'(tvr_tb_pkg::cycle);
+    while (irq !== 1'b1 && longint'(tvr_tb_pkg::cycle) < next + 200) @(negedge clk);
+    adc_sample_at(sat, next);
     if (irq !== 1'b1) begin
       adc_error("no interrupt from the next saturated sample");
       return;
     end
-    if (lag >= 0 && rise - 1 - adc_valid_edge[sat] != lag)
+    if (delay >= 0 && longint'(tvr_tb_pkg::cycle) - next - lag_irq != delay)
       adc_error($sformatf(
-                "set edge %0d after the sample, %0d before", rise - 1 - adc_valid_edge[sat], lag));
-    lag = rise - 1 - adc_valid_edge[sat];
+                "o_irq rose %0d edges after IRQ_STATUS.ISAT, %0d before",
+                longint'(tvr_tb_pkg::cycle) - next - lag_irq,
+                delay
+                ));
+    delay = longint'(tvr_tb_pkg::cycle) - next - lag_irq;
   end
-  $display("adc: ISAT set %0d edges after the sample edge", lag);
+  $display("adc: ISAT set %0d and IRQ_STATUS.ISAT %0d edges after the sample edge, o_irq %0d later",
+           lag_isat, lag_irq, delay);
+  if (delay < 0 || delay > 1)
+    adc_error($sformatf("o_irq follows IRQ_STATUS %0d edges late", delay));
 
+  // IRQ_STATUS.ISAT clears, seen on o_irq edge by edge
   for (int i = 0; i < 10; i++) begin
-    int d = i % 5 - 2;
-    v = adc_valid_edge[sat];
-    while (adc_valid_edge[sat] == v) @(negedge clk);
-    spacing = adc_valid_edge[sat] - v;
-    target  = adc_valid_edge[sat] + spacing + lag + longint'(d);
-    while (longint'(tvr_tb_pkg::cycle) < target - 2) @(posedge clk);
-    v = adc_valid_edge[sat];
-    ref_wr(ADDR_ISAT, 1 << sat);
-    if (longint'(u_apb.last_end) != target) begin
-      adc_error($sformatf("clear ended at edge %0d, not %0d", u_apb.last_end, target));
-      return;
-    end
+    d = i % 5 - 2;
+    adc_next_sample(sat, next);
+    set_edge   = next + lag_irq;
+    clear_edge = set_edge + longint'(d);
+    adc_access_at(clear_edge - 1, 1, ADDR_IRQ_STATUS, 1 << IRQ_ISAT, data);
     lows = 0;
-    for (int c = 0; c < 10; c++) begin
+    expected = 0;
+    for (longint n = clear_edge + 1; n <= clear_edge + 10; n++) begin
       @(negedge clk);
       if (irq !== 1'b1) lows++;
+      if (d != 0 && n - delay >= clear_edge && (d > 0 || n - delay < set_edge)) expected++;
     end
-    if (adc_valid_edge[sat] != target - lag - longint'(d)) begin
+    adc_sample_at(sat, next);
+    ref_rd(ADDR_IRQ_STATUS, data);
+    $display("adc: IRQ_STATUS clear %0d edges from the set edge, o_irq low for %0d cycles", d,
+             lows);
+    if (lows != expected)
       adc_error($sformatf(
-                "sample at edge %0d, predicted %0d", adc_valid_edge[sat], target - lag - longint'(d)
+                "IRQ_STATUS clear %0d edges from the set edge: o_irq low for %0d, not %0d",
+                d,
+                lows,
+                expected
                 ));
-      return;
-    end
-    ref_rd(ADDR_ISAT, data);
-    $display("adc: clear %0d edges from the set edge, o_irq low for %0d cycles, ISAT 0x%0h", d,
-             lows, data);
-    if (lows != ((d < 0) ? -d : (d == 0) ? 0 : 10))
+    if (data[IRQ_ISAT] != (d <= 0))
       adc_error($sformatf(
-                "clear %0d edges from the set edge: o_irq low for %0d of 10 cycles", d, lows));
-    if (data != ((d <= 0) ? (1 << sat) : 0))
-      adc_error($sformatf("clear %0d edges from the set edge: ISAT reads 0x%0h", d, data));
+                "IRQ_STATUS clear %0d edges from the set edge: IRQ_STATUS.ISAT reads %0d",
+                d,
+                data[IRQ_ISAT]
+                ));
   end
+
+  // ISAT clears
+  for (int i = 0; i < 10; i++) begin
+    d = i % 5 - 2;
+    adc_next_sample(sat, next);
+    adc_access_at(next + lag_isat + longint'(d) - 1, 1, ADDR_ISAT, 1 << sat, data);
+    ref_cycles(4);
+    adc_sample_at(sat, next);
+    ref_rd(ADDR_ISAT, data);
+    $display("adc: ISAT clear %0d edges from the set edge, ISAT 0x%0h", d, data);
+    if (data != ((d <= 0) ? (1 << sat) : 0))
+      adc_error($sformatf("ISAT clear %0d edges from the set edge: ISAT reads 0x%0h", d, data));
+  end
+endtask
+
+// IADC_BLANK WRITES DURING A BLANK
+// Dual edge at 250 kHz with a short pulse centres the pulse on the request, so writes that
+// alternate 255 and 16 meet blanks in progress. The rule takes the new value from the edge
+// after the write.
+task automatic adc_test_blank_write();
+  adc_blank_strict = 1;
+  ref_wr(ADDR_PWM_MODE, 1 << MODE_DUAL_EDGE);
+  ref_start_open_loop(54400, NUM_PHASES, 'h0800);
+  if (ref_failed) return;
+  adc_periods(54400, 2);
+  adc_arm();
+  for (int i = 0; i < 60; i++) begin
+    ref_cycles(89);
+    adc_blank_set((i % 2 == 0) ? 255 : 16);
+  end
+  adc_periods(54400, 2);
+  adc_disarm(longint'(NUM_PHASES) * 2);
 endtask
 
 task automatic run_adc_test(input string name, output bit found);
@@ -585,6 +692,7 @@ task automatic run_adc_test(input string name, output bit found);
     "adc_sat_high": adc_test_sat(1);
     "adc_sat_low": adc_test_sat(0);
     "adc_sat_clear": adc_test_sat_clear();
+    "adc_blank_write": adc_test_blank_write();
     default: found = 0;
   endcase
 endtask

@@ -121,9 +121,10 @@ elab: | $(BDIR)
 
 tbs: $(addprefix tb-,$(TBS))
 
+# TB_OPTIONS adds Verilator options, such as the defines that leave test families out
 define TB_RULE
 tb-$(1): | $(BDIR)
-	$$(call BUILD_TB,$(1),$$(BDIR))
+	$$(call BUILD_TB,$(1),$$(BDIR),$$(TB_OPTIONS))
 endef
 $(foreach tb,$(TBS),$(eval $(call TB_RULE,$(tb))))
 
@@ -142,7 +143,8 @@ test-run:
 # MUTATION CHECK, faults of dv/mutants/mutants.tsv under $(BDIR)/mutants
 # Every row's line goes into one schemata copy, whose testbenches are built once, and a
 # row is picked at run time with +MUTANT=<id>. A row whose line takes no selection, or
-# one named in MUTANT_COPY (or all), gets its own faulty copy and build instead.
+# one named in MUTANT_COPY (or all), gets its own faulty copy and build instead. The top
+# testbench there leaves out the test families that hold none of the rows' tests.
 # MUTANT_JOBS is simulations at once, 0 for one per core. MUTANT_WRAP is a command that
 # every testbench build runs under, such as a wait for a shared build slot.
 MUTANT_JOBS ?= 0

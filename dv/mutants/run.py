@@ -46,6 +46,14 @@ def benches(command):
     return re.findall(r"\{bdir\}/(\w+)/sim", command)
 
 
+def skipped(names):
+    """Defines that leave out of the top testbench every test family that holds none of the names."""
+    text = "".join(path.read_text() for path in (ROOT / "dv" / "tests").glob("*.svh"))
+    return [f"+define+TVR_TB_SKIP_{family.upper()}" for family, body in
+            re.findall(r"task automatic run_(\w+)_test\b(.*?)endtask", text, re.S)
+            if not names & set(re.findall(r'"(\w+)"\s*:', body))]
+
+
 def tail(text, count=1):
     return " | ".join([line.strip() for line in text.splitlines() if line.strip()][-count:]) or "no output"
 
@@ -158,7 +166,7 @@ class Runner:
     def build(self, folder, bench):
         """Empty once built, else the first error, a newline and the build log."""
         command = self.wrap + ["make", "-C", str(folder), f"tb-{bench}", f"BUILD={self.args.build}",
-                               f"BDIR={folder / 'build'}"]
+                               f"BDIR={folder / 'build'}", f"TB_OPTIONS={' '.join(self.options)}"]
         output, code = execute(command, ROOT, self.env, self.build_limit)
         if code is None:
             return f"timeout: tb-{bench} build over {self.build_limit} s"
@@ -329,6 +337,8 @@ class Runner:
             print(f"  {row_id} on its own copy: {reason}")
         live = [r for r in self.rows if r["id"] not in self.results]
         names = sorted({n for r in live for n in r["tests"]})
+        self.options = skipped(set(names))
+        print(f"schemata: top testbench without {len(self.options)} test families that no row names")
         for bench in sorted({b for n in names for b in benches(self.tests[n][1])}):
             self.build_schemata(bench)
 

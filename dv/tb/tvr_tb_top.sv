@@ -382,98 +382,126 @@ module tvr_tb_top;
   initial begin : dispatch_main_access
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_MAIN_ACCESS
     run_main_access_test(test_name, found);
+`endif
     family_done(0, found);
   end
 
   initial begin : dispatch_main_start
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_MAIN_START
     run_main_start_test(test_name, found);
+`endif
     family_done(1, found);
   end
 
   initial begin : dispatch_ref
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_REF
     run_ref_test(test_name, found);
+`endif
     family_done(2, found);
   end
 
   initial begin : dispatch_prot_fault
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_PROT_FAULT
     run_prot_fault_test(test_name, found);
+`endif
     family_done(3, found);
   end
 
   initial begin : dispatch_prot_transient
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_PROT_TRANSIENT
     run_prot_transient_test(test_name, found);
+`endif
     family_done(4, found);
   end
 
   initial begin : dispatch_sys_phase
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_SYS_PHASE
     run_sys_phase_test(test_name, found);
+`endif
     family_done(5, found);
   end
 
   initial begin : dispatch_sys_other
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_SYS_OTHER
     run_sys_other_test(test_name, found);
+`endif
     family_done(6, found);
   end
 
   initial begin : dispatch_rand
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_RAND
     run_rand_test(test_name, found);
+`endif
     family_done(7, found);
   end
 
   initial begin : dispatch_dither
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_DITHER
     run_dither_test(test_name, found);
+`endif
     family_done(8, found);
   end
 
   initial begin : dispatch_gate
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_GATE
     run_gate_test(test_name, found);
+`endif
     family_done(9, found);
   end
 
   initial begin : dispatch_resp
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_RESP
     run_resp_test(test_name, found);
+`endif
     family_done(10, found);
   end
 
   initial begin : dispatch_uvp
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_UVP
     run_uvp_test(test_name, found);
+`endif
     family_done(11, found);
   end
 
   initial begin : dispatch_sag
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_SAG
     run_sag_test(test_name, found);
+`endif
     family_done(12, found);
   end
 
   initial begin : dispatch_mode
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_MODE
     run_mode_test(test_name, found);
+`endif
     family_done(13, found);
   end
 

@@ -262,6 +262,7 @@ class Runner:
         """The tests in order until one fails, then the eqy proof or the waiver of a survivor."""
         note, timeouts = self.where[row["id"]][1], []
         for name in row["tests"]:
+            self.ready[name].result()
             if not self.baseline[name][0]:
                 return "not-run", f"{name} fails without the fault"
             limit = max(TEST_TIMEOUT_MIN, TEST_TIMEOUT_FACTOR * self.baseline[name][1])
@@ -336,15 +337,16 @@ class Runner:
         for row_id, reason in sorted(self.own.items()):
             print(f"  {row_id} on its own copy: {reason}")
         live = [r for r in self.rows if r["id"] not in self.results]
-        names = sorted({n for r in live for n in r["tests"]})
+        names = sorted({n for r in live for n in r["tests"]}, key=list(self.tests).index)
         self.options = skipped(set(names))
         print(f"schemata: top testbench without {len(self.options)} test families that no row names")
         for bench in sorted({b for n in names for b in benches(self.tests[n][1])}):
             self.build_schemata(bench)
 
-        # Every named test runs once with no row selected, before any row.
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(names), len(live))) as pool:
-            list(pool.map(self.run_baseline, names))
+        # Every named test runs once with no row selected, longest first, and a row starts on the
+        # baselines of its own tests.
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(names) + len(live))) as pool:
+            self.ready = {name: pool.submit(self.run_baseline, name) for name in names}
             self.results.update(pool.map(self.run_one, live))
 
 

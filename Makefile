@@ -36,8 +36,8 @@ BUILD_TB = mkdir -p $(2)/$(1)/obj && \
 	    -Mdir $(2)/$(1)/obj -o ../sim && \
 	  heavy="$$(find $(2)/$(1)/obj -maxdepth 1 -name '*.cpp' -size +$(HEAVY_CPP) -printf '%f ' | \
 	    sed 's/\.cpp /.o /g')" && \
-	  $(MAKE) -C $(2)/$(1)/obj -f V$(word 2,$(TB_$(1))).mk -j $(BUILD_JOBS) HEAVY="$$heavy" \
-	    OPT_FAST='$$(if $$(filter $$(HEAVY),$$@),-O0,-O2)' OPT_SLOW=-O0 OPT_GLOBAL=-O2 \
+	  $(MAKE) -C $(2)/$(1)/obj -f V$(word 2,$(TB_$(1))).mk $(if $(BUILD_JOBS),-j $(BUILD_JOBS)) \
+	    HEAVY="$$heavy" OPT_FAST='$$(if $$(filter $$(HEAVY),$$@),-O0,-O2)' OPT_SLOW=-O0 OPT_GLOBAL=-O2 \
 	    VK_PCH_I_FAST= $$heavy default; \
 	} > $(2)/$(1).build.log 2>&1 || { tail -40 $(2)/$(1).build.log; exit 1; }
 
@@ -52,12 +52,15 @@ all: check
 
 # CONTINUOUS INTEGRATION
 # make check runs every CI step, each with its output in $(CHECK_LOGS). The large build's
-# steps, the small build's steps and the proofs run side by side. The small build's tests run
-# once, on the coverage testbench, and are judged there as make test judges them. The mutation
-# check follows the small build's testbenches, so no more than two builds share the memory.
-# The proofs run at a lower priority, because the builds and the mutation check set the time.
+# steps, the small build's steps, the mutation check and the proofs run side by side. The
+# small build's tests run once, on the coverage testbench, and are judged there as make test
+# judges them. The steps share one pool of CHECK_JOBS make jobs, and BUILD_JOBS is left empty,
+# so the compiles of all testbench builds draw from that pool. A generated test file takes up
+# to 2.6 GB at -O0, and the pool keeps three builds from starting more of them than the memory
+# holds. The proofs run at a lower priority, because the builds and the simulations set the time.
 CHECK_DIR ?= build
 CHECK_LOGS := $(CHECK_DIR)/check
+CHECK_JOBS ?= $(NPROC)
 CHECK_TEST_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
 STEP_TIMEOUT ?= 3600
 
@@ -81,7 +84,8 @@ CHECK_STEPS := check-test-large check-coverage-small check-formal check-mutants
 check:
 	@mkdir -p $(CHECK_LOGS)
 	@start=$$(date +%s); \
-	CHECK_START=$$start $(MAKE) --no-print-directory -j 6 $(CHECK_STEPS); status=$$?; \
+	CHECK_START=$$start $(MAKE) --no-print-directory -j $(CHECK_JOBS) BUILD_JOBS= $(CHECK_STEPS); \
+	status=$$?; \
 	echo "check: $$([ $$status -eq 0 ] && echo passed || echo FAILED) in $$(($$(date +%s) - start)) s"; \
 	exit $$status
 
@@ -92,7 +96,7 @@ check-lint-small:
 	$(call STEP,lint-small,,$(MAKE) lint elab BUILD=small BDIR=$(CHECK_DIR)/small)
 
 check-tbs-large: check-lint-large
-	$(call STEP,tbs-large,,$(MAKE) -j 1 tbs BUILD=large BDIR=$(CHECK_DIR)/large)
+	$(call STEP,tbs-large,,$(MAKE) tbs BUILD=large BDIR=$(CHECK_DIR)/large)
 
 check-tbs-small: check-lint-small
 	$(call STEP,tbs-small,,$(MAKE) tb-cov BUILD=small BDIR=$(CHECK_DIR)/small)
@@ -108,7 +112,7 @@ check-coverage-small: check-tbs-small
 check-formal:
 	$(call STEP,formal,^sby ,nice $(MAKE) formal BUILD=small FORMAL_DIR=$(CHECK_DIR)/small/formal)
 
-check-mutants: check-tbs-small
+check-mutants: check-lint-small
 	$(call STEP,mutants,^mutants: ,$(MAKE) mutants BUILD=small BDIR=$(CHECK_DIR)/small)
 
 lint:
@@ -176,10 +180,10 @@ COV_OPTIONS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 coverage: tb-cov
 	$(MAKE) --no-print-directory coverage-run
 
-tb-cov:
-	$(call BUILD_TB,top,$(COV_DIR),$(COV_OPTIONS))
-	$(call BUILD_TB,dpwm,$(COV_DIR))
-	$(call BUILD_TB,phase_mgr,$(COV_DIR))
+tb-cov: $(addprefix tb-cov-,$(TBS))
+
+tb-cov-%:
+	$(call BUILD_TB,$*,$(COV_DIR),$(if $(filter top,$*),$(COV_OPTIONS)))
 
 coverage-run:
 	rm -rf $(COV_DIR)/data $(COV_DIR)/annotate $(COV_DIR)/merged.dat

@@ -144,10 +144,7 @@ class Runner:
         self.tests = {name: (status, command) for name, builds, status, command in lines
                       if args.build in builds.split(",")}
 
-        # The precompiled header is left out, because gcc writes a different one on every
-        # compile and that would miss the cache for every file that reads it.
-        self.env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"),
-                        MAKEFLAGS="VK_PCH_I_FAST= VK_PCH_I_SLOW=")
+        self.env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
         if shutil.which("ccache"):
             self.env.update(OBJCACHE="ccache", CCACHE_DIR=str(self.work / "ccache"), CCACHE_NOHASHDIR="1",
                             CCACHE_BASEDIR=str(self.work), CCACHE_SLOPPINESS="include_file_mtime,include_file_ctime")
@@ -165,8 +162,12 @@ class Runner:
 
     def build(self, folder, bench):
         """Empty once built, else the first error, a newline and the build log."""
+        # The precompiled header is left out, because gcc writes a different one on every
+        # compile and that would miss the cache for every file that reads it. MAKEFLAGS is
+        # passed on, so the build draws its jobs from the pool of make check.
         command = self.wrap + ["make", "-C", str(folder), f"tb-{bench}", f"BUILD={self.args.build}",
-                               f"BDIR={folder / 'build'}", f"TB_OPTIONS={' '.join(self.options)}"]
+                               f"BDIR={folder / 'build'}", f"TB_OPTIONS={' '.join(self.options)}",
+                               "VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
         output, code = execute(command, ROOT, self.env, self.build_limit)
         if code is None:
             return f"timeout: tb-{bench} build over {self.build_limit} s"

@@ -51,13 +51,13 @@ TBS := top dpwm phase_mgr
 all: check
 
 # CONTINUOUS INTEGRATION
-# make check runs every CI step, each with its output in $(CHECK_LOGS). The large build's
-# steps, the small build's steps, the mutation check and the proofs run side by side. The
-# small build's tests run once, on the coverage testbench, and are judged there as make test
-# judges them. The steps share one pool of CHECK_JOBS make jobs, and BUILD_JOBS is left empty,
-# so the compiles of all testbench builds draw from that pool. A generated test file takes up
-# to 2.6 GB at -O0, and the pool keeps three builds from starting more of them than the memory
-# holds. The proofs run at a lower priority, because the builds and the simulations set the time.
+# make check runs every CI step, each with its output in $(CHECK_LOGS). Every step starts after
+# lint, and the steps of the two builds, the mutation check and the proofs run side by side.
+# The small build's tests run once, on the coverage testbench, and are judged there as make
+# test judges them. BUILD_JOBS is left empty, so every testbench compile draws from the one
+# pool of CHECK_JOBS jobs. A generated test file takes up to 2.7 GB at -O0, and a core count
+# per build would let three builds start more of them than the memory holds. The proofs run at
+# a lower priority, because the builds and the simulations set the time.
 CHECK_DIR ?= build
 CHECK_LOGS := $(CHECK_DIR)/check
 CHECK_JOBS ?= $(NPROC)

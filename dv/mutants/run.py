@@ -46,6 +46,14 @@ def benches(command):
     return re.findall(r"\{bdir\}/(\w+)/sim", command)
 
 
+def skipped(names):
+    """Defines that leave out of the top testbench every test family that holds none of the names."""
+    text = "".join(path.read_text() for path in (ROOT / "dv" / "tests").glob("*.svh"))
+    return [f"+define+TVR_TB_SKIP_{family.upper()}" for family, body in
+            re.findall(r"task automatic run_(\w+)_test\b(.*?)endtask", text, re.S)
+            if not names & set(re.findall(r'"(\w+)"\s*:', body))]
+
+
 def tail(text, count=1):
     return " | ".join([line.strip() for line in text.splitlines() if line.strip()][-count:]) or "no output"
 
@@ -136,10 +144,7 @@ class Runner:
         self.tests = {name: (status, command) for name, builds, status, command in lines
                       if args.build in builds.split(",")}
 
-        # The precompiled header is left out, because gcc writes a different one on every
-        # compile and that would miss the cache for every file that reads it.
-        self.env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"),
-                        MAKEFLAGS="VK_PCH_I_FAST= VK_PCH_I_SLOW=")
+        self.env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
         if shutil.which("ccache"):
             self.env.update(OBJCACHE="ccache", CCACHE_DIR=str(self.work / "ccache"), CCACHE_NOHASHDIR="1",
                             CCACHE_BASEDIR=str(self.work), CCACHE_SLOPPINESS="include_file_mtime,include_file_ctime")
@@ -157,8 +162,12 @@ class Runner:
 
     def build(self, folder, bench):
         """Empty once built, else the first error, a newline and the build log."""
+        # The precompiled header is left out, because gcc writes a different one on every
+        # compile and that would miss the cache for every file that reads it. MAKEFLAGS is
+        # passed on, so the build draws its jobs from the pool of make check.
         command = self.wrap + ["make", "-C", str(folder), f"tb-{bench}", f"BUILD={self.args.build}",
-                               f"BDIR={folder / 'build'}"]
+                               f"BDIR={folder / 'build'}", f"TB_OPTIONS={' '.join(self.options)}",
+                               "VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
         output, code = execute(command, ROOT, self.env, self.build_limit)
         if code is None:
             return f"timeout: tb-{bench} build over {self.build_limit} s"
@@ -254,6 +263,7 @@ class Runner:
         """The tests in order until one fails, then the eqy proof or the waiver of a survivor."""
         note, timeouts = self.where[row["id"]][1], []
         for name in row["tests"]:
+            self.ready[name].result()
             if not self.baseline[name][0]:
                 return "not-run", f"{name} fails without the fault"
             limit = max(TEST_TIMEOUT_MIN, TEST_TIMEOUT_FACTOR * self.baseline[name][1])
@@ -328,13 +338,16 @@ class Runner:
         for row_id, reason in sorted(self.own.items()):
             print(f"  {row_id} on its own copy: {reason}")
         live = [r for r in self.rows if r["id"] not in self.results]
-        names = sorted({n for r in live for n in r["tests"]})
+        names = sorted({n for r in live for n in r["tests"]}, key=list(self.tests).index)
+        self.options = skipped(set(names))
+        print(f"schemata: top testbench without {len(self.options)} test families that no row names")
         for bench in sorted({b for n in names for b in benches(self.tests[n][1])}):
             self.build_schemata(bench)
 
-        # Every named test runs once with no row selected, before any row.
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(names), len(live))) as pool:
-            list(pool.map(self.run_baseline, names))
+        # Every named test runs once with no row selected, longest first, and a row starts on the
+        # baselines of its own tests.
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(names) + len(live))) as pool:
+            self.ready = {name: pool.submit(self.run_baseline, name) for name in names}
             self.results.update(pool.map(self.run_one, live))
 
 

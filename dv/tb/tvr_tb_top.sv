@@ -509,7 +509,9 @@ module tvr_tb_top;
   initial begin : dispatch_adc
     bit found;
     @(tests_start);
+`ifndef TVR_TB_SKIP_ADC
     run_adc_test(test_name, found);
+`endif
     family_done(14, found);
   end
 

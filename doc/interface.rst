@@ -224,9 +224,11 @@ strobe.
 Current ADCs
 ~~~~~~~~~~~~
 
-``o_iadc_strobe[k]`` is a one-cycle strobe, once per master period for every
-built phase, never within ``IADC_BLANK`` cycles after a gate edge of that
-phase. Each converter must return exactly one sample per strobe, with
+``o_iadc_strobe[k]`` is a one-cycle strobe that serves the sample request
+each built phase has once per master period. It never comes within
+``IADC_BLANK`` cycles after a gate edge of that phase, so a request can wait,
+and requests that meet while one waits share one strobe (ADC front end in
+:doc:`architecture`). Each converter must return exactly one sample per strobe, with
 ``i_iadc_valid[k]`` high for one cycle, 2 to 12 cycles after its strobe.
 
 Temperature sensors

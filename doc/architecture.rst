@@ -1441,7 +1441,7 @@ release.
      - 62
      - 32.0, 28.8
      - 32.9, 31.9
-     - 59.2, 15.6
+     - 58.6, 16.5
    * - large, 6
      - 88
      - 39.4, 34.3
@@ -1456,7 +1456,7 @@ release.
      - 108
      - 100.7, 99.7
      - 127.9, 98.5
-     - 65.8, 31.9
+     - 66.2, 33.1
    * - small, 2
      - 153
      - 108.5, 103.3

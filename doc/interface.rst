@@ -607,8 +607,8 @@ values. The transient-responder blank width resets to the value below. A trim of
    * - ``TR_OVL_WIDTH``
      - 216
      - reset value, 62 cycles on twelve phases and 108 on four. A 10 A per
-       phase step in 200 cycles dipped 15.6 mV on twelve phases and 31.9 mV
-       on four, against 59.2 and 65.8 mV with the responder off
+       phase step in 200 cycles dipped 16.5 mV on twelve phases and 33.1 mV
+       on four, against 58.6 and 66.2 mV with the responder off
    * - ``TR_BLANK_WIDTH``
      - 425
      - with ``TR_CTRL.BRAKE`` set, the reset value. A braked phase loses

@@ -266,6 +266,11 @@ task automatic prot_state(output int state, output logic [31:0] status);
   state = int'(status[2:0]);
 endtask
 
+// TR_OVL_WIDTH whose overlap on n phases lasts about w cycles
+function automatic int prot_ovl_reg(input int w, input int n);
+  return int'(real'(w) * $sqrt(real'(n)));
+endfunction
+
 task automatic prot_bring_up(input logic [31:0] ctrl_extra, input int ss_slew, input real amps,
                              input int max_wait, output bit ok);
   int state;
@@ -1573,7 +1578,7 @@ task automatic test_prot_tr_detect();
   width = 16;
   prot_bring_up(1 << CTRL_TR_EN, 100, 3.0, 300_000, ok);
   if (!ok) return;
-  wr("TR_OVL_WIDTH", width);
+  wr("TR_OVL_WIDTH", prot_ovl_reg(width, NUM_PHASES));
   wr("TR_BLANK_WIDTH", width);
   prot_mon_clear();
   prot_stepup_edge.delete();
@@ -2022,7 +2027,7 @@ task automatic test_prot_coef_transient();
   wr("TR_DN_SLOPE", 255);
   spacing = int'(PERIOD_RESET) / 32 / NUM_PHASES;
   width   = (5 * spacing) / 2;
-  wr("TR_OVL_WIDTH", width);
+  wr("TR_OVL_WIDTH", prot_ovl_reg(width, NUM_PHASES));
   prot_seq_value <= 8'sd6;
   force eadc_data = prot_seq_value;
   wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_TR_EN));

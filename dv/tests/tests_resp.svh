@@ -700,7 +700,7 @@ task automatic resp_bump_check(input int detect, input int hold_end, input longi
   int expect_duty;
   held  = resp_duty_at(resp_cap_edge[detect]);
   after = -1;
-  for (int i = 0; i < resp_duty_edge.size(); i++)
+  for (int i = held + 1; i < resp_duty_edge.size(); i++)
     if (resp_duty_edge[i] > hold_end) begin
       after = i;
       break;

@@ -732,7 +732,7 @@ task automatic sys_test_share(input bit balance);
   // balancer and transient-responder settings recommended for this plant
   sys_wr(ADDR_BAL_KP, 64);
   sys_wr(ADDR_BAL_KI, 8);
-  sys_wr(ADDR_TR_OVL_WIDTH, 48);
+  sys_wr(ADDR_TR_OVL_WIDTH, 216);
   sys_wr(ADDR_TR_BLANK_WIDTH, 48);
   sys_wr(ADDR_CTRL,
          (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_TR_EN) | (32'(balance) << CTRL_BAL_EN));

@@ -379,8 +379,9 @@ module tvr_transient
   // unit from the error port. Its hit tests therefore look the sample up in masks registered
   // a cycle ahead from the next levels, history and limits, in place of the subtract and
   // compare of the detection above. A compare, however it is written, is built as a carry
-  // chain, and a lookup is not. The rate and level tests keep masks of their own, so the
-  // level hold-off gates a single bit. An assertion keeps both tests equal.
+  // chain, and a lookup is not. A rule's rate and level fold into one mask on the nearer of
+  // their thresholds, with the level hold-off applied ahead of the register, so the sample
+  // passes a single lookup per rule. An assertion keeps both tests equal.
   localparam int unsigned LOW_W = ERR_W / 2;
   localparam int unsigned HIGH_W = ERR_W - LOW_W;
   localparam logic [ERR_W-1:0] SIGN_BIT = ERR_W'(1) << (ERR_W - 1);
@@ -405,14 +406,15 @@ module tvr_transient
   compare_t   dn_thr_two;
   compare_t   dn_thr_last;
   compare_t   dn_thr_nxt;  // highest sample that meets a release rate
-  hit_masks_t up_masks_r;
-  hit_masks_t dn_masks_r;
-  hit_masks_t up_lvl_masks_r;
-  hit_masks_t dn_lvl_masks_r;
-  logic       up_rate_hold;
-  logic       down_rate_hold;
-  logic       up_level_hold;
-  logic       down_level_hold;
+  compare_t   up_lvl_thr;
+  compare_t   dn_lvl_thr;
+  compare_t   up_any_thr;  // lowest sample that meets a step-up rate or level
+  compare_t   up_fire_thr;
+  compare_t   dn_fire_thr;
+  logic       level_on_nxt;
+  hit_masks_t up_any_masks_r;
+  hit_masks_t up_fire_masks_r;
+  hit_masks_t dn_fire_masks_r;
   logic       up_hit_hold;
   logic       up_fire_hold;
   logic       down_fire_hold;
@@ -477,36 +479,37 @@ module tvr_transient
     end
   end
 
-  assign up_thr_two  = whole_mv(up_window_nxt) + not_below_zero(err2_nxt);
-  assign up_thr_last = whole_mv(up_since_nxt) + compare_t'(1) + not_below_zero(err1_nxt);
-  assign dn_thr_two  = not_above_zero(err2_nxt) - whole_mv(dn_window_nxt);
-  assign dn_thr_last = not_above_zero(err1_nxt) - whole_mv(dn_since_nxt) - compare_t'(1);
+  assign up_thr_two   = whole_mv(up_window_nxt) + not_below_zero(err2_nxt);
+  assign up_thr_last  = whole_mv(up_since_nxt) + compare_t'(1) + not_below_zero(err1_nxt);
+  assign dn_thr_two   = not_above_zero(err2_nxt) - whole_mv(dn_window_nxt);
+  assign dn_thr_last  = not_above_zero(err1_nxt) - whole_mv(dn_since_nxt) - compare_t'(1);
 
-  assign up_thr_nxt  = (up_thr_last < up_thr_two) ? up_thr_last : up_thr_two;
-  assign dn_thr_nxt  = (dn_thr_last > dn_thr_two) ? dn_thr_last : dn_thr_two;
+  assign up_thr_nxt   = (up_thr_last < up_thr_two) ? up_thr_last : up_thr_two;
+  assign dn_thr_nxt   = (dn_thr_last > dn_thr_two) ? dn_thr_last : dn_thr_two;
+
+  assign level_on_nxt = !acting && (holdoff_r <= holdoff_t'(1));
+  assign up_lvl_thr   = $signed(compare_t'(i_cfg.up_lvl));
+  assign dn_lvl_thr   = -$signed(compare_t'(i_cfg.dn_lvl));
+  assign up_any_thr   = (up_lvl_thr < up_thr_nxt) ? up_lvl_thr : up_thr_nxt;
+  assign up_fire_thr  = level_on_nxt ? up_any_thr : up_thr_nxt;
+  assign dn_fire_thr  = (level_on_nxt && (dn_lvl_thr > dn_thr_nxt)) ? dn_lvl_thr : dn_thr_nxt;
 
   // reset values are the masks of the reset state, levels and history at zero
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      up_masks_r     <= hit_masks('0, 1'b1);
-      dn_masks_r     <= hit_masks('0, 1'b0);
-      up_lvl_masks_r <= hit_masks('0, 1'b1);
-      dn_lvl_masks_r <= hit_masks('0, 1'b0);
+      up_any_masks_r  <= hit_masks('0, 1'b1);
+      up_fire_masks_r <= hit_masks('0, 1'b1);
+      dn_fire_masks_r <= hit_masks('0, 1'b0);
     end else begin
-      up_masks_r     <= hit_masks(up_thr_nxt, 1'b1);
-      dn_masks_r     <= hit_masks(dn_thr_nxt, 1'b0);
-      up_lvl_masks_r <= hit_masks($signed(compare_t'(i_cfg.up_lvl)), 1'b1);
-      dn_lvl_masks_r <= hit_masks(-$signed(compare_t'(i_cfg.dn_lvl)), 1'b0);
+      up_any_masks_r  <= hit_masks(up_any_thr, 1'b1);
+      up_fire_masks_r <= hit_masks(up_fire_thr, 1'b1);
+      dn_fire_masks_r <= hit_masks(dn_fire_thr, 1'b0);
     end
   end
 
-  assign up_rate_hold = masks_hit(up_masks_r, i_err);
-  assign down_rate_hold = masks_hit(dn_masks_r, i_err);
-  assign up_level_hold = masks_hit(up_lvl_masks_r, i_err);
-  assign down_level_hold = masks_hit(dn_lvl_masks_r, i_err);
-  assign up_hit_hold = up_rate_hold || up_level_hold;
-  assign up_fire_hold = up_rate_hold || (level_on && up_level_hold);
-  assign down_fire_hold = down_rate_hold || (level_on && down_level_hold);
+  assign up_hit_hold = masks_hit(up_any_masks_r, i_err);
+  assign up_fire_hold = masks_hit(up_fire_masks_r, i_err);
+  assign down_fire_hold = masks_hit(dn_fire_masks_r, i_err);
   assign hold_step_up = detect && up_armed_r && up_fire_hold;
   assign hold_release = detect && dn_armed_r && down_fire_hold && !up_hit_hold;
 
@@ -628,13 +631,9 @@ module tvr_transient
   a_width_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |-> act_len_r <= act_width_r);
 
-  a_hold_rates_match :
+  a_hold_tests_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (up_rate_hold == up_rate_hit) && (down_rate_hold == down_rate_hit));
-
-  a_hold_levels_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (up_level_hold == (err_wide >= up_level)) && (down_level_hold == (err_wide <= -down_level)));
+      (up_hit_hold == up_hit) && (up_fire_hold == up_fire) && (down_fire_hold == down_fire));
 
   a_hold_matches_action :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1073,10 +1073,10 @@ ADC front end
 ~~~~~~~~~~~~~
 
 Each built phase has a sample request once per master period (at
-``S(m,k) + 8*P`` for an active phase, at ``T0(m) + 8*P`` for a shed one). The
-front end strobes that phase's current ADC at the first edge at or after the
-request at which no gate edge of that phase has occurred in the last
-``IADC_BLANK`` cycles. Because the front end learns of a gate edge one cycle
+``S(m,k) + 8*P`` for an active phase, at ``T0(m) + 8*P`` for a shed one). Like
+a gate event, the request counts at the edge of its coarse time. The front end
+strobes that phase's current ADC at the first edge from the request on at which
+no gate edge of that phase has occurred in the last ``IADC_BLANK`` cycles. Because the front end learns of a gate edge one cycle
 after it, a strobe that waits for blanking comes ``IADC_BLANK + 1`` cycles
 after the edge. Shed phases keep being sampled, so the current still
 decaying in a dropped phase stays in the total.

@@ -326,8 +326,10 @@ Global
      - active period, fine steps
 
 An event that sets an ``IRQ_STATUS`` bit in the same cycle as a write that
-clears it leaves the bit set. ``CAL_ERR`` and ``ISAT`` summarize the per-line
-and per-phase bits of ``CAL_ERR`` and ``ISAT`` below.
+clears it leaves the bit set. ``CAL_ERR`` and ``ISAT`` are set with any of the
+per-line and per-phase bits of ``CAL_ERR`` and ``ISAT`` below, and, like every
+bit here, cleared only by a write of 1 to the bit itself. Clearing the per-line
+or per-phase bits leaves them set.
 
 Setpoint
 ~~~~~~~~

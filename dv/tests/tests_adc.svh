@@ -26,8 +26,11 @@ bit adc_ls_q[NUM_PHASES];
 int adc_blank_old = int'(IADC_BLANK_RESET);
 int adc_blank_new = int'(IADC_BLANK_RESET);
 longint adc_blank_edge = -1;  // edge that ended the newest IADC_BLANK write
+longint adc_blank_ends[$];  // edges that ended IADC_BLANK writes, oldest first
+int adc_blank_values[$];  // the value each of them wrote
 // The blank running at an IADC_BLANK write is taken at the old or the new value until the
-// phase's next gate edge, unless adc_blank_strict is set.
+// phase's next gate edge, unless adc_blank_strict is set. Strictly, a blank keeps the value
+// in force in the cycle after the gate edge that started it.
 bit adc_blank_strict;
 bit adc_loose[NUM_PHASES];
 longint adc_loose_taken;
@@ -126,6 +129,7 @@ always @(negedge clk) begin
       // strobe rule
       if (adc_same_edge && (hs_en[k] !== adc_hs_q[k] || ls_en[k] !== adc_ls_q[k]))
         adc_last_edge[k] = e;
+      if (adc_blank_strict) blank = adc_blank_at(adc_last_edge[k]);
       due = adc_waiting[k] && (e - adc_last_edge[k] > longint'(blank));
       due_old = adc_waiting[k] && (e - adc_last_edge[k] > longint'(adc_blank_old));
       if (adc_loose[k] && e > adc_blank_edge && due != due_old) begin
@@ -210,12 +214,21 @@ task automatic adc_disarm(input longint min_served);
   if (tvr_ref_pkg::model.ambiguous != 0) ref_fail("a commit fell within the table time");
 endtask
 
+// IADC_BLANK in force in the cycle after edge g
+function automatic int adc_blank_at(input longint g);
+  for (int i = adc_blank_ends.size() - 1; i >= 0; i--)
+  if (adc_blank_ends[i] <= g) return adc_blank_values[i];
+  return int'(IADC_BLANK_RESET);
+endfunction
+
 // The rule takes the new value from the edge after the one that ends the write.
 task automatic adc_blank_set(input int blank);
   ref_wr(ADDR_IADC_BLANK, blank);
   adc_blank_old  = adc_blank_new;
   adc_blank_new  = blank;
   adc_blank_edge = longint'(u_apb.last_end);
+  adc_blank_ends.push_back(adc_blank_edge);
+  adc_blank_values.push_back(blank);
   for (int k = 0; k < NUM_PHASES; k++) adc_loose[k] = !adc_blank_strict;
 endtask
 
@@ -660,8 +673,8 @@ endtask
 
 // IADC_BLANK WRITES DURING A BLANK
 // Dual edge at 250 kHz with a short pulse centres the pulse on the request, so writes that
-// alternate 255 and 16 meet blanks in progress. The rule takes the new value from the edge
-// after the write.
+// alternate 255 and 16 meet blanks in progress. A blank keeps the value it started with, and
+// the new value applies from the phase's next gate edge.
 task automatic adc_test_blank_write();
   adc_blank_strict = 1;
   ref_wr(ADDR_PWM_MODE, 1 << MODE_DUAL_EDGE);

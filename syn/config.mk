@@ -38,6 +38,11 @@ export PRE_GLOBAL_ROUTE_TCL = $(REPO)/syn/hold_repair.tcl
 # UNIT OVERRIDES
 # The comparator synchronizer is built as wide as the top builds it. Its few flops would
 # give a core narrower than one pitch of the M5 and M6 power straps, so its core is fixed.
+# The error sample leaves the ADC front end straight from its register, and routing took
+# back up to 26 ps of the repaired hold of those ports, so they get 15 ps more.
+ifeq ($(UNIT),tvr_adc_fe)
+export PORT_HOLD_MARGIN = 40
+endif
 ifeq ($(UNIT),tvr_sync)
 export VERILOG_TOP_PARAMS = WIDTH $(NUM_PHASES)
 export DIE_AREA = 0 0 16.2 16.2

@@ -79,11 +79,17 @@ make pnr BUILD=small        # place and route unit by unit, outside the reposito
 make gls BUILD=small        # the netlist of make synth in Icarus, from X
 ```
 
-`make check` is what CI runs: lint and elab on both builds, the large build's
-tests, `make coverage BUILD=small` (which judges every small-build test as
-`make test` does and counts coverage over the passing ones), `make formal` and
-every mutation row of the small build, with each step's log in `build/check`. `make formal-deep`,
-`make synth`, `make pnr` and `make gls` are sign-off steps outside CI.
+`make check` is what CI runs: lint and elab on both builds, then side by side
+the large build's testbenches and tests, `make coverage BUILD=small` (which
+judges every small-build test as `make test` does and counts coverage over the
+passing ones), every mutation row of the small build and `make formal`. The
+testbench builds draw their compiles from one pool of `CHECK_JOBS` make jobs,
+so no more compiles run at once than there are cores, and the mutation check's
+schemata testbench leaves out the test families that hold none of its rows'
+tests. Each step prints its time and leaves its log in `build/check`.
+`.ci/run` needs GNU Make 4.4 or later, whose job pool reaches the builds that
+the mutation runner starts. `make formal-deep`, `make synth`, `make pnr` and
+`make gls` are sign-off steps outside CI.
 
 ## Results
 
@@ -132,30 +138,30 @@ are in ps, and cells include the buffers the flow adds.
 | **Small build** | | | | | |
 | `tvr_regs` | 16,218 | 70% | +16.3 | +5.8 | pass |
 | `tvr_setpoint` | 5,333 | 48% | +111.7 | +4.5 | pass |
-| `tvr_adc_fe` | 5,219 | 57% | +21.2 | +5.4 | pass |
+| `tvr_adc_fe` | 5,460 | 57% | +21.4 | -0.8 | fail, hold of `o_err` |
 | `tvr_comp` | 9,371 | 48% | +65.4 | +3.9 | pass |
-| `tvr_transient` | 4,333 | 46% | +41.3 | +5.2 | pass |
+| `tvr_transient` | 5,878 | 46% | +13.6 | +6.2 | pass |
 | `tvr_balance` | 6,391 | 48% | +15.7 | +4.9 | pass |
-| `tvr_phase_mgr` | 6,123 | 50% | +423.4 | +4.8 | pass |
+| `tvr_phase_mgr` | 6,164 | 51% | +401.2 | +4.8 | pass |
 | `tvr_protect` | 3,221 | 54% | +252.1 | +5.9 | pass |
 | `tvr_telemetry` | 9,436 | 54% | +580.2 | +4.8 | pass |
 | `tvr_dl_cal` | 1,046 | 69% | +336.5 | +5.1 | pass |
 | `tvr_sync` | 61 | 4% | +499.8 | +10.8 | pass |
-| `tvr_dpwm_ontime` | running | running | running | running | running |
-| `tvr_dpwm_timebase` | running | running | running | running | running |
-| `tvr_dpwm_terms` | running | running | running | running | running |
-| `tvr_dpwm_edge` | running | running | running | running | running |
-| `tvr_dpwm_phase` | running | running | running | running | running |
+| `tvr_dpwm_ontime` | 1,968 | 51% | +401.1 | +7.9 | pass |
+| `tvr_dpwm_timebase` | 1,403 | 64% | +522.2 | +4.5 | pass |
+| `tvr_dpwm_terms` | 3,990 | 70% | +429.4 | +2.5 | pass |
+| `tvr_dpwm_edge` | 10,821 | 50% | +207.3 | +4.6 | pass |
+| `tvr_dpwm_phase` | 3,125 | 48% | +384.7 | +5.0 | pass |
 | **Large build** | | | | | |
-| `tvr_sync` | running | running | running | running | running |
-| `tvr_dl_cal` | running | running | running | running | running |
-| `tvr_protect` | running | running | running | running | running |
-| `tvr_phase_mgr` | running | running | running | running | running |
-| `tvr_balance` | running | running | running | running | running |
-| `tvr_telemetry` | running | running | running | running | running |
+| `tvr_sync` | 176 | 12% | +498.7 | +21.8 | pass |
+| `tvr_dl_cal` | 2,454 | 79% | +335.9 | +5.9 | pass |
+| `tvr_protect` | 5,861 | 54% | +239.1 | +4.9 | pass |
+| `tvr_phase_mgr` | 8,702 | 54% | +450.5 | +2.8 | pass |
+| `tvr_balance` | 9,599 | 52% | +28.1 | +4.6 | pass |
+| `tvr_telemetry` | 17,062 | 56% | +583.6 | +3.7 | pass |
 | `tvr_regs` | running | running | running | running | running |
-| `tvr_adc_fe` | running | running | running | running | running |
-| `tvr_transient` | running | running | running | running | running |
+| `tvr_adc_fe` | 12,520 | 61% | +6.1 | +5.3 | pass |
+| `tvr_transient` | 5,886 | 47% | +28.9 | +10.0 | pass |
 
 ## Known issues
 

@@ -1482,6 +1482,17 @@ after the load starts to move, so no width keeps it inside them. A 10 A step on
 one phase meets no rule. On one phase of the large build the 60 A release is
 caught only at the fourth capture.
 
+The table gives the dip alone, which hides the rise that a long overlap leaves
+behind it. Judged by the larger of dip and rise (``resp_detect`` and
+``resp_steps``), the 60 A step on twelve phases deviates 46.0 mV with the
+responder on against 30.5 mV off, and a 20 A step on two phases of the small
+build 65.2 mV against 39.1 mV. In auto mode on the large build the full-load
+step from one phase gets 62 cycles on twelve phases, and the output reaches UVP
+(``prot_auto_step``), where the 96 cycles of a fixed width held it. A width set
+by the count alone therefore cannot serve every step. An overlap that ends at
+the first capture back inside the arming band, with ``W(n)`` as its bound,
+would follow the size of the step, and is not built.
+
 Protection
 ----------
 

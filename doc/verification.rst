@@ -1755,13 +1755,13 @@ Known issues
 Where an item names a test, that test shows the issue and runs in ``make test``
 without failing it. The README gives each item in one line.
 
-Layout. ``make pnr BUILD=small`` takes the block unit by unit with the port
-budgets of the whole block, each unit's ports timed against its own clock tree
-(see Place and route). On the present RTL the eleven units other than the DPWM
-pass at both corners. The four-phase DPWM routed whole has no final figures
-(see Unit results), and it is now taken by its sub-units, which are running.
-The large build has its port budgets on the present RTL, and its units are
-running.
+Layout of ``tvr_adc_fe``, small build. The unit misses fast-corner hold on
+its ``o_err`` port paths, which leave the error register through hold buffers
+alone. The first run, with the flow's port repair margin of 25 ps, ended at
+-0.8 ps. The second, with 40 ps for this unit (``syn/config.mk``), ended at
+-10.1 ps, because routing took back more of the added delay. The same setting
+passes the unit on the large build (+5.3 ps). Every other unit of both builds
+passes at both corners.
 
 ``sag_softstart``. Right after soft start at ``SS_SLEW`` 100 the output lags
 the ramp by 30 mV (small build) and 40 mV (large build) at ``RAMP_DONE`` and
@@ -1769,13 +1769,26 @@ dips 27 to 45 mV about 12 us later. The cause is the end of the charging
 current, which acts as a load release on the test compensators (Start-up state
 in :doc:`architecture`). No RTL signal departs from the specification.
 
-``resp_detect``. At the reset settings the responder overcorrects a 60 A step
-on twelve phases (57.3 mV with the responder on against 32.0 mV off). The reset
-overlap of 96 cycles suits four phases. On twelve it raises the phase current
-sum from 10 A to 199 A, so the output rises 78 mV, the loop holds the duty at
-zero, and then meets the whole step a second time. No RTL signal departs from
-the specification. ``TR_OVL_WIDTH`` 384 / N gives 28.4 mV on the large build,
-a case the test now runs as well (Reset settings in :doc:`architecture`).
+Responder overlap width. ``TR_OVL_WIDTH`` is the width on one phase, and an
+overlap on ``n`` phases lasts about ``TR_OVL_WIDTH / sqrt(n)`` cycles (reset
+216, so 108 cycles on four phases and 62 on twelve). The first rule tried,
+``1 / n``, failed ``prot_tr_chatter`` on one build at every reset value, and
+the second cannot serve both the 60 A step and the full-load step on twelve
+phases (Reset settings in :doc:`architecture`). The rows that show it:
+
+- ``resp_detect`` (large): the 60 A step rises 46.0 mV with the responder on
+  against a 30.5 mV dip off;
+- ``resp_steps_all`` (large): the 10 to 70 A step, 43.2 mV on against 30.0 mV
+  off;
+- ``resp_steps_half`` (small): the 10 to 30 A step on two phases, 65.2 mV on
+  against 39.1 mV off;
+- ``prot_auto_step`` (large): the full-load step from one phase in auto mode
+  gets 62 cycles on twelve phases, where 96 passed before, and reaches UVP;
+- ``resp_steps_one`` (both builds): at one phase the smaller steps meet no
+  rule, so the responder takes no action and on equals off.
+
+An overlap that ends at the first capture back inside the arming band, with the
+width as its bound, would follow the size of the step. It is not built.
 
 Compensator products. The history product (24 by 13 bits) and ``b0*x`` (24 by
 8 bits) each take one stage, wider than the 16 by 16 budget. Each product is
@@ -1792,12 +1805,8 @@ run outside CI. No unbounded proof finished (abc pdr ran 14 minutes). The dead
 time at tap level with dual-edge dither is checked in simulation only, because
 abc pdr had no result after 25 minutes.
 
-Current-ADC blanking and saturation flags. No test checks the blanking after
-each edge or ``ISAT``. The register tests check only the reset values and
-access of ``IADC_BLANK`` and ``ISAT``.
-
-Mutation scripts. The two files hold 716 lines against the aim of about 600,
-after three attempts. Every remaining part carries a rule of the mutation table
+Mutation scripts. The two files hold 729 lines against the aim of about 600,
+after three attempts and the family selection of the schemata build. Every remaining part carries a rule of the mutation table
 or an option the Makefile uses. A shorter version would drop the own-copy
 fallback for rows that take no run-time selection, the compensator test's own
 build, or the draw rules that decide which lines a new draw picks.

@@ -1287,11 +1287,11 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth`` synthesizes the controller flat and times it at the slow corner
-at 425 MHz. The small build gives 93,332 cells (11,042 flops) and a setup WNS
-of +298.3 ps on the present RTL. The large build gives 194,562 cells and
-+281.9 ps on the RTL before the last changes to the pulse engines, the
-responder and the setpoint. Its rerun on the present RTL was stopped by the
-memory limit while the DPWM was being routed.
+at 425 MHz. The large build gives 195,308 cells (23,928 flops) and a setup
+WNS of +434.2 ps with no failing endpoint on the present RTL, in a run beside
+the last unit layout and nothing else. The small build gives 93,332 cells
+(11,042 flops) and +298.3 ps on the RTL before the on-time unit and the
+changes to the ADC front end and the responder.
 
 The DPWM has been cut down twice. The first attempt shared the edge terms and
 a four-entry settings bank between the pulse engines. It was backed out,

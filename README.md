@@ -114,9 +114,9 @@ gate-level simulation run on the small build.
 | RTL coverage | 90% of lines and branches, every test-plan cover point hit | lines 99.4%, branches 98.5%, 51 of 51 points | not measured | `make coverage BUILD=small` |
 | Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 28 killed, M09 and M25 equivalent, none waived | not run | `make mutants BUILD=small` |
 | CI run, clean clone, 8 cores | aims of 10 minutes and half an hour | 2,171 s, both builds | same run | `make check` (`.ci/run`) |
-| Synthesis, slow corner, 425 MHz | no negative slack | 93,332 cells, WNS +298.3 ps | 194,562 cells, WNS +281.9 ps (earlier RTL) | `make synth` |
+| Synthesis, slow corner, 425 MHz | no negative slack | 93,332 cells, WNS +298.3 ps (RTL before the on-time unit, the ADC and responder changes) | 195,308 cells, WNS +434.2 ps, TNS 0 | `make synth` |
 | Gate-level simulation from X | passes one top-level test, every control output known from X out of reset | pass | not run | `make gls BUILD=small` |
-| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 11 units pass, DPWM sub-units running | running | `make pnr` |
+| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 15 of 16 units pass, `tvr_adc_fe` misses hold by 0.8 ps | 8 of 9 units pass, `tvr_regs` running | `make pnr` |
 | Regulation at 800 and 900 mV | none in the requirements | 799.42 to 806.02, 899.14 to 906.11 mV | 799.10 to 799.74, 899.21 to 899.69 mV | `make test` (`main_bringup`) |
 | Transient responder, 60 A step at the reset settings, deviation off and on | none in the requirements | 90.8 and 32.0 mV | 30.5 and 46.0 mV, known issue | `make test` (`resp_detect`) |
 | Transient responder, full-load release, overshoot off, on and braked | none in the requirements | 211.1, 175.5 and 84.0 mV | 207.7, 174.9 and 82.9 mV | `make test` (`prot_load_step`) |

@@ -1288,8 +1288,9 @@ Synthesis
 
 ``make synth`` synthesizes the controller flat and times it at the slow corner
 at 425 MHz. The large build gives 195,308 cells (23,928 flops) and a setup
-WNS of +434.2 ps with no failing endpoint on the present RTL, in a run beside
-the last unit layout and nothing else. The small build gives 93,332 cells
+WNS of +434.2 ps with no failing endpoint on the present RTL. It ran beside a
+unit layout and, in its first minutes, simulations, and finished within the
+memory. The small build gives 93,332 cells
 (11,042 flops) and +298.3 ps on the RTL before the on-time unit and the
 changes to the ADC front end and the responder.
 

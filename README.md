@@ -116,7 +116,7 @@ gate-level simulation run on the small build.
 | CI run, clean clone, 8 cores | aims of 10 minutes and half an hour | 2,171 s, both builds | same run | `make check` (`.ci/run`) |
 | Synthesis, slow corner, 425 MHz | no negative slack | 93,332 cells, WNS +298.3 ps (RTL before the on-time unit, the ADC and responder changes) | 195,308 cells, WNS +434.2 ps, TNS 0 | `make synth` |
 | Gate-level simulation from X | passes one top-level test, every control output known from X out of reset | pass | not run | `make gls BUILD=small` |
-| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 15 of 16 units pass, `tvr_adc_fe` misses hold by 0.8 ps | 8 of 9 units pass, `tvr_regs` running | `make pnr` |
+| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 15 of 16 units pass, `tvr_adc_fe` misses hold by 0.8 ps | 9 of 9 units pass | `make pnr` |
 | Regulation at 800 and 900 mV | none in the requirements | 799.42 to 806.02, 899.14 to 906.11 mV | 799.10 to 799.74, 899.21 to 899.69 mV | `make test` (`main_bringup`) |
 | Transient responder, 60 A step at the reset settings, deviation off and on | none in the requirements | 90.8 and 32.0 mV | 30.5 and 46.0 mV, known issue | `make test` (`resp_detect`) |
 | Transient responder, full-load release, overshoot off, on and braked | none in the requirements | 211.1, 175.5 and 84.0 mV | 207.7, 174.9 and 82.9 mV | `make test` (`prot_load_step`) |
@@ -162,7 +162,7 @@ are in ps, and cells include the buffers the flow adds.
 | `tvr_phase_mgr` | 8,702 | 54% | +450.5 | +2.8 | pass |
 | `tvr_balance` | 9,599 | 52% | +28.1 | +4.6 | pass |
 | `tvr_telemetry` | 17,062 | 56% | +583.6 | +3.7 | pass |
-| `tvr_regs` | running | running | running | running | running |
+| `tvr_regs` | 20,843 | 55% | +18.3 | +12.6 | pass |
 | `tvr_adc_fe` | 12,520 | 61% | +6.1 | +5.3 | pass |
 | `tvr_transient` | 5,886 | 47% | +28.9 | +10.0 | pass |
 

@@ -62,7 +62,8 @@ A test runs on both builds unless its row names one build.
      - high
      - The total sums every built phase, and shed phases stay sampled.
      - ``sys_drop_loadline`` (12 to 6 on the large build, 4 to 2 on the
-       small build)
+       small build), ``adc_blank_*`` (every shed phase strobed once per
+       period under the blanking rule, at 1, half and every phase)
      - pass
    * - 6
      - A restart into a charged output starts the reference at 0, trips OVP

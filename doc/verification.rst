@@ -1654,32 +1654,34 @@ limit.
    * - Load step of 10 A per phase in 200 cycles and release, responder off and
        on at the reset settings
      - none in the requirements (the test's 10 mV band only times the recovery)
-     - large build dip 58.6 and 17.9 mV, back in 15.83 and 3.63 us; release
-       overshoot 65.5 and 44.7 mV, back in 16.44 and 1.16 us; small build dip
-       66.2 and 33.1 mV, back in 21.44 and 11.78 us; overshoot 62.4 and 48.4
-       mV, back in 16.70 and 5.22 us
+     - large build dip 58.6 and 16.5 mV, back in 15.83 and 0.37 us; release
+       overshoot 65.5 and 44.6 mV, back in 16.44 and 1.16 us; small build dip
+       66.2 and 33.1 mV, back in 21.44 and 14.97 us; overshoot 62.4 and 47.9
+       mV, back in 16.70 and 4.96 us
      - ``make test`` (``prot_load_step``)
    * - Full-load release in 2 us, 30 to 5 A per phase
      - none in the requirements (test limits: with braking, no error sample at
        the reset OVP level of 100 mV, and back within 10 mV in 60 us)
-     - large build: responder off 208.6 mV, on without braking 175.5 mV, on
-       with braking 83.3 mV, back within 10 mV in 23.12, 22.52 and 19.28 us;
-       small build 210.7, 175.5 and 84.1 mV, back in 27.03, 25.77 and 17.96 us.
+     - large build: responder off 207.7 mV, on without braking 174.9 mV, on
+       with braking 82.9 mV, back within 10 mV in 23.35, 22.62 and 19.53 us;
+       small build 211.1, 175.5 and 84.0 mV, back in 27.27, 26.03 and 17.72 us.
        ``resp_brake`` (25 A per phase to 0): 89.0 mV with braking and 180.6 mV
        without (large build), 89.9 and 172.9 mV (small build)
      - ``make test`` (``prot_load_step``, ``resp_brake``)
    * - Load step of 60 A and its release
      - acted on within two error samples
-     - both at the first capture after the load edge, 20 and 21 edges after it
-       on the large build and 66 and 67 on the small build; deviation on the
-       step 32.0 mV with the responder off and 57.3 mV on, release 32.9 and
-       31.9 mV (large build); 100.7 and 99.7 mV, release 127.9 and 98.2 mV
-       (small build); see known issues
+     - in 200 cycles at the reset settings, the larger of dip and rise: step
+       30.5 mV with the responder off and 46.0 mV on, release 30.4 and 20.3 mV,
+       both acted on at the second capture (large build, known issue); step
+       90.8 and 32.0 mV, release 116.5 and 79.8 mV, both at the first capture
+       (small build)
      - ``make test`` (``resp_detect``)
    * - Responder overlap width and handback
      - bounded pulse width, no integrator bump at handback
-     - longest all-phase overlap 42 cycles against ``TR_OVL_WIDTH`` 48 on both
-       builds; after a braked blank the first duty equals the filter run from
+     - longest all-phase overlap 56 cycles against ``W(12)`` of 62 (large
+       build) and 102 against ``W(4)`` of 108 (small build) at
+       ``TR_OVL_WIDTH`` 216, and ``resp_ovl_width`` measures ``W(n)`` at the
+       gates at every tested count; after a braked blank the first duty equals the filter run from
        the held state (0 and 0, both clamped, test limit 3 LSB) on both builds;
        not measured at 250 kHz, see limits of the verification
      - ``make test`` (``prot_load_step``, ``resp_brake``)

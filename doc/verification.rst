@@ -940,13 +940,13 @@ that measured it.
        dual-edge dither only in simulation
    * - Simulation (``make test``, both builds)
      - every test of ``dv/tests.list`` with the assertions on, the reference
-       model and the checkers; in the last ``.ci/run`` 128 passed and 1
-       known on the small build and 127 passed and 1 known on the large
+       model and the checkers; in the last ``.ci/run`` 143 passed and 3
+       known on the small build and 139 passed and 5 known on the large
        build, none failed
      - the known rows, see Known issues; closed-loop duty steps are not checked
        edge by edge against the reference model
    * - Coverage (``make coverage BUILD=small``)
-     - lines 99.4% (2,391 of 2,406) and branches 98.5% (794 of 806) after
+     - lines 99.2% (2,440 of 2,460) and branches 98.8% (810 of 820) after
        the listed exclusions, 51 of 51 cover points hit and 1 excluded as
        unreachable, in the last ``.ci/run``
      - the large build is not measured
@@ -1881,43 +1881,42 @@ Test counts
 
 A known issue in ``dv/tests.list`` runs but does not fail ``make test``, unless
 it crashes, times out or ends without a verdict. In the clean-clone
-``.ci/run`` of this revision the small build gave 128 passed, 0 failed and 1
-known issue (``sag_softstart``) on the coverage testbench, and the large build
-127 passed, 0 failed and 1 known issue (``sag_softstart``).
-``sys_random_faults_s25`` (small build) and ``resp_brake_slow`` ran as known
-rows in that run, passed, and are now listed as passing.
-
-The coverage figures were taken over the 128 passing tests of the small build
-in that run, and the mutation figures in the same run.
+``.ci/run`` of this revision the small build gave 143 passed, 0 failed and 3
+known issues (``resp_steps_one``, ``resp_steps_half``, ``sag_softstart``) on
+the coverage testbench, and the large build 139 passed, 0 failed and 5 known
+issues (``prot_auto_step``, ``resp_detect``, ``resp_steps_one``,
+``resp_steps_all``, ``sag_softstart``). The coverage figures were taken over
+the 143 passing tests of the small build in that run, and the mutation figures
+in the same run.
 
 CI run time
 ~~~~~~~~~~~
 
-In ``make check`` the steps of the two builds and the proofs run side by side.
-The mutation check starts after the small build's testbenches, so no more than
-two testbench builds run at once. Each step prints its time and leaves its log
-in ``build/check``.
+``make check`` starts every step after lint. The steps of the two builds, the
+mutation check and the proofs run side by side, and every testbench compile
+draws from one pool of ``CHECK_JOBS`` make jobs, eight by default. A generated
+test file takes up to 2.7 GB at -O0, so a job count per build would let three
+builds start more of them than the memory holds. The mutation check builds its
+schemata testbench without the seven test families that hold none of its rows'
+tests, which cuts its verilation from about 160 s to 64 s and its compile to
+about half, and each row starts as soon as the baselines of its own tests are
+in. ``.ci/run`` needs GNU Make 4.4 or later, because only its named-pipe job
+pool reaches the builds that the mutation runner starts from Python.
 
-The CI run of the previous revision took 1,825 s. In a clean-clone run of that
-revision on an idle machine the critical path was the small build's testbench
-(985 s) and then the mutation check (867 s). In each top testbench the prot
-family's one generated file took 6 to 8 minutes to compile alone. The main,
-prot and sys families now each run from two processes, and every generated
-file over 2 MiB compiles at -O0, so the longest single compile takes about 2.5
-minutes alone.
+A clean-clone ``.ci/run`` of this revision with an empty HOME passed in 759 s
+(12 minutes 40 s) on the idle 8-core machine, with 82 CPU minutes in all. The
+steps took:
 
-A clean-clone ``.ci/run`` of this revision with an empty HOME passed in
-2,171 s on the 8-core machine, while a place-and-route run of ``tvr_regs`` took
-two threads and up to 4 GB beside it. The steps took:
+- lint and elab: 2 and 4 s;
+- ``make formal``: 98 s;
+- the mutation check, its build included: 301 s;
+- testbenches: 545 s (small, with coverage) and 558 s (large);
+- coverage: 80 s;
+- the large build's tests: 195 s.
 
-- lint and elab: 11 s;
-- ``make formal``: 163 s;
-- testbenches: 1,127 s (small, with coverage) and 1,208 s (large);
-- coverage: 244 s;
-- the large build's tests: 415 s;
-- the mutation check: 1,038 s.
-
-The half-hour aim is therefore not shown on an idle machine for this revision.
+The half-hour aim is met. The ten-minute aim is not, because each top
+testbench build alone takes about nine minutes when three builds share the
+machine.
 
 Known issues
 ~~~~~~~~~~~~

@@ -1471,8 +1471,13 @@ engine per phase with a small leading-edge unit. That has not been built.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The simulation figures below come from the last full ``make test-run`` on both
-builds, on the present RTL, and each row names the build of its figures. Rows
+The simulation figures below come from full ``make test-run`` runs on both
+builds, and each row names the build of its figures. The rows of the responder
+and of the current ADC were taken on the present RTL. The other rows were taken
+on the RTL before the on-time unit, the registered active mask and the changes
+to the ADC front end and the responder, and their tests pass on the present
+RTL in the ``.ci/run`` of this revision, where their figures were not read
+again. Rows
 marked as history come from earlier runs. The synthesis, gate-level, coverage
 and mutation rows come from their own runs, and the proofs run on the small
 build. The layout figures are in Unit results above. A fine step (fs) is 1/32
@@ -1786,9 +1791,9 @@ limit.
      - ``make test`` (every test)
    * - RTL coverage, small build
      - 90% of lines and branches, every test-plan cover point hit
-     - lines 99.4% (2,391 of 2,406), branches 98.5% (794 of 806), after the
+     - lines 99.2% (2,440 of 2,460), branches 98.8% (810 of 820), after the
        listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable;
-       over the 128 passing tests of the ``.ci/run`` of this revision
+       over the 143 passing tests of the ``.ci/run`` of this revision
      - ``make coverage BUILD=small``
    * - Mutation check, 30 drawn faults
      - every fault caught, a survivor proved equivalent or at most two waived
@@ -1857,10 +1862,8 @@ limit.
        ``sys_random_faults_s25``, ``_s36``)
    * - Synthesis, large build, slow corner, 425 MHz
      - no negative slack
-     - 194,562 cells, setup WNS +281.9 ps, TNS 0, on the RTL before the last
-       changes to the pulse engines, the responder and the setpoint; the rerun
-       on the present RTL was stopped by the memory limit while the DPWM was
-       being routed
+     - 195,308 cells (23,928 flops), setup WNS +434.2 ps, TNS 0, on the
+       present RTL
      - ``make synth``
    * - Synthesis, small build, slow corner, 425 MHz
      - no negative slack

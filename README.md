@@ -6,6 +6,13 @@ clock and places PWM edges in 1/32-clock fine steps through per-phase delay
 lines. The large build has 12 phases and the small build has 4, both from one
 parameter set.
 
+This is release 1.0. Every feature of the requirements is built and every test
+target is met on both builds, with the exceptions under Known issues: the
+small build's `tvr_adc_fe` misses fast-corner hold by 0.8 ps in layout,
+`tvr_regs` was laid out on the RTL before its `TR_OVL_WIDTH` reset value
+changed, and the transient responder's reset overlap makes some load steps
+worse than no responder on one build or the other.
+
 ```
             APB4            DVFS valid/ack
               |                  |

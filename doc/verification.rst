@@ -955,11 +955,9 @@ that measured it.
        waived, survived or gone, in the last ``.ci/run``
      - none
    * - Synthesis (``make synth``)
-     - large build: 195,308 cells, setup WNS +434.2 ps at the slow corner, on
-       the present RTL
-     - the small build on the present RTL (its last figures, 93,332 cells and
-       +298.3 ps, are from the RTL before the on-time unit and the ADC and
-       responder changes)
+     - large build 195,308 cells, setup WNS +434.2 ps, and small build 95,175
+       cells, +355.1 ps, at the slow corner, on the present RTL
+     - none
    * - Layout (``make pnr``)
      - small build: every unit and the five DPWM sub-units but
        ``tvr_adc_fe`` pass at both corners; large build: every unit whose
@@ -967,9 +965,8 @@ that measured it.
      - ``tvr_adc_fe`` on the small build misses fast-corner hold by 0.8 ps
        after two runs (see Known issues)
    * - Gate-level simulation (``make gls BUILD=small``)
-     - passes on the netlist of the RTL before the on-time unit and the ADC
-       and responder changes
-     - the present RTL's netlist; the large build's netlist
+     - passes on the netlist of the present RTL
+     - the large build's netlist
 
 Place and route
 ~~~~~~~~~~~~~~~
@@ -1441,14 +1438,13 @@ stay X whenever they are not valid. The test then:
   every phase over four periods of soft start, with both enables of a phase
   never high together.
 
-On the netlist of the present RTL (93,332 cells), ``make gls BUILD=small``
-first failed on one reset value: the testbench still expected 128 for
-``TR_OVL_WIDTH``, whose reset value the register map had moved to 96. With
-the testbench corrected, it passes. Every output is low in reset and known from the
-first cycle after it, the register checks pass, the rail reaches soft start 320
-cycles after the enable, and every phase turns its high side on 4 times in 4
-periods. A copy of the testbench with the reset left out reports every output
-unknown, which shows that the flops do start at X.
+On the netlist of the present RTL (95,175 cells), ``make gls BUILD=small``
+passes with ``TR_OVL_WIDTH`` expected at its reset value of 216. Every output
+is low in reset and known from the first cycle after it, the register checks
+pass, the rail reaches soft start 320 cycles after the enable, and every phase
+turns its high side on 4 times in 4 periods. In an earlier run, a copy of the
+testbench with the reset left out reported every output unknown, which shows
+that the flops do start at X.
 
 Synthesis
 ~~~~~~~~~
@@ -1457,9 +1453,9 @@ Synthesis
 at 425 MHz. The large build gives 195,308 cells (23,928 flops) and a setup
 WNS of +434.2 ps with no failing endpoint on the present RTL. It ran beside a
 unit layout and, in its first minutes, simulations, and finished within the
-memory. The small build gives 93,332 cells
-(11,042 flops) and +298.3 ps on the RTL before the on-time unit and the
-changes to the ADC front end and the responder.
+memory. The small build gives 95,175 cells (11,079 flops) and +355.1 ps on
+the present RTL, with the worst path from ``i_paddr`` into the read data
+register of ``tvr_regs``.
 
 The DPWM has been cut down twice. The first attempt shared the edge terms and
 a four-entry settings bank between the pulse engines. It was backed out,
@@ -1867,13 +1863,14 @@ limit.
      - ``make synth``
    * - Synthesis, small build, slow corner, 425 MHz
      - no negative slack
-     - 93,332 cells (11,042 flops), setup WNS +298.3 ps, TNS 0, worst path from
-       ``i_paddr`` into the read-error flop of ``tvr_regs``, on the present RTL
+     - 95,175 cells (11,079 flops), setup WNS +355.1 ps, TNS 0, worst path from
+       ``i_paddr`` into the read data register of ``tvr_regs``, on the present
+       RTL
      - ``make synth BUILD=small``
    * - Gate-level simulation of the small-build netlist
      - passes one top-level test, every control output known from X out of
        reset
-     - passes on the 93,332-cell netlist of the present RTL: every output low
+     - passes on the 95,175-cell netlist of the present RTL: every output low
        in reset and known from the first cycle after it, 96 reset values,
        read-back and error responses, 4 high-side turn-ons per phase in 4
        periods of soft start

@@ -122,7 +122,7 @@ gate-level simulation run on the small build.
 | Mutation check, 30 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | 28 killed, M09 and M25 equivalent, none waived | not run | `make mutants BUILD=small` |
 | CI run, clean clone, empty HOME, idle 8-core machine | aims of 10 minutes and half an hour | 759 s for both builds, half-hour aim met, 10-minute aim missed | same run | `make check` (`.ci/run`) |
 | Tests in that run | every test passes | 143 passed, 3 known, 0 failed | 139 passed, 5 known, 0 failed | `make check` |
-| Synthesis, slow corner, 425 MHz | no negative slack | 93,332 cells, WNS +298.3 ps (RTL before the on-time unit, the ADC and responder changes) | 195,308 cells, WNS +434.2 ps, TNS 0 | `make synth` |
+| Synthesis, slow corner, 425 MHz | no negative slack | 95,175 cells, WNS +355.1 ps, TNS 0 | 195,308 cells, WNS +434.2 ps, TNS 0 | `make synth` |
 | Gate-level simulation from X | passes one top-level test, every control output known from X out of reset | pass | not run | `make gls BUILD=small` |
 | Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 15 of 16 units pass, `tvr_adc_fe` misses hold by 0.8 ps | 9 of 9 units pass | `make pnr` |
 | Regulation at 800 and 900 mV | none in the requirements | 799.42 to 806.02, 899.14 to 906.11 mV | 799.10 to 799.74, 899.21 to 899.69 mV | `make test` (`main_bringup`) |

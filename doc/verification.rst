@@ -1109,9 +1109,10 @@ violation.
 The units of the small build that did not change were routed on earlier RTL
 with the port budgets of their time, and their databases were timed again
 against later budgets, which moved no slack by more than 43.1 ps.
-``tvr_regs`` of both builds was routed before the reset value of
+``tvr_regs`` of the large build was routed before the reset value of
 ``TR_OVL_WIDTH`` changed from 96 to 216, which changes the reset value of
-those flops alone, and it was not run again.
+those flops alone. Its run on the present RTL did not finish in the time
+left.
 
 .. list-table::
    :header-rows: 1
@@ -1126,15 +1127,6 @@ those flops alone, and it was not run again.
      - BC setup
      - BC hold
      - Result
-   * - ``tvr_regs``
-     - 16,218
-     - 2,393.6
-     - 70%
-     - 16.3 (1385.5)
-     - 62.5 (62.5)
-     - 121.7 (1858.4)
-     - 5.8 (5.8)
-     - pass
    * - ``tvr_setpoint``
      - 5,333
      - 1,318.8
@@ -1221,6 +1213,16 @@ setup by 0.4 ps on the path from the error port to ``o_comp_hold``.
      - BC setup
      - BC hold
      - Result
+   * - ``tvr_regs``
+     - small
+     - 16,204
+     - 2,394.4
+     - 71%
+     - 12.1 (1275.3)
+     - 71.7 (79.9)
+     - 116.6 (1818.4)
+     - 12.0 (12.0)
+     - pass
    * - ``tvr_dpwm_ontime``
      - small
      - 1,968

@@ -1109,10 +1109,8 @@ violation.
 The units of the small build that did not change were routed on earlier RTL
 with the port budgets of their time, and their databases were timed again
 against later budgets, which moved no slack by more than 43.1 ps.
-``tvr_regs`` of the large build was routed before the reset value of
-``TR_OVL_WIDTH`` changed from 96 to 216, which changes the reset value of
-those flops alone. Its run on the present RTL did not finish in the time
-left.
+``tvr_regs`` of both builds was routed again after the reset value of
+``TR_OVL_WIDTH`` changed from 96 to 216.
 
 .. list-table::
    :header-rows: 1
@@ -1375,13 +1373,13 @@ setup by 0.4 ps on the path from the error port to ``o_comp_hold``.
      - pass
    * - ``tvr_regs``
      - large
-     - 20,843
-     - 3,909.1
+     - 20,808
+     - 3,903.6
      - 55%
-     - 18.3 (1330.4)
-     - 66.2 (75.8)
-     - 150.6 (1850.2)
-     - 12.6 (12.6)
+     - 21.0 (1324.4)
+     - 65.4 (74.3)
+     - 149.6 (1816.2)
+     - 12.3 (12.3)
      - pass
    * - ``tvr_adc_fe``
      - large

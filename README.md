@@ -8,10 +8,9 @@ parameter set.
 
 This is release 1.0. Every feature of the requirements is built and every test
 target is met on both builds, with the exceptions under Known issues: the
-small build's `tvr_adc_fe` misses fast-corner hold by 0.8 ps in layout, the
-large build's `tvr_regs` was laid out on the RTL before its `TR_OVL_WIDTH`
-reset value changed, and the transient responder's reset overlap makes some load steps
-worse than no responder on one build or the other.
+small build's `tvr_adc_fe` misses fast-corner hold by 0.8 ps in layout, and
+the transient responder's reset overlap makes some load steps worse than no
+responder on one build or the other.
 
 ```
             APB4            DVFS valid/ack
@@ -170,7 +169,7 @@ are in ps, and cells include the buffers the flow adds.
 | `tvr_phase_mgr` | 8,702 | 54% | +450.5 | +2.8 | pass |
 | `tvr_balance` | 9,599 | 52% | +28.1 | +4.6 | pass |
 | `tvr_telemetry` | 17,062 | 56% | +583.6 | +3.7 | pass |
-| `tvr_regs` | 20,843 | 55% | +18.3 | +12.6 | pass |
+| `tvr_regs` | 20,808 | 55% | +21.0 | +12.3 | pass |
 | `tvr_adc_fe` | 12,520 | 61% | +6.1 | +5.3 | pass |
 | `tvr_transient` | 5,886 | 47% | +28.9 | +10.0 | pass |
 
@@ -179,7 +178,6 @@ are in ps, and cells include the buffers the flow adds.
 The detail of each is in Sign-off flow in `doc/verification.rst`.
 
 - Layout of `tvr_adc_fe` on the small build misses fast-corner hold on its `o_err` port paths after two attempts (-0.8 ps with the standard repair margin, -10.1 ps with 15 ps more), because routing takes back the hold that the repair adds on those register-to-port paths. Every other unit of both builds passes.
-- `tvr_regs` of the large build was routed before the reset value of `TR_OVL_WIDTH` changed from 96 to 216, and its run on the present RTL did not finish in the time left, so its layout row is of that RTL. The change alters the reset value of those flops alone.
 - Responder overlap: a width set by the active count alone (`1/n`, then `1/sqrt(n)` of `TR_OVL_WIDTH`, reset 216) cannot serve both a 60 A step and the full-load step of `prot_tr_chatter` on twelve phases, which needs at least 56 cycles where the 60 A step needs about 30. So `resp_detect` and `resp_steps_all` (large) and `resp_steps_half` (small) rise further with the responder on than off, and `prot_auto_step` (large) reaches UVP with 62 cycles on twelve phases where 96 passed. An overlap ended by the error, with the width as its bound, is the fix and is not built.
 - `resp_steps_one`: at one phase the smaller steps meet no rule of the reset settings, so the responder takes no action and on equals off.
 - `sag_softstart`: the output lags the ramp by 30 mV (small) and 40 mV (large) at `RAMP_DONE` and dips 27 to 45 mV about 12 us later, because the end of the charging current acts as a load release on the test compensators.

@@ -70,7 +70,7 @@ Number formats
    * - Coefficients ``a1..a3``
      - signed 24-bit, 20 fraction bits
    * - Coefficients ``b0..b3``
-     - signed 24-bit, 8 fraction bits, duty LSB per mV
+     - signed 32-bit, 16 fraction bits, duty LSB per mV
    * - Compensator output history
      - 24-bit, 16 integer and 8 fraction bits
    * - Energy
@@ -791,7 +791,7 @@ The compensator is a direct form I filter, matching SciPy
 
 .. code-block:: text
 
-   acc  = sum(b[i] * x[n-i], i = 0..3) * 2^20 - sum(a[i] * y[n-i], i = 1..3) + e[n-1]
+   acc  = sum(b[i] * x[n-i], i = 0..3) * 2^12 - sum(a[i] * y[n-i], i = 1..3) + e[n-1]
    r    = (acc + 2^19) >>> 20
    e[n] = acc - r * 2^20
    y[n] = sat(r, 256*DUTY_MIN, 256*DUTY_MAX + 255)
@@ -909,6 +909,170 @@ including the restart after a hiccup, then starts from about the duty that
 holds the output at ``L``, whichever side of the target ``L`` lies on, and the
 loop corrects only the losses. From 0 V the start-up duty is zero. With
 ``FF_GAIN`` at 0 every start begins from zero.
+
+Compensator tuning
+~~~~~~~~~~~~~~~~~~
+
+Firmware starts a tuning run while the rail regulates at its target.
+``tvr_tune`` then adds a small sine to the duty, measures the loop gain at
+that frequency from the duty before and after the injection, and adjusts a
+tuned coefficient set until the loop crosses over at the injection frequency,
+in phase mode also with the programmed phase margin. ``tvr_tune`` holds two
+units. ``tvr_tune_meas`` has the phase accumulator, the sine table, the
+injected term, the correlators and the CORDIC. ``tvr_tune_ctrl`` has the start
+checks, the aborts, the knob rules, the coefficient engine and the pending copy
+of the tuned set. The copy in use sits in ``tvr_comp``.
+
+Injection
+^^^^^^^^^
+
+Compensator outputs are numbered ``n = 0, 1, ...`` from the first output whose
+partial sum was started with the tuned set of the run. Output ``n`` carries
+the phase ``phi[n]``, with ``phi[0] = 0`` and
+``phi[n+1] = (phi[n] + TUNE_FREQ) mod 2^16``. The injection frequency is
+therefore ``TUNE_FREQ / 2^16`` of the sample rate, which is ``N`` times the
+switching frequency.
+
+.. code-block:: text
+
+   S[k] = round(2^14 * sin(2*pi*(k + 0.5) / 1024))     k = 0..1023, stored for k < 256
+   s(phi) = S[phi >> 6]        c(phi) = s((phi + 16384) mod 2^16)
+   p[n] = (TUNE_AMP * s(phi[n]) + 2^13) >>> 14           duty LSB, signed
+   d[n] = min(max(u[n] + p[n], DUTY_MIN), DUTY_MAX)
+
+``u[n]`` is the compensator's own output, which alone enters its histories and
+its anti-windup, and ``d[n]`` is the duty that the DPWM latches. The half-step
+offset of the table makes the quarter wave exactly symmetric, so 256 entries
+give sine and cosine. ``p`` and the clamp are formed in the compensator's
+output stage, so the injection adds no cycle to ``DUTY_LAT_MAX``. Outside a
+run, and from the edge at which a run ends, ``p`` is 0.
+
+Measurement
+^^^^^^^^^^^
+
+A period boundary follows output ``n`` when ``phi[n] + TUNE_FREQ >= 2^16``.
+After the tuned set of a run first comes into use, and again each time a new
+tuned set comes into use, the measurement restarts. It lets ``TUNE_SETTLE + 1``
+boundaries pass (the first ends the partial period), and a window then spans
+the outputs up to and including the one that is followed by the
+``2^TUNE_AVG``-th boundary after that. Windows follow each other back to back
+until the next restart. Over a window
+
+.. code-block:: text
+
+   du[n] = sat16(u[n] - u[n-1])       dd[n] = sat16(d[n] - d[n-1])
+   U = sum(du[n] * s(phi[n])) + j * sum(du[n] * c(phi[n]))
+   D = sum(dd[n] * s(phi[n])) + j * sum(dd[n] * c(phi[n]))
+   MAG_U = |U| >> TUNE_AVG      MAG_D = |D| >> TUNE_AVG      saturated to 32 bits
+   MARGIN = angle(U) - angle(D)                               2^16 per turn, wrapped
+
+``sat16`` saturates to a signed 16-bit value, and each of the four sums is a
+48-bit accumulator that saturates. The first difference removes the DC duty and
+scales both signals by the same factor at the injection frequency, so the ratio
+is unchanged. The loop gain is ``T = -U/D``, so crossover is ``MAG_U = MAG_D``
+and the phase margin is ``angle(U) - angle(D)``. One multiplier of 16 by 16
+bits forms the four products of each output and the next ``p`` within the
+sample interval. A shift-and-add CORDIC in vectoring mode gives magnitude and
+angle, with its gain taken out, to within ``2^-12`` of the magnitude plus
+1 LSB and 4 LSB of angle (0.022 degrees).
+
+Knobs and the tuned set
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The gain ``K`` has 4 integer and 12 fraction bits and the mix ``a`` runs from
+0 to 256 in 1/256 steps. The tuned set has the denominator ``a1..a3`` of the
+bank that ``COEF_SEL`` selects at the start, copied then, and the numerator
+
+.. code-block:: text
+
+   m[i] = (256 - a) * b[i](bank 0) + a * b[i](bank 1)
+   b[i](tuned) = sat32((K * m[i] + 2^19) >>> 20)        i = 0..3
+
+A run starts with ``K = 4096`` (1.0). In gain mode ``a`` is ``256 * COEF_SEL``
+and stays there, so the tuned set starts equal to the start bank. In phase mode
+``a`` starts at ``TUNE_CTRL.MIX``, and bank 1 must hold the design with more
+phase lead at crossover, so the tuner raises ``a`` when the margin is below
+target. A serial engine with one multiplier computes the four numerators after
+every knob change into the pending copy. The compensator takes a complete
+pending copy when a partial sum starts, and it samples the selection of the
+tuned set at the same point, so every sample uses one copy for every term.
+``TUNE_K``, ``TUNE_MIX`` and ``TUNE_B0..B3`` show the knobs and the numerator
+of the newest complete copy.
+
+Control
+^^^^^^^
+
+A start is refused unless, in the cycle of the write, there is no fault
+(``REFUSE_FAULT``), ``CTRL.EN`` is set, the rail is in run and not ramping,
+its ramp code equals its target, ``CTRL.OPEN_LOOP`` is clear and the
+responder holds no action (``REFUSE_RAIL``), ``TUNE_FREQ`` lies in 1 to 32767
+(``REFUSE_FREQ``), and in phase mode ``a1..a3`` are equal in the two banks
+(``REFUSE_DENOM``). The first failing check in that order gives the cause. A
+refused start ends at once with ``DONE`` and its cause, and it changes
+neither the knobs nor the set in use.
+
+An accepted start sets ``BUSY`` and clears ``DONE``, ``CONVERGED``, the cause
+and ``ITER``. The engine computes the first tuned set and the set is selected.
+Each window result then goes through these steps:
+
+1. The gain test holds when ``|MAG_U - MAG_D| <= MAG_D >> TUNE_GTOL``. The
+   phase test holds when ``|MARGIN - TUNE_PM_TARGET|``, wrapped, is at most
+   ``TUNE_PTOL``. When the gain test holds, and in phase mode the phase test
+   too, the run has converged. The injection stops, ``BUSY`` falls, ``DONE``
+   and ``CONVERGED`` are set and ``IRQ_STATUS.TUNE_DONE`` is raised. The tuned
+   set stays selected.
+2. Otherwise ``ITER`` counts the window, and when it reaches
+   ``TUNE_MAX_ITER`` the run aborts (``ABORT_ITER``).
+3. Otherwise the window makes a step. In gain mode every window makes a gain
+   step. In phase mode the windows alternate, the first of the run making a
+   gain step. A step whose own test already holds changes nothing, and the
+   next window follows without a restart.
+4. A gain step lowers ``K`` when ``MAG_U > MAG_D`` and raises it otherwise.
+   The shift ``s`` starts at 3 and grows by one, up to 10, whenever the
+   direction differs from that of the previous gain step of the run. Then
+   ``K = K - (K >> s)`` or ``K + (K >> s)``, clamped to 256 (1/16) and
+   65535.
+5. A phase step raises ``a`` when the wrapped ``MARGIN - TUNE_PM_TARGET`` is
+   negative and lowers it otherwise. The step starts at 32 and halves, down to
+   1, whenever the direction differs from that of the previous phase step. Then
+   ``a`` moves by the step, clamped to 0 and 256.
+6. A step that the clamp stops short, or that starts at the limit it pushes
+   against, ends at a limit. Two successive steps of one knob that end at a
+   limit abort the run (``ABORT_LIMIT``).
+7. After a step the engine computes the new set, and the measurement restarts
+   when the compensator takes it.
+
+A busy run aborts, in this order of priority when several causes meet in one
+cycle, on a fault (``ABORT_FAULT``), ``CTRL.EN`` cleared (``ABORT_EN``), the
+rail leaving run or a ramp, whether a soft start, a DVFS request or a
+``VID_TARGET`` write (``ABORT_RAMP``), a responder action (``ABORT_TRANSIENT``),
+an active count or period other than at the start (``ABORT_COMMIT``), a
+``COEF_SEL`` write (``ABORT_COEF_SEL``), ``TUNE_CTRL.ABORT``
+(``ABORT_REQUEST``), ``TUNE_TIMEOUT * 1024`` cycles since the start edge
+(``ABORT_TIMEOUT``) and an output inside a window whose ``u`` was saturated or
+whose ``d`` was clamped (``ABORT_CLAMP``). ``ABORT_LIMIT`` and ``ABORT_ITER``
+come from a window result, after every other cause, and any abort wins over a
+convergence in the same cycle.
+
+An abort clears ``BUSY``, sets ``DONE`` and the cause, and raises
+``IRQ_STATUS.TUNE_ABORT``. From that edge the injection is off, a pending copy
+that was not taken is dropped and the tuned set is no longer selected, so the
+compensator returns to the bank that ``COEF_SEL`` selects at its next partial
+sum start, between two samples. After a ``COEF_SEL`` write that is the written
+bank, as for any bank switch.
+
+While a run is busy, and while the tuned set is selected or in use, the banks
+it was built from are locked against writes. In gain mode that is the start
+bank and in phase mode both banks. A ``COEF_SEL`` write outside a run
+deselects the tuned set. A reset of the block ends a run with no status, and
+bank 0 is in use after it.
+
+A window at 1 MHz on four phases with a 50 kHz injection over four periods is
+80 us, so a run of 20 windows with their settling takes about 2.4 ms
+(1.0 M cycles). The measurement needs an injected error of at least 3 mV
+(about 44 duty LSB at 1 MHz and 12 V), because the 1 mV quantization of the
+error ADC biases ``|U|`` by 20% at 1.5 mV, and ``TUNE_GTOL`` must be at least
+4 to stay within 1 dB of crossover.
 
 Setpoint and soft start
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -195,7 +195,9 @@ refused. A refused write changes nothing. ``i_pprot`` is ignored.
 - a write to a read-only register;
 - a write with ``i_pstrb`` other than ``4'hF``;
 - a write of a value outside the legal range given in the register tables;
-- a write to a coefficient of the bank in use (see ``COEF_SEL``).
+- a write to a coefficient of a locked bank (see ``COEF_SEL``);
+- a tuning-configuration write while a tuning run is busy (see
+  ``TUNE_CTRL``).
 
 Reads never fail on a mapped address. Per-phase registers of phases the build
 lacks read as zero and ignore writes without an error. Bits outside the defined
@@ -300,15 +302,15 @@ Global
        6 offset table busy, 7 ramping
    * - 0x010
      - ``IRQ_STATUS``
-     - 8:0
+     - 10:0
      - W1C
      - 0
      - 0 ``RAMP_DONE``, 1 ``FAULT``, 2 ``DVFS_CONFLICT``, 3 ``SAMPLE_DROP``,
        4 ``CAL_ERR``, 5 ``ISAT``, 6 ``TELEM_DONE``, 7 ``PH_CHANGE``,
-       8 ``TRANSIENT``
+       8 ``TRANSIENT``, 9 ``TUNE_DONE``, 10 ``TUNE_ABORT``
    * - 0x014
      - ``IRQ_ENABLE``
-     - 8:0
+     - 10:0
      - RW
      - 0
      - one enable per ``IRQ_STATUS`` bit
@@ -647,18 +649,20 @@ Compensator
      - coefficient bank for the following samples
    * - 0x080 + 0x20*b + 4*i
      - ``COEF_B<b>_<name>``
-     - 23:0
+     - 23:0 (``A``), 31:0 (``B``)
      - RW
      - 0
      - bank ``b`` (0, 1), coefficient ``i`` = 0 ``A1``, 1 ``A2``, 2 ``A3``,
-       3 ``B0``, 4 ``B1``, 5 ``B2``, 6 ``B3``. Signed. ``A`` has 20 fraction
-       bits, ``B`` has 8. Reads return the 24-bit field
+       3 ``B0``, 4 ``B1``, 5 ``B2``, 6 ``B3``. Signed. ``A`` is 24 bits with
+       20 fraction bits, ``B`` is 32 bits with 16 fraction bits in duty LSB
+       per mV. Reads return the field
    * - 0x0C0
      - ``COMP_STATUS``
-     - 0, 31:16
+     - 1:0, 31:16
      - RO
      - 0
-     - bank in use by the compensator, newest duty
+     - set in use by the compensator (0 bank 0, 1 bank 1, 2 tuned set),
+       newest duty
    * - 0x0C4
      - ``SAMPLE_DROP_CNT``
      - 15:0
@@ -666,13 +670,206 @@ Compensator
      - 0
      - error samples dropped by the compensator, saturating at 0xFFFF
 
-Bank ``b`` is in use, and a write to it is refused, while ``COEF_SEL = b`` or
-``COMP_STATUS[0] = b``. The two differ only for the few cycles after a
-``COEF_SEL`` write in which the compensator finishes the sample in progress and
+A write to bank ``b`` is refused while any of these holds:
+
+- ``COEF_SEL = b`` and the tuned set is not selected;
+- ``COMP_STATUS[1:0] = b``;
+- ``b`` is a bank the tuned set was built from, and a tuning run is busy or
+  the tuned set is selected or in use (``COMP_STATUS[1:0] = 2``). A gain-mode
+  run builds it from the start bank and a phase-mode run from both.
+
+The selection and the set in use differ only for the few cycles after a change
+of selection in which the compensator finishes the sample in progress and
 restarts its partial sum.
 
 ``SAMPLE_DROP_CNT`` is cleared by the write that clears
 ``IRQ_STATUS.SAMPLE_DROP``. A drop in the cycle of that write counts as 1.
+
+Compensator tuning
+~~~~~~~~~~~~~~~~~~
+
+Angles are signed 16-bit values with ``2^16`` per turn (one LSB is
+0.0055 degrees). The behaviour is in Compensator tuning in :doc:`architecture`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 8 8 50
+
+   * - Addr
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x400
+     - ``TUNE_CTRL``
+     - 0, 1, 2, 16:8
+     - WO, WO, RW, RW
+     - 0
+     - bit 0 ``START``, bit 1 ``ABORT`` (both read as 0), bit 2 ``MODE``
+       (0 gain, 1 gain and phase), 16:8 ``MIX``, the mix a phase-mode run
+       starts from, 0 to 256
+   * - 0x404
+     - ``TUNE_FREQ``
+     - 15:0
+     - RW
+     - 819
+     - phase step per compensator sample, ``2^16`` per turn. A start needs 1
+       to 32767
+   * - 0x408
+     - ``TUNE_AMP``
+     - 10:0
+     - RW
+     - 64
+     - injection amplitude, duty LSB
+   * - 0x40C
+     - ``TUNE_AVG``
+     - 2:0
+     - RW
+     - 2
+     - a window is ``2^TUNE_AVG`` perturbation periods
+   * - 0x410
+     - ``TUNE_SETTLE``
+     - 7:0
+     - RW
+     - 4
+     - perturbation periods of settling before a window
+   * - 0x414
+     - ``TUNE_PM_TARGET``
+     - 15:0
+     - RW
+     - 10923
+     - phase margin target, angle (60 degrees)
+   * - 0x418
+     - ``TUNE_GTOL``
+     - 3:0
+     - RW
+     - 4
+     - gain tolerance, ``||U| - |D|| <= |D| >> TUNE_GTOL``
+   * - 0x41C
+     - ``TUNE_PTOL``
+     - 15:0
+     - RW
+     - 546
+     - phase tolerance, angle (3 degrees)
+   * - 0x420
+     - ``TUNE_MAX_ITER``
+     - 7:0
+     - RW
+     - 32
+     - windows without convergence before an abort, 1 to 255
+   * - 0x424
+     - ``TUNE_TIMEOUT``
+     - 15:0
+     - RW
+     - 4096
+     - run time limit, units of 1024 cycles
+   * - 0x428
+     - ``TUNE_STATUS``
+     - 15:0
+     - RO
+     - 0
+     - bit 0 ``BUSY``, 1 ``DONE``, 2 ``CONVERGED``, 3 ``TUNED`` (the tuned set
+       is in use by the compensator), 7:4 ``CAUSE``, 15:8 ``ITER``
+   * - 0x42C
+     - ``TUNE_K``
+     - 15:0
+     - RO
+     - 0
+     - gain of the newest tuned set, 12 fraction bits
+   * - 0x430
+     - ``TUNE_MIX``
+     - 8:0
+     - RO
+     - 0
+     - mix of the newest tuned set, 1/256
+   * - 0x434
+     - ``TUNE_MAG_U``
+     - 31:0
+     - RO
+     - 0
+     - ``|U|`` of the newest window
+   * - 0x438
+     - ``TUNE_MAG_D``
+     - 31:0
+     - RO
+     - 0
+     - ``|D|`` of the newest window
+   * - 0x43C
+     - ``TUNE_MARGIN``
+     - 15:0
+     - RO
+     - 0
+     - ``angle(U) - angle(D)`` of the newest window, angle
+   * - 0x440 + 4*i
+     - ``TUNE_B<i>``
+     - 31:0
+     - RO
+     - 0
+     - numerator ``b0..b3`` of the newest tuned set, format of ``COEF_B``
+
+.. list-table:: ``TUNE_STATUS.CAUSE``
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``NONE``
+     - no cause, or converged
+   * - 1
+     - ``REFUSE_RAIL``
+     - start refused: rail not regulating at its target
+   * - 2
+     - ``REFUSE_FAULT``
+     - start refused: fault
+   * - 3
+     - ``REFUSE_FREQ``
+     - start refused: ``TUNE_FREQ`` outside 1 to 32767
+   * - 4
+     - ``REFUSE_DENOM``
+     - start refused: phase mode with ``a1..a3`` unequal in the two banks
+   * - 5
+     - ``ABORT_FAULT``
+     - fault
+   * - 6
+     - ``ABORT_EN``
+     - ``CTRL.EN`` cleared
+   * - 7
+     - ``ABORT_RAMP``
+     - rail left run, or a soft start or setpoint ramp began
+   * - 8
+     - ``ABORT_TRANSIENT``
+     - transient responder action
+   * - 9
+     - ``ABORT_COMMIT``
+     - active phase count or period changed
+   * - 10
+     - ``ABORT_CLAMP``
+     - duty clamped or compensator saturated during a window
+   * - 11
+     - ``ABORT_LIMIT``
+     - two successive steps of ``K`` or ``a`` ended at a limit
+   * - 12
+     - ``ABORT_ITER``
+     - ``TUNE_MAX_ITER`` windows without convergence
+   * - 13
+     - ``ABORT_TIMEOUT``
+     - ``TUNE_TIMEOUT`` reached
+   * - 14
+     - ``ABORT_REQUEST``
+     - ``TUNE_CTRL.ABORT`` written
+   * - 15
+     - ``ABORT_COEF_SEL``
+     - ``COEF_SEL`` written
+
+While ``TUNE_STATUS.BUSY`` is set, a write to any register from ``TUNE_FREQ``
+to ``TUNE_TIMEOUT`` is refused, and so is a ``TUNE_CTRL`` write without
+``ABORT``. An accepted ``ABORT`` write in a run leaves ``MODE`` and ``MIX``
+unchanged. A ``TUNE_CTRL`` write with ``START`` and ``ABORT`` both set aborts a
+busy run and otherwise does nothing. ``START`` while not busy begins a run or a
+refusal, and the write itself completes without an error in both cases.
 
 Phase manager
 ~~~~~~~~~~~~~
@@ -1061,8 +1258,27 @@ Requests that meet
      - A sample uses the bank sampled when its partial sum started, for every
        term. The order of a switch and a sample in one cycle is free, and
        neither mixes banks.
-   * - Coefficient write to the bank in use
+   * - Coefficient write to a locked bank, including a bank that the tuned set
+       in use was built from
      - Refused with ``o_pslverr``.
+   * - ``TUNE_CTRL`` write with ``START`` and ``ABORT`` in one write
+     - A busy run aborts with ``ABORT_REQUEST``. Outside a run nothing happens.
+   * - ``COEF_SEL`` write in the cycle of a knob update
+     - The run aborts with ``ABORT_COEF_SEL``. The new tuned set is dropped
+       whether or not it was complete, and the written bank is used from the
+       next partial sum.
+   * - Fault in the cycle of a convergence
+     - The run aborts with ``ABORT_FAULT``. ``CONVERGED`` stays clear and the
+       compensator returns to the bank of ``COEF_SEL``.
+   * - Abort cause and window result in one cycle
+     - The abort wins. The result is not counted.
+   * - Tuned set change against a sample
+     - A sample uses the copy in use when its partial sum started, for every
+       term. A new copy or a change of selection applies from the next
+       partial sum.
+   * - Reset of the block in a tuning run
+     - The run ends with no status and no interrupt. Bank 0 is in use after
+       reset and every tuning register has its reset value.
    * - Calibration update against an edge
      - A new scale is used only for transitions whose tap code is loaded after
        it arrives. A transition in flight keeps its code.

@@ -56,24 +56,81 @@ package tvr_pkg;
   // DUTY AND COMPENSATOR
   localparam int unsigned DUTY_W = 16;
   typedef logic [DUTY_W-1:0] duty_t;
-  localparam int unsigned COEF_W = 24;
+  localparam int unsigned COEF_A_W = 24;
+  localparam int unsigned COEF_B_W = 32;
   localparam int unsigned COEF_A_FRAC = 20;  // a1..a3 range [-8, 8)
-  localparam int unsigned COEF_B_FRAC = 8;  // b0..b3 in duty LSB per mV
+  localparam int unsigned COEF_B_FRAC = 16;  // b0..b3 in duty LSB per mV
   localparam int unsigned COMP_FRAC = 8;  // output history fraction bits
   localparam int unsigned COMP_HIST_W = DUTY_W + COMP_FRAC;
   localparam int unsigned COMP_INTERVAL = 17;  // minimum cycles between accepted samples
   localparam int unsigned NUM_COEF = 7;
-  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [COEF_A_W-1:0] coef_a_t;
+  typedef logic signed [COEF_B_W-1:0] coef_b_t;
 
   typedef struct packed {
-    coef_t b3;
-    coef_t b2;
-    coef_t b1;
-    coef_t b0;
-    coef_t a3;
-    coef_t a2;
-    coef_t a1;
+    coef_b_t b3;
+    coef_b_t b2;
+    coef_b_t b1;
+    coef_b_t b0;
+    coef_a_t a3;
+    coef_a_t a2;
+    coef_a_t a1;
   } coef_bank_t;
+
+  // Coefficient set a sample is computed with
+  typedef enum logic [1:0] {
+    SET_BANK0 = 2'd0,
+    SET_BANK1 = 2'd1,
+    SET_TUNED = 2'd2
+  } coef_set_e;
+
+  // COMPENSATOR TUNING
+  localparam int unsigned TUNE_PHASE_W = 16;  // phase accumulator, 2^16 per turn
+  localparam int unsigned TUNE_SIN_W = 16;  // sine and cosine, signed, 14 fraction bits
+  localparam int unsigned TUNE_SIN_FRAC = 14;
+  localparam int unsigned TUNE_TABLE_W = 8;  // quarter-wave table of 256 entries
+  localparam int unsigned TUNE_AMP_W = 11;  // injection amplitude, duty LSB
+  localparam int unsigned TUNE_INJ_W = 12;  // injected term, signed duty LSB
+  localparam int unsigned TUNE_ACC_W = 48;  // correlation sums, saturating
+  localparam int unsigned TUNE_MAG_W = 32;
+  localparam int unsigned TUNE_ANGLE_W = 16;  // signed, 2^16 per turn
+  localparam int unsigned TUNE_K_W = 16;  // gain, 4 integer and 12 fraction bits
+  localparam int unsigned TUNE_K_FRAC = 12;
+  localparam int unsigned TUNE_MIX_W = 9;  // mix, 0 to 256 in 1/256
+  localparam int unsigned TUNE_MIX_ONE = 256;
+  localparam int unsigned TUNE_K_MIN = 256;  // 1/16
+  localparam int unsigned TUNE_K_MAX = 65535;
+  localparam int unsigned TUNE_GAIN_SHIFT_FIRST = 3;
+  localparam int unsigned TUNE_GAIN_SHIFT_LAST = 10;
+  localparam int unsigned TUNE_MIX_STEP_FIRST = 32;
+  localparam int unsigned TUNE_TIMEOUT_SHIFT = 10;  // TUNE_TIMEOUT in units of 1024 cycles
+  typedef logic [TUNE_PHASE_W-1:0] tune_phase_t;
+  typedef logic signed [TUNE_SIN_W-1:0] tune_sin_t;
+  typedef logic signed [TUNE_INJ_W-1:0] tune_inj_t;
+  typedef logic [TUNE_MAG_W-1:0] tune_mag_t;
+  typedef logic signed [TUNE_ANGLE_W-1:0] tune_angle_t;
+  typedef logic [TUNE_K_W-1:0] tune_k_t;
+  typedef logic [TUNE_MIX_W-1:0] tune_mix_t;
+
+  // Why a run ended or a start was refused, TUNE_STATUS.CAUSE
+  typedef enum logic [3:0] {
+    TUNE_CAUSE_NONE     = 4'd0,
+    TUNE_REFUSE_RAIL    = 4'd1,
+    TUNE_REFUSE_FAULT   = 4'd2,
+    TUNE_REFUSE_FREQ    = 4'd3,
+    TUNE_REFUSE_DENOM   = 4'd4,
+    TUNE_ABORT_FAULT    = 4'd5,
+    TUNE_ABORT_EN       = 4'd6,
+    TUNE_ABORT_RAMP     = 4'd7,
+    TUNE_ABORT_TRANSIENT = 4'd8,
+    TUNE_ABORT_COMMIT   = 4'd9,
+    TUNE_ABORT_CLAMP    = 4'd10,
+    TUNE_ABORT_LIMIT    = 4'd11,
+    TUNE_ABORT_ITER     = 4'd12,
+    TUNE_ABORT_TIMEOUT  = 4'd13,
+    TUNE_ABORT_REQUEST  = 4'd14,
+    TUNE_ABORT_COEF_SEL = 4'd15
+  } tune_cause_e;
 
   // VOLTAGE CODES, 0.5 mV per LSB
   localparam int unsigned VID_W = 12;
@@ -211,6 +268,37 @@ package tvr_pkg;
     duty_t duty_min;
     duty_t duty_max;
   } comp_cfg_t;
+
+  typedef struct packed {
+    logic mode;  // 0 gain, 1 gain and phase
+    tune_mix_t mix_start;  // phase mode
+    tune_phase_t freq;  // phase step per compensator sample
+    logic [TUNE_AMP_W-1:0] amp;  // duty LSB
+    logic [2:0] avg;  // 2^avg perturbation periods per window
+    logic [7:0] settle;  // perturbation periods
+    tune_angle_t pm_target;
+    logic [3:0] gtol;
+    tune_angle_t ptol;
+    logic [7:0] max_iter;  // windows
+    logic [15:0] timeout;  // units of 2^TUNE_TIMEOUT_SHIFT cycles
+  } tune_cfg_t;
+
+  typedef struct packed {
+    logic busy;
+    logic done;
+    logic converged;
+    tune_cause_e cause;
+    logic [7:0] iter;
+    tune_k_t k;
+    tune_mix_t mix;
+    tune_mag_t mag_u;
+    tune_mag_t mag_d;
+    tune_angle_t margin;
+    coef_b_t b3;
+    coef_b_t b2;
+    coef_b_t b1;
+    coef_b_t b0;
+  } tune_status_t;
 
   typedef struct packed {
     logic [7:0] iadc_blank;   // cycles

@@ -121,6 +121,25 @@ package tvr_reg_pkg;
   localparam addr_t ADDR_CAL_ERR = 12'h388;
   localparam addr_t ADDR_DL_SCALE_BASE = 12'h3C0;
 
+  // COMPENSATOR TUNING
+  localparam addr_t ADDR_TUNE_CTRL = 12'h400;
+  localparam addr_t ADDR_TUNE_FREQ = 12'h404;
+  localparam addr_t ADDR_TUNE_AMP = 12'h408;
+  localparam addr_t ADDR_TUNE_AVG = 12'h40C;
+  localparam addr_t ADDR_TUNE_SETTLE = 12'h410;
+  localparam addr_t ADDR_TUNE_PM_TARGET = 12'h414;
+  localparam addr_t ADDR_TUNE_GTOL = 12'h418;
+  localparam addr_t ADDR_TUNE_PTOL = 12'h41C;
+  localparam addr_t ADDR_TUNE_MAX_ITER = 12'h420;
+  localparam addr_t ADDR_TUNE_TIMEOUT = 12'h424;
+  localparam addr_t ADDR_TUNE_STATUS = 12'h428;
+  localparam addr_t ADDR_TUNE_K = 12'h42C;
+  localparam addr_t ADDR_TUNE_MIX = 12'h430;
+  localparam addr_t ADDR_TUNE_MAG_U = 12'h434;
+  localparam addr_t ADDR_TUNE_MAG_D = 12'h438;
+  localparam addr_t ADDR_TUNE_MARGIN = 12'h43C;
+  localparam addr_t ADDR_TUNE_B_BASE = 12'h440;  // b0..b3 of the tuned set
+
   // CTRL FIELDS
   localparam int unsigned CTRL_EN = 0;
   localparam int unsigned CTRL_HOLD = 1;
@@ -154,7 +173,9 @@ package tvr_reg_pkg;
   localparam int unsigned IRQ_TELEM_DONE = 6;
   localparam int unsigned IRQ_PH_CHANGE = 7;
   localparam int unsigned IRQ_TRANSIENT = 8;
-  localparam int unsigned NUM_IRQ = 9;
+  localparam int unsigned IRQ_TUNE_DONE = 9;
+  localparam int unsigned IRQ_TUNE_ABORT = 10;
+  localparam int unsigned NUM_IRQ = 11;
 
   // PROT_EN FIELDS
   localparam int unsigned PROT_OVP = 0;
@@ -165,6 +186,24 @@ package tvr_reg_pkg;
 
   // TR_CTRL FIELDS
   localparam int unsigned TR_CTRL_BRAKE = 0;
+
+  // TUNE_CTRL FIELDS
+  localparam int unsigned TUNE_CTRL_START = 0;
+  localparam int unsigned TUNE_CTRL_ABORT = 1;
+  localparam int unsigned TUNE_CTRL_MODE = 2;
+  localparam int unsigned TUNE_CTRL_MIX_LSB = 8;  // 9 bits, 0 to 256
+
+  // TUNE_STATUS FIELDS
+  localparam int unsigned TUNE_STATUS_BUSY = 0;
+  localparam int unsigned TUNE_STATUS_DONE = 1;
+  localparam int unsigned TUNE_STATUS_CONVERGED = 2;
+  localparam int unsigned TUNE_STATUS_TUNED = 3;
+  localparam int unsigned TUNE_STATUS_CAUSE_LSB = 4;  // 4 bits, tune_cause_e
+  localparam int unsigned TUNE_STATUS_ITER_LSB = 8;  // 8 bits
+
+  // COMP_STATUS FIELDS
+  localparam int unsigned COMP_STATUS_SET_LSB = 0;  // 2 bits, coef_set_e
+  localparam int unsigned COMP_STATUS_DUTY_LSB = 16;
 
   // FAULT_CLR FIELDS
   localparam int unsigned FAULT_CLR_LATCH = 0;
@@ -217,6 +256,16 @@ package tvr_reg_pkg;
   localparam logic [31:0] TR_CTRL_RESET = 32'h1;  // braking on
   localparam logic [31:0] TELEM_CFG_RESET = 32'd4;
   localparam logic [31:0] CAL_INTERVAL_RESET = 32'd256;
+  localparam logic [31:0] TUNE_CTRL_RESET = 32'd0;
+  localparam logic [31:0] TUNE_FREQ_RESET = 32'd819;  // 50 kHz at 4 MS/s
+  localparam logic [31:0] TUNE_AMP_RESET = 32'd64;
+  localparam logic [31:0] TUNE_AVG_RESET = 32'd2;
+  localparam logic [31:0] TUNE_SETTLE_RESET = 32'd4;
+  localparam logic [31:0] TUNE_PM_TARGET_RESET = 32'd10923;  // 60 degrees
+  localparam logic [31:0] TUNE_GTOL_RESET = 32'd4;
+  localparam logic [31:0] TUNE_PTOL_RESET = 32'd546;  // 3 degrees
+  localparam logic [31:0] TUNE_MAX_ITER_RESET = 32'd32;
+  localparam logic [31:0] TUNE_TIMEOUT_RESET = 32'd4096;  // 4.2 M cycles
 
   // LEGAL RANGES
   localparam int unsigned SLEW_MAX = 424;

@@ -1074,6 +1074,196 @@ A window at 1 MHz on four phases with a 50 kHz injection over four periods is
 error ADC biases ``|U|`` by 20% at 1.5 mV, and ``TUNE_GTOL`` must be at least
 4 to stay within 1 dB of crossover.
 
+Ports between the tuning units
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Types are those of ``tvr_pkg``. Pulses last one cycle. Every unit has
+``i_clk`` and ``i_rst_n``.
+
+.. list-table:: ``tvr_comp``, tuning ports
+   :header-rows: 1
+   :widths: 22 6 22 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_tuned``
+     - in
+     - ``coef_bank_t``
+     - pending copy of the tuned set, stable while ``i_tuned_new`` is high
+   * - ``i_tuned_new``
+     - in
+     - 1
+     - the pending copy is complete and not yet taken
+   * - ``i_tuned_sel``
+     - in
+     - 1
+     - the tuned set is selected, sampled when a partial sum starts
+   * - ``i_inj``
+     - in
+     - ``tune_inj_t``
+     - injected term ``p`` of the next output, sampled in its sum stage
+   * - ``o_duty``
+     - out
+     - ``duty_t``
+     - ``d``, the duty with the injection, as before with ``o_duty_valid``
+   * - ``o_duty_u``
+     - out
+     - ``duty_t``
+     - ``u``, the compensator output, with ``o_duty_valid``
+   * - ``o_duty_clamp``
+     - out
+     - 1
+     - with ``o_duty_valid``: ``u`` was saturated or ``d`` was clamped
+   * - ``o_set_active``
+     - out
+     - ``coef_set_e``
+     - set of the current partial sum (replaces ``o_bank_active``)
+   * - ``o_tuned_taken``
+     - out
+     - 1
+     - pulse at the edge where a partial sum starts with a newly taken copy
+
+The compensator takes the pending copy at a partial sum start when
+``i_tuned_sel`` and ``i_tuned_new`` are high, and raises ``o_tuned_taken`` at
+that edge. A partial sum also starts, with no sample in progress, when the
+selection (``i_tuned_sel``, or else ``COEF_SEL``) differs from the current
+set or a new copy is waiting.
+
+.. list-table:: ``tvr_tune``, ports to the rest of the block
+   :header-rows: 1
+   :widths: 22 6 22 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_cfg``
+     - in
+     - ``tune_cfg_t``
+     - tuning registers
+   * - ``i_start``, ``i_abort``
+     - in
+     - 1 each
+     - pulses of an accepted ``TUNE_CTRL`` write with ``START`` or ``ABORT``
+       (both may be high)
+   * - ``i_coef_sel_wr``
+     - in
+     - 1
+     - pulse of an accepted ``COEF_SEL`` write
+   * - ``i_coef_sel``
+     - in
+     - 1
+     - ``COEF_SEL``
+   * - ``i_bank0``, ``i_bank1``
+     - in
+     - ``coef_bank_t``
+     - coefficient banks
+   * - ``i_en``, ``i_open_loop``
+     - in
+     - 1 each
+     - ``CTRL.EN``, ``CTRL.OPEN_LOOP``
+   * - ``i_rail_state``, ``i_ramping``
+     - in
+     - ``rail_state_e``, 1
+     - rail state and ``STATUS.RAMPING`` of the setpoint sequencer
+   * - ``i_vid_target``, ``i_ramp_code``
+     - in
+     - ``vid_t`` each
+     - target and ramp code
+   * - ``i_fault``
+     - in
+     - 1
+     - fault latch
+   * - ``i_tr_active``
+     - in
+     - 1
+     - the responder holds the compensator (an action is in progress)
+   * - ``i_active_cnt``, ``i_period``
+     - in
+     - ``ph_cnt_t``, ``period_t``
+     - active count and active period
+   * - ``i_duty_valid``, ``i_duty``, ``i_duty_u``, ``i_duty_clamp``
+     - in
+     - 1, ``duty_t``, ``duty_t``, 1
+     - compensator outputs
+   * - ``i_set_active``, ``i_tuned_taken``
+     - in
+     - ``coef_set_e``, 1
+     - compensator set in use and take pulse
+   * - ``o_inj``
+     - out
+     - ``tune_inj_t``
+     - ``p`` of the next output, at most 4 cycles after each output, 0 outside
+       a run
+   * - ``o_tuned``, ``o_tuned_new``, ``o_tuned_sel``
+     - out
+     - ``coef_bank_t``, 1, 1
+     - pending copy and selection, to the compensator
+   * - ``o_bank_lock``
+     - out
+     - 2
+     - bank ``b`` is locked by the tuned set (see ``COEF_SEL`` in
+       :doc:`interface`)
+   * - ``o_status``
+     - out
+     - ``tune_status_t``
+     - ``TUNE_STATUS`` and the result registers, except ``TUNED``
+   * - ``o_done_evt``, ``o_abort_evt``
+     - out
+     - 1 each
+     - interrupt events: convergence, and an abort or a refused start
+
+.. list-table:: ``tvr_tune_meas``, ports to ``tvr_tune_ctrl``
+   :header-rows: 1
+   :widths: 22 6 22 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_run``
+     - in
+     - 1
+     - injecting. Low clears the phase, the sums and ``o_inj``. The first
+       output after it rises is ``n = 0``
+   * - ``i_restart``
+     - in
+     - 1
+     - pulse: start settling anew (with the first take of a run and every
+       later take)
+   * - ``i_freq``, ``i_amp``, ``i_avg``, ``i_settle``
+     - in
+     - from ``tune_cfg_t``
+     - injection and window settings
+   * - ``i_duty_valid``, ``i_duty``, ``i_duty_u``, ``i_duty_clamp``
+     - in
+     - as above
+     - compensator outputs
+   * - ``o_inj``
+     - out
+     - ``tune_inj_t``
+     - ``p`` of the next output
+   * - ``o_clamp_evt``
+     - out
+     - 1
+     - pulse: an output inside a window with ``i_duty_clamp``
+   * - ``o_result_valid``
+     - out
+     - 1
+     - pulse: the window results below are new
+   * - ``o_mag_u``, ``o_mag_d``, ``o_margin``
+     - out
+     - ``tune_mag_t``, ``tune_mag_t``, ``tune_angle_t``
+     - ``MAG_U``, ``MAG_D`` and ``MARGIN`` of the last window, held
+
+``tvr_tune_ctrl`` raises ``i_run`` of the measurement unit at the first take of
+a run, together with ``i_restart``, so ``phi[0] = 0`` falls on the first output
+computed with the tuned set. The timeout counter takes a parameter
+``TIMEOUT_SHIFT`` (default ``TUNE_TIMEOUT_SHIFT``) so that a proof can run
+with a short unit.
+
 Setpoint and soft start
 ~~~~~~~~~~~~~~~~~~~~~~~
 

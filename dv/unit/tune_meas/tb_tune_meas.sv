@@ -58,12 +58,12 @@ module tb_tune_meas;
   always #1 clk = ~clk;
 
   // VERDICT
-  int errors;
-  int checked_results;
-  int checked_margins;
-  int checked_inj;
+  int  errors;
+  int  checked_results;
+  int  checked_margins;
+  int  checked_inj;
   real worst_mag_err;  // in units of the tolerance
-  int worst_margin_err;
+  int  worst_margin_err;
 
   function automatic void error(input string msg);
     errors++;
@@ -82,7 +82,7 @@ module tb_tune_meas;
     real mag_u;
     real mag_d;
     real margin;  // 2^16 per turn
-    bit  angle_checked;
+    bit angle_checked;
   } result_t;
 
   int sine[1024];
@@ -165,7 +165,7 @@ module tb_tune_meas;
     if (boundary && m_state == M_SETTLE) begin
       m_bounds++;
       if (m_bounds == int'(settle) + 1) begin
-        m_state = M_WINDOW;
+        m_state  = M_WINDOW;
         m_bounds = 0;
       end
     end else if (boundary && m_state == M_WINDOW) begin
@@ -250,14 +250,14 @@ module tb_tune_meas;
   // STIMULUS
   // The testbench plays the compensator: u carries a tone at the injection frequency with an
   // offset and noise, d is u plus the unit's own injected term, clamped.
-  int duty_min;
-  int duty_max;
+  int  duty_min;
+  int  duty_max;
   real tone_amp;
   real tone_phase;  // radians
-  int tone_offset;
-  int noise;
-  int clamp_rate;  // 1 in clamp_rate outputs flags a saturated u, 0 for none
-  int out_n;  // outputs since the run rose
+  int  tone_offset;
+  int  noise;
+  int  clamp_rate;  // 1 in clamp_rate outputs flags a saturated u, 0 for none
+  int  out_n;  // outputs since the run rose
 
   task automatic output_one(input int step);
     int u;
@@ -271,8 +271,8 @@ module tb_tune_meas;
         error($sformatf("o_inj %0d at phase %0d, expected %0d", p, m_phi, inj_of(m_phi)));
       checked_inj++;
     end
-    u = tone_offset + step +
-        int'(tone_amp * $sin(2.0 * PI * real'(freq) * real'(out_n) / real'(PHASE_TURN) + tone_phase));
+    u = tone_offset + step + int
+        '(tone_amp * $sin(2.0 * PI * real'(freq) * real'(out_n) / real'(PHASE_TURN) + tone_phase));
     if (noise > 0) u += $urandom_range(2 * noise) - noise;
     if (u < 0) u = 0;
     if (u > 65535) u = 65535;
@@ -488,6 +488,27 @@ module tb_tune_meas;
     windows(2, -1);
     drain("TUNE_FREQ 5000 after a run at 6000");
     run_fall();
+
+    // random settings, each with a restart in mid-window
+    for (int trial = 0; trial < 16; trial++) begin
+      int f;
+      int w;
+      int s;
+      f = $urandom_range(32767, 200);
+      w = $urandom_range(3, 0);
+      s = $urandom_range(5, 0);
+      while (w > 0 && ((1 << w) * PHASE_TURN) / f > 800) w--;
+      configure(f, $urandom_range(2047, 16), w, s, real'($urandom_range(1000, 20)),
+                real'($urandom_range(359)) - 180.0, $urandom_range(50000, 5000));
+      clamp_rate = (trial % 3 == 0) ? 40 : 0;
+      run_rise();
+      windows(1, -1);
+      into_window();
+      restart_pulse();
+      windows(2, -1);
+      drain($sformatf("random %0d: TUNE_FREQ %0d, AVG %0d, SETTLE %0d", trial, f, w, s));
+      run_fall();
+    end
 
     $display("%0d results, %0d margins and %0d injected terms checked", checked_results,
              checked_margins, checked_inj);

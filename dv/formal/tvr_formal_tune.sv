@@ -150,18 +150,20 @@ module tvr_formal_tune
     localparam int unsigned SAMPLE_AGE = 24;
     localparam int unsigned AGE_W = 5;
 
-    logic                  comp_init_r = 1'b1;
-    logic                  duty_valid;
-    duty_t                 duty;
-    duty_t                 duty_u;
-    logic                  duty_clamp;
-    coef_set_e             set_active;
-    logic                  tuned_taken;
-    logic                  drop_evt;
-    logic                  accept;
-    logic                  accept_r;
-    coef_set_e             set_r;
-    logic      [AGE_W-1:0] age_r;  // 0 while no sample is followed
+    logic comp_init_r = 1'b1;
+    logic duty_valid;
+    duty_t duty;
+    duty_t duty_u;
+    logic duty_clamp;
+    coef_set_e set_active;
+    logic tuned_taken;
+    logic drop_evt;
+    logic accept;
+    logic accept_r;
+    logic settled_r = 1'b0;  // a cycle out of the first reset
+    logic output_followed_r;  // the output of a followed sample was in the last cycle
+    coef_set_e set_r;
+    logic [AGE_W-1:0] age_r;  // 0 while no sample is followed
 
     tvr_comp u_comp (
         .i_clk        (i_clk),
@@ -190,9 +192,11 @@ module tvr_formal_tune
     assign accept = i_err_valid && !i_hold && !i_clear;
 
     always_ff @(posedge i_clk) begin
-      comp_init_r <= 1'b0;
-      set_r       <= set_active;
-      accept_r    <= accept && i_rst_n;
+      comp_init_r       <= 1'b0;
+      set_r             <= set_active;
+      settled_r         <= i_rst_n && !comp_init_r;
+      accept_r          <= accept && i_rst_n;
+      output_followed_r <= duty_valid && (age_r != '0);
       if (!i_rst_n || duty_valid || i_clear || (age_r == AGE_W'(SAMPLE_AGE))) begin
         age_r <= '0;
       end else if (age_r != '0) begin
@@ -217,9 +221,11 @@ module tvr_formal_tune
 
     always_comb begin
       if (!comp_init_r && i_rst_n) begin
-        c_tuned_taken : cover (tuned_taken);
-        c_set_change_after_output : cover ((set_active != set_r) && (set_r == SET_TUNED));
-        c_sample_followed : cover ((age_r == AGE_W'(4)) && i_tuned_sel);
+        c_tuned_taken : cover (tuned_taken && settled_r);
+        c_change_after_output : cover ((set_active != set_r) && output_followed_r && settled_r);
+        c_change_to_tuned : cover ((set_active != set_r) && (set_active == SET_TUNED) && settled_r);
+        c_change_from_tuned : cover ((set_active != set_r) && (set_r == SET_TUNED) && settled_r);
+        c_sample_followed : cover ((age_r == AGE_W'(12)) && (set_active == SET_TUNED));
       end
     end
   end

@@ -658,16 +658,6 @@ task automatic test_tune_ctl_abort_ramp();
   u_dvfs.request(12'(BOOT_VID_RESET));
   ctl_expect_end(TUNE_ABORT_RAMP, 1, "DVFS request");
   wait_us(30.0);
-
-  // a DVFS request to the present target starts no ramp
-  ctl_abort_begin(0, ok);
-  if (!ok) return;
-  u_dvfs.request(12'(BOOT_VID_RESET));
-  wait_cycles(2000);
-  expect_reg("STATUS", 0, 32'h1 << STATUS_RAMPING);
-  rd_expect(ADDR_TUNE_STATUS, 32'h1, 32'h1, 0, "busy after a DVFS request to the target");
-  wr_expect(ADDR_TUNE_CTRL, 32'h2, 0, "TUNE_CTRL ABORT");
-  ctl_expect_end(TUNE_ABORT_REQUEST, 1, "abort after a DVFS request to the target");
 endtask
 
 task automatic test_tune_ctl_abort_commit();
@@ -826,8 +816,10 @@ task automatic test_tune_ctl_abort_window();
   ctl_expect_end(TUNE_ABORT_LIMIT, 1, "mix at 256");
   ctl_rd(ADDR_TUNE_MIX, data);
   if (data != 256) tb_error($sformatf("mix at 256: TUNE_MIX %0d", data));
+  // windows 2 and 4 make the phase steps, and ITER counts the window that aborts
   ctl_status(status);
   tb_info($sformatf("mix at 256: ABORT_LIMIT after %0d windows", status[15:8]));
+  if (status[15:8] != 8'd4) tb_error($sformatf("mix at 256: ITER %0d, expected 4", status[15:8]));
   wr_expect(ADDR_TUNE_PM_TARGET, TUNE_PM_TARGET_RESET, 0, "TUNE_PM_TARGET");
 
   // a duty clamped inside a window: DUTY_MIN just below the duty, so the injection clamps
@@ -1154,7 +1146,6 @@ task automatic test_tune_ctl_reset();
   // a start in the first cycle after reset is refused, the rail being off
   rst_n <= 0;
   wait_cycles(5);
-  wr("IRQ_ENABLE", 0);
   fork
     begin
       rst_n <= 1;

@@ -33,6 +33,7 @@ int ctl_boundary_edge[$];  // outputs followed by a period boundary
 bit ctl_numbering;
 int ctl_phi;
 int ctl_freq = CTL_FREQ;
+int ctl_irq_edge;  // first edge with o_irq high since the run began, -1 before
 int ctl_monitor_errors;
 
 always @(posedge clk) begin
@@ -114,6 +115,8 @@ always @(posedge clk) begin
       ctl_phi = (ctl_phi + ctl_freq) % 65536;
     end
 
+    if (irq === 1'b1 && ctl_irq_edge < 0) ctl_irq_edge = int'(cycle) - 1;
+
     ctl_set_q = set_now;
     ctl_accept_q = accept_now;
     ctl_new_q = new_now;
@@ -133,6 +136,7 @@ function automatic void ctl_run_clear();
   ctl_boundary_edge.delete();
   ctl_numbering = 0;
   ctl_phi = 0;
+  ctl_irq_edge = -1;
 endfunction
 
 // REGISTER ACCESS
@@ -316,14 +320,16 @@ task automatic ctl_expect_set(input int bank, input string what);
   if (int'(data[1:0]) != bank)
     tb_error($sformatf("%s: COMP_STATUS set %0d, expected %0d", what, data[1:0], bank));
   ctl_status(status);
-  if (status[TUNE_STATUS_TUNED] != (bank == SET_TUNED))
+  if (status[TUNE_STATUS_TUNED] != (bank == int'(SET_TUNED)))
     tb_error($sformatf("%s: TUNED %0d with set %0d in use", what, status[3], bank));
 endtask
 
-// No copy is taken at or after the abort edge.
-function automatic void ctl_expect_no_take(input int abort_edge, input string what);
+// No copy is taken after the abort edge. A pending copy is dropped at the abort edge only if
+// it was not taken there, except after a COEF_SEL write, which drops it in any case.
+function automatic void ctl_expect_no_take(input int abort_edge, input bit at_edge,
+                                           input string what);
   foreach (ctl_take_edge[i])
-  if (ctl_take_edge[i] >= abort_edge)
+  if (ctl_take_edge[i] > abort_edge || (at_edge && ctl_take_edge[i] == abort_edge))
     tb_error(
         $sformatf(
         "%s: copy taken at edge %0d, the run ended at edge %0d", what, ctl_take_edge[i], abort_edge
@@ -356,7 +362,7 @@ task automatic ctl_check_copies(input int start_bank, input int first_mix, input
                  ctl_bank[start_bank][c]
                  ));
   for (int c = COEF_B0; c <= COEF_B3; c++)
-    if (ctl_copy_coef(ctl_take_copy[0], c) != ctl_tuned_b(4096, first_mix, c))
+    if (ctl_copy_coef(ctl_take_copy[0], c) != ctl_tuned_b(4096, longint'(first_mix), c))
       tb_error($sformatf(
                "%s: first copy b%0d 0x%08h, expected 0x%08h",
                what,
@@ -443,8 +449,8 @@ task automatic ctl_coef_write_judged(input int bank, input int index, input bit 
         @(posedge clk);
         selected = dut.u_comp.i_tuned_sel;
         set_in_use = int'(dut.u_comp.o_set_active);
-        expect_err[e] = (ctl_coef_sel == bank && !selected) || set_in_use == bank ||
-            (built_from[bank] && (busy || selected || set_in_use == SET_TUNED));
+        expect_err[e] = (int'(ctl_coef_sel) == bank && !selected) || set_in_use == bank ||
+            (built_from[bank] && (busy || selected || set_in_use == int'(SET_TUNED)));
       end
     end
   join
@@ -520,7 +526,7 @@ task automatic test_tune_ctl_refuse();
   // a converged run leaves the tuned set in use, and the refusals keep it
   ctl_config(0, 255, 200);
   ctl_start(0, 0);
-  ctl_expect_end(TUNE_CAUSE_NONE, SET_TUNED, "converged run before the refusals");
+  ctl_expect_end(TUNE_CAUSE_NONE, int'(SET_TUNED), "converged run before the refusals");
   ctl_check_copies(1, 256, "converged run before the refusals");
 
   // frequency outside 1 to 32767
@@ -614,7 +620,7 @@ task automatic test_tune_ctl_abort_request();
   ctl_expect_end(TUNE_ABORT_REQUEST, 1, "TUNE_CTRL.ABORT");
   rd_expect(ADDR_TUNE_CTRL, 32'd128 << TUNE_CTRL_MIX_LSB, 32'h1_FF07, 0,
             "MODE and MIX after ABORT");
-  ctl_expect_no_take(u_apb.last_end, "TUNE_CTRL.ABORT");
+  ctl_expect_no_take(int'(u_apb.last_end), 0, "TUNE_CTRL.ABORT");
 
   // START and ABORT in one write in a run
   ctl_abort_begin(0, ok);
@@ -649,7 +655,7 @@ task automatic test_tune_ctl_abort_ramp();
   if (!ok) return;
   wr("VID_TARGET", BOOT_VID_RESET + 20);
   ctl_expect_end(TUNE_ABORT_RAMP, 1, "VID_TARGET write");
-  ctl_expect_no_take(u_apb.last_end, "VID_TARGET write");
+  ctl_expect_no_take(ctl_irq_edge, 0, "VID_TARGET write");
   wait_us(30.0);
 
   // DVFS request
@@ -715,7 +721,7 @@ task automatic test_tune_ctl_abort_en();
   if (!ok) return;
   wr("CTRL", (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN));
   ctl_expect_end(TUNE_ABORT_EN, -1, "CTRL.EN cleared");
-  ctl_expect_no_take(u_apb.last_end, "CTRL.EN cleared");
+  ctl_expect_no_take(ctl_irq_edge, 0, "CTRL.EN cleared");
   ctl_rd(ADDR_COMP_STATUS, data);
   tb_info($sformatf("CTRL.EN cleared: set in use %0d with the rail off", data[1:0]));
 
@@ -835,36 +841,50 @@ task automatic test_tune_ctl_abort_window();
 endtask
 
 // COEF_SEL WRITES
-task automatic ctl_coef_writes_after(input int old_bank, input string what);
-  // the old start bank is free once the written bank is in use
+// Right after the write the refusal follows the set in use, and later only the written bank
+// is locked.
+task automatic ctl_coef_writes_after(input int written, input bit [1:0] built_from,
+                                     input string what);
   for (int i = 0; i < NUM_COEF; i++)
-    ctl_coef_write_judged(old_bank, i, 0, 2'(1 << old_bank), {what, ", old bank"});
+    ctl_coef_write_judged(1 - written, i, 0, built_from, {what, ", other bank"});
   for (int i = 0; i < NUM_COEF; i++)
-    ctl_coef_write_judged(1 - old_bank, i, 0, 2'(1 << old_bank), {what, ", written bank"});
+    ctl_coef_write_judged(written, i, 0, built_from, {what, ", written bank"});
   wait_cycles(200);
-  ctl_lock_check(old_bank == 1, old_bank == 0, {what, ", later"});
+  ctl_lock_check(written == 0, written == 1, {what, ", later"});
 endtask
 
 task automatic test_tune_ctl_coef_sel();
   bit ok;
   int abort_edge;
-  int window_end;
+  ctl_bring_up(ok);
+  if (!ok) return;
+
+  // gain mode on bank 1, then phase mode from bank 0, each switched in mid-run
+  for (int run = 0; run < 2; run++) begin
+    string what;
+    int written;
+    written = 1 - int'(ctl_coef_sel);
+    what = $sformatf("COEF_SEL %0d in a %s-mode run", written, run == 0 ? "gain" : "phase");
+    ctl_abort_begin(run == 1, ok);
+    if (!ok) return;
+    ctl_coef_sel_write(written[0]);
+    abort_edge = int'(u_apb.last_end);
+    ctl_coef_writes_after(written, run == 0 ? 2'(1 << (1 - written)) : 2'b11, what);
+    ctl_expect_end(TUNE_ABORT_COEF_SEL, written, what);
+    ctl_expect_no_take(abort_edge, 1, what);
+    if (ctl_set_value.size() == 0 || ctl_set_value[ctl_set_value.size()-1] != written)
+      tb_error($sformatf("%s: bank %0d never came into use", what, written));
+  end
+endtask
+
+task automatic test_tune_ctl_coef_sel_knob();
+  bit ok;
+  int abort_edge;
   int latency;
   int index;
   ctl_bring_up(ok);
   if (!ok) return;
   index = CTL_SETTLE + (1 << CTL_AVG);
-
-  // mid-run
-  ctl_abort_begin(0, ok);
-  if (!ok) return;
-  ctl_coef_sel_write(0);
-  abort_edge = int'(u_apb.last_end);
-  ctl_coef_writes_after(1, "COEF_SEL in mid-run");
-  ctl_expect_end(TUNE_ABORT_COEF_SEL, 0, "COEF_SEL in mid-run");
-  ctl_expect_no_take(abort_edge, "COEF_SEL in mid-run");
-  if (ctl_set_value.size() == 0 || ctl_set_value[ctl_set_value.size()-1] != 0)
-    tb_error("COEF_SEL in mid-run: bank 0 never came into use");
 
   // the knob update after the first window: its edge from the window's last output
   ctl_start(0, 0);
@@ -901,9 +921,9 @@ task automatic test_tune_ctl_coef_sel();
     abort_edge = int'(u_apb.last_end);
     if (abort_edge != target)
       tb_error($sformatf("%s: write ended at edge %0d, aimed at %0d", what, abort_edge, target));
-    ctl_coef_writes_after(int'(!sel), what);
+    ctl_coef_writes_after(int'(sel), 2'(1 << int'(!sel)), what);
     ctl_expect_end(TUNE_ABORT_COEF_SEL, int'(sel), what);
-    ctl_expect_no_take(abort_edge, what);
+    ctl_expect_no_take(abort_edge, 1, what);
     tb_info($sformatf(
             "%s: copy complete at %s",
             what,
@@ -928,7 +948,7 @@ task automatic test_tune_ctl_lock();
   // gain mode on bank 1, bank 0 with another denominator
   ctl_start(0, 0);
   ctl_lock_check(0, 1, "gain-mode run on bank 1, busy");
-  ctl_expect_end(TUNE_CAUSE_NONE, SET_TUNED, "gain-mode run on bank 1");
+  ctl_expect_end(TUNE_CAUSE_NONE, int'(SET_TUNED), "gain-mode run on bank 1");
   ctl_check_copies(1, 256, "gain-mode run on bank 1");
   ctl_lock_check(0, 1, "after the run on bank 1, tuned set in use");
 
@@ -940,7 +960,7 @@ task automatic test_tune_ctl_lock();
   // gain mode on bank 0
   ctl_start(0, 0);
   ctl_lock_check(1, 0, "gain-mode run on bank 0, busy");
-  ctl_expect_end(TUNE_CAUSE_NONE, SET_TUNED, "gain-mode run on bank 0");
+  ctl_expect_end(TUNE_CAUSE_NONE, int'(SET_TUNED), "gain-mode run on bank 0");
   ctl_check_copies(0, 0, "gain-mode run on bank 0");
   ctl_lock_check(1, 0, "after the run on bank 0, tuned set in use");
   ctl_coef_sel_write(1);
@@ -950,7 +970,7 @@ task automatic test_tune_ctl_lock();
   ctl_bank0_prepare(3, 0);
   ctl_start(1, 128);
   ctl_lock_check(1, 1, "phase-mode run, busy");
-  ctl_expect_end(TUNE_CAUSE_NONE, SET_TUNED, "phase-mode run");
+  ctl_expect_end(TUNE_CAUSE_NONE, int'(SET_TUNED), "phase-mode run");
   ctl_check_copies(1, 128, "phase-mode run");
   ctl_lock_check(1, 1, "after the phase-mode run, tuned set in use");
   ctl_coef_sel_write(1);
@@ -1155,7 +1175,7 @@ task automatic test_tune_ctl_reset();
   if (err) tb_error("start in the first cycle after reset: PSLVERR");
   rd_expect(ADDR_TUNE_STATUS, (32'(TUNE_REFUSE_RAIL) << TUNE_STATUS_CAUSE_LSB) | 32'h2, 32'hFFFF, 0,
             "start in the first cycle after reset");
-  rd_expect(ADDR_COMP_STATUS, SET_BANK0, 32'h3, 0, "start in the first cycle after reset");
+  rd_expect(ADDR_COMP_STATUS, 32'(SET_BANK0), 32'h3, 0, "start in the first cycle after reset");
 endtask
 
 // DISPATCH
@@ -1175,6 +1195,7 @@ task automatic run_tune_ctl_test(input string name, output bit found);
     "tune_ctl_abort_timeout": test_tune_ctl_abort_timeout();
     "tune_ctl_abort_window": test_tune_ctl_abort_window();
     "tune_ctl_coef_sel": test_tune_ctl_coef_sel();
+    "tune_ctl_coef_sel_knob": test_tune_ctl_coef_sel_knob();
     "tune_ctl_lock": test_tune_ctl_lock();
     "tune_ctl_pslverr": test_tune_ctl_pslverr();
     "tune_ctl_reset": test_tune_ctl_reset();

@@ -1,4 +1,5 @@
 rtl/tvr_pkg.sv
+rtl/tvr_tune_sine_pkg.sv
 rtl/tvr_reg_pkg.sv
 rtl/tvr_regs_sel_pkg.sv
 rtl/tvr_dpwm_pkg.sv
@@ -8,6 +9,7 @@ rtl/tvr_regs.sv
 rtl/tvr_setpoint.sv
 rtl/tvr_adc_fe.sv
 rtl/tvr_comp.sv
+rtl/tvr_tune_meas.sv
 rtl/tvr_transient.sv
 rtl/tvr_phase_mgr.sv
 rtl/tvr_balance.sv

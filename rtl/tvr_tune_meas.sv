@@ -33,13 +33,14 @@ module tvr_tune_meas
   localparam int unsigned PROD_W = 2 * OPERAND_W;
   localparam int unsigned ACC_W = TUNE_ACC_W;
   localparam int unsigned HALF_W = ACC_W / 2;  // the sums add in two halves
+  localparam int unsigned NUM_SUMS = 4;
 
   // CORDIC
   // The sums are shifted so that the larger part fills NORM_W bits, and the iterations carry
   // GUARD_W more fraction bits and two bits of growth for the gain and the diagonal.
   localparam int unsigned NUM_VEC = 2;  // U and D, side by side
   localparam int unsigned SHIFT_W = $clog2(ACC_W);
-  localparam int unsigned SHIFT_MAX = ACC_W - 2;  // a part of one LSB is shifted this far
+  localparam int unsigned SHIFT_MAX = ACC_W - 2;  // shift of a sum of one LSB
   localparam int unsigned NORM_W = 23;
   localparam int unsigned GUARD_W = 3;
   localparam int unsigned CORDIC_W = NORM_W + 2 + GUARD_W;
@@ -102,95 +103,97 @@ module tvr_tune_meas
   typedef logic signed [CORDIC_W-1:0] cordic_t;
 
   // RUN AND WINDOW CONTROL
-  logic                              run_r;
-  logic                              run_start;
-  logic                              restart;
-  logic                              sample;
-  logic                              boundary;
-  tune_phase_t                       phase_sum;
-  tune_phase_t                       phase_r;
-  meas_e                             meas_r;
-  meas_e                             meas_nxt;
-  logic               [ COUNT_W-1:0] count_r;
-  logic               [ COUNT_W-1:0] count_nxt;
-  logic               [ COUNT_W-1:0] window_count_last;
-  logic                              head_r;  // the next output opens a window
-  logic                              head_nxt;
-  logic                              in_window;
-  logic                              window_last;
-  logic                              clamp_evt_r;
+  logic run_r;
+  logic run_start;
+  logic restart;
+  logic sample;
+  logic boundary;
+  tune_phase_t phase_sum;
+  tune_phase_t phase_r;
+  meas_e meas_r;
+  meas_e meas_nxt;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+  logic [COUNT_W-1:0] window_count_last;
+  logic head_r;  // the next output opens a window
+  logic head_nxt;
+  logic in_window;
+  logic window_last;
+  logic clamp_evt_r;
 
   // CURRENT OUTPUT
-  duty_t                             u_last_r;
-  duty_t                             d_last_r;
-  operand_t                          du_r;
-  operand_t                          dd_r;
-  logic               [ INDEX_W-1:0] index_r;  // table index of phi[n]
-  logic                              acc_en_r;  // output lies in a window
-  logic                              first_r;
-  logic                              last_r;
+  duty_t u_last_r;
+  duty_t d_last_r;
+  operand_t du_r;
+  operand_t dd_r;
+  logic [INDEX_W-1:0] index_r;  // table index of phi[n]
+  logic acc_en_r;  // output lies in a window
+  logic first_r;
+  logic last_r;
 
   // SHARED MULTIPLIER
-  op_e                               op_r;
-  logic               [ INDEX_W-1:0] table_index;
-  tune_sin_t                         table_value;
-  operand_t                          issue_a;
-  op_e                               mul_op_r;
-  operand_t                          mul_a_r;
-  tune_sin_t                         mul_b_r;
-  op_e                               prod_op_r;
-  prod_t                             prod_r;
-  tune_inj_t                         inj_nxt;
-  tune_inj_t                         inj_r;
+  op_e op_r;
+  logic [INDEX_W-1:0] table_index;
+  tune_sin_t table_value;
+  operand_t issue_a;
+  op_e mul_op_r;
+  operand_t mul_a_r;
+  tune_sin_t mul_b_r;
+  op_e prod_op_r;
+  prod_t prod_r;
+  tune_inj_t inj_nxt;
+  tune_inj_t inj_r;
 
   // SATURATING SUMS
-  acc_t                              sum_r                                             [      4];
-  sum_e                              acc_sel;
-  acc_t                              acc_old;
-  acc_t                              acc_prod;
-  logic               [    HALF_W:0] lo_nxt;
-  logic                              lo_valid_r;
-  sum_e                              lo_sel_r;
-  logic               [    HALF_W:0] lo_r;  // top bit is the carry into the upper half
-  logic               [  HALF_W-1:0] hi_old_r;
-  logic               [  HALF_W-1:0] hi_prod_r;
-  logic               [  HALF_W-1:0] hi_nxt;
-  logic                              acc_overflow;
-  acc_t                              acc_new;
-  logic                              acc_write;
-  logic                              window_end;
+  sum_e acc_sel;
+  acc_t acc_old;
+  acc_t acc_prod;
+  logic [HALF_W:0] lo_nxt;
+  logic lo_valid_r;
+  sum_e lo_sel_r;
+  logic [HALF_W:0] lo_r;  // top bit is the carry into the upper half
+  logic [HALF_W-1:0] hi_old_r;
+  logic [HALF_W-1:0] hi_prod_r;
+  logic [HALF_W-1:0] hi_nxt;
+  logic acc_overflow;
+  acc_t acc_new;
+  logic acc_write;
+  logic window_end;
 
   // CORDIC
-  cordic_e                           cordic_r;
-  logic               [  ITER_W-1:0] iter_r;
-  logic               [ SHIFT_W-1:0] shift_nxt                                         [NUM_VEC];
-  logic               [ SHIFT_W-1:0] shift_r                                           [NUM_VEC];
-  logic                              zero_nxt                                          [NUM_VEC];
-  logic                              zero_r                                            [NUM_VEC];
-  logic               [   ACC_W-1:0] lead_bits                                         [NUM_VEC];
-  logic               [ SHIFT_W-1:0] scale_shift_r                                     [NUM_VEC];
-  logic signed        [   ACC_W-1:0] x_shifted                                         [NUM_VEC];
-  logic signed        [   ACC_W-1:0] y_shifted                                         [NUM_VEC];
-  logic signed        [  NORM_W-1:0] x_norm                                            [NUM_VEC];
-  logic signed        [  NORM_W-1:0] y_norm                                            [NUM_VEC];
-  logic signed        [  NORM_W-1:0] x_turned                                          [NUM_VEC];
-  logic signed        [  NORM_W-1:0] y_turned                                          [NUM_VEC];
-  cordic_t                           x_r                                               [NUM_VEC];
-  cordic_t                           y_r                                               [NUM_VEC];
-  tune_cordic_angle_t                z_r                                               [NUM_VEC];
-  cordic_t                           x_step                                            [NUM_VEC];
-  cordic_t                           y_step                                            [NUM_VEC];
-  tune_cordic_angle_t                atan_step;
-  logic               [  MANT_W-1:0] mant                                              [NUM_VEC];
-  logic               [SCALED_W-1:0] scaled_r                                          [NUM_VEC];
-  logic               [  WIDE_W-1:0] wide                                              [NUM_VEC];
-  tune_mag_t                         mag_nxt                                           [NUM_VEC];
-  tune_angle_t                       margin_nxt;
-  logic                              cordic_kill;
-  logic                              result_valid_r;
-  tune_mag_t                         mag_u_r;
-  tune_mag_t                         mag_d_r;
-  tune_angle_t                       margin_r;
+  cordic_e cordic_r;
+  logic [ITER_W-1:0] iter_r;
+  tune_cordic_angle_t atan_step;
+  tune_angle_t margin_nxt;
+  logic cordic_kill;
+  logic result_valid_r;
+  tune_mag_t mag_u_r;
+  tune_mag_t mag_d_r;
+  tune_angle_t margin_r;
+
+  // SUMS AND CORDIC VECTORS
+  acc_t sum_r[NUM_SUMS];
+  logic [SHIFT_W-1:0] shift_nxt[NUM_VEC];
+  logic [SHIFT_W-1:0] shift_r[NUM_VEC];
+  logic zero_nxt[NUM_VEC];
+  logic zero_r[NUM_VEC];
+  logic [ACC_W-1:0] lead_bits[NUM_VEC];
+  logic [SHIFT_W-1:0] scale_shift_r[NUM_VEC];
+  logic signed [ACC_W-1:0] x_shifted[NUM_VEC];
+  logic signed [ACC_W-1:0] y_shifted[NUM_VEC];
+  logic signed [NORM_W-1:0] x_norm[NUM_VEC];
+  logic signed [NORM_W-1:0] y_norm[NUM_VEC];
+  logic signed [NORM_W-1:0] x_turned[NUM_VEC];
+  logic signed [NORM_W-1:0] y_turned[NUM_VEC];
+  cordic_t x_r[NUM_VEC];
+  cordic_t y_r[NUM_VEC];
+  tune_cordic_angle_t z_r[NUM_VEC];
+  cordic_t x_step[NUM_VEC];
+  cordic_t y_step[NUM_VEC];
+  logic [MANT_W-1:0] mant[NUM_VEC];
+  logic [SCALED_W-1:0] scaled_r[NUM_VEC];
+  logic [WIDE_W-1:0] wide[NUM_VEC];
+  tune_mag_t mag_nxt[NUM_VEC];
 
   function automatic operand_t diff_sat(input duty_t now, input duty_t last);
     logic signed [DUTY_W:0] diff;
@@ -431,7 +434,7 @@ module tvr_tune_meas
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < NUM_SUMS; k++) begin
         sum_r[k] <= '0;
       end
     end else if (acc_write) begin

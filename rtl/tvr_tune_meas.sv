@@ -41,6 +41,7 @@ module tvr_tune_meas
   localparam int unsigned NUM_VEC = 2;  // U and D, side by side
   localparam int unsigned SHIFT_W = $clog2(ACC_W);
   localparam int unsigned SHIFT_MAX = ACC_W - 2;  // shift of a sum of one LSB
+  localparam int unsigned LZC_W = 1 << SHIFT_W;
   localparam int unsigned NORM_W = 23;
   localparam int unsigned GUARD_W = 3;
   localparam int unsigned CORDIC_W = NORM_W + 2 + GUARD_W;
@@ -204,6 +205,21 @@ module tvr_tune_meas
       return DIFF_MIN;
     end
     return diff[OPERAND_W-1:0];
+  endfunction
+
+  // Leading zeros in halving steps, which keeps the depth logarithmic
+  function automatic logic [SHIFT_W-1:0] lead_zeros(input logic [LZC_W-1:0] bits);
+    logic [  LZC_W-1:0] rest;
+    logic [SHIFT_W-1:0] count;
+    rest  = bits;
+    count = '0;
+    for (int s = SHIFT_W - 1; s >= 0; s--) begin
+      if ((rest >> (LZC_W - (1 << s))) == '0) begin
+        count[s] = 1'b1;
+        rest = rest << (1 << s);
+      end
+    end
+    return count;
   endfunction
 
   // Sine of a full-wave index from the quarter-wave table, by symmetry
@@ -482,12 +498,7 @@ module tvr_tune_meas
     for (int v = 0; v < NUM_VEC; v++) begin
       lead_bits[v] = (sum_r[2*v] ^ {ACC_W{sum_r[2*v][ACC_W-1]}}) |
           (sum_r[2*v+1] ^ {ACC_W{sum_r[2*v+1][ACC_W-1]}});
-      shift_nxt[v] = SHIFT_W'(SHIFT_MAX);
-      for (int b = 0; b < ACC_W - 1; b++) begin
-        if (lead_bits[v][b]) begin
-          shift_nxt[v] = SHIFT_W'(SHIFT_MAX - b);
-        end
-      end
+      shift_nxt[v] = lead_zeros({lead_bits[v][ACC_W-2:1], 1'b1, (LZC_W - ACC_W + 1)'(0)});
       zero_nxt[v] = (sum_r[2*v] == '0) && (sum_r[2*v+1] == '0);
     end
   end

@@ -119,6 +119,7 @@ lint:
 	verilator --lint-only -Wall $(VDEFS) -f $(RTL_F) --top-module tvr_top
 	slang $(SDEFS) -f $(RTL_F) --top tvr_top -q
 	verible-verilog-format --verify --inplace $(RTL_SV) $(DV_SV)
+	python3 rtl/tvr_tune_sine_pkg.py --check
 
 elab: | $(BDIR)
 	yosys -q -l $(BDIR)/elab.log -p "read_slang $(SDEFS) -f $(RTL_F) --top tvr_top; script syn/elab.ys"

@@ -410,6 +410,8 @@ module tvr_tune_meas
     end
   end
 
+  // The register clears one cycle after i_run falls, so the output is gated as well. The
+  // compensator then adds no injection from the edge at which the run ends.
   assign o_inj = i_run ? inj_r : '0;
 
   // LOWER HALF OF THE SUM

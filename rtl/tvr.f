@@ -8,6 +8,9 @@ rtl/tvr_regs.sv
 rtl/tvr_setpoint.sv
 rtl/tvr_adc_fe.sv
 rtl/tvr_comp.sv
+rtl/tvr_tune_engine.sv
+rtl/tvr_tune_ctrl.sv
+rtl/tvr_tune.sv
 rtl/tvr_transient.sv
 rtl/tvr_phase_mgr.sv
 rtl/tvr_balance.sv

@@ -52,6 +52,7 @@ module tvr_tune_ctrl
   localparam int unsigned RAW_K_W = TUNE_K_W + 1;
   localparam int unsigned RAW_MIX_W = TUNE_MIX_W + 1;  // signed
   localparam int unsigned STATE_W = 4;
+  localparam int unsigned ITER_W = $bits(i_cfg.max_iter);
 
   localparam tune_k_t K_START = tune_k_t'(1 << TUNE_K_FRAC);
   localparam tune_k_t K_MIN = tune_k_t'(TUNE_K_MIN);
@@ -116,7 +117,7 @@ module tvr_tune_ctrl
   logic                            gain_ok_r;
   logic                            phase_ok_r;
   logic                            converged;
-  logic         [             7:0] iter_inc;
+  logic         [      ITER_W-1:0] iter_inc;
   logic                            gain_turn_r;  // phase mode: this window makes a gain step
   logic                            step_gain;
   logic                            step_null;

@@ -391,8 +391,11 @@ module tvr_tune_ctrl
         remain_r <= remain_r - 1'b1;
       end
 
+      // The take pulse follows the take edge by a cycle, and the copy may already be in use
+      // when an abort lands in that cycle, so the banks it came from are recorded even then.
       if (i_tuned_taken) begin
-        new_r <= 1'b0;
+        new_r      <= 1'b0;
+        use_mask_r <= run_mask_r;
       end
 
       if (abort) begin
@@ -421,9 +424,8 @@ module tvr_tune_ctrl
           end
           ST_OFFER: begin
             if (i_tuned_taken) begin
-              run_r      <= 1'b1;
-              restart_r  <= 1'b1;
-              use_mask_r <= run_mask_r;
+              run_r     <= 1'b1;
+              restart_r <= 1'b1;
             end
           end
           ST_DECIDE: begin

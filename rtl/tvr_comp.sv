@@ -12,33 +12,46 @@ module tvr_comp
     input  logic       i_hold,
     input  logic       i_clear,
     input  duty_t      i_preload,
+    input  coef_bank_t i_tuned,
+    input  logic       i_tuned_new,
+    input  logic       i_tuned_sel,
+    input  tune_inj_t  i_inj,
     output logic       o_duty_valid,
     output duty_t      o_duty,
-    output logic       o_bank_active,
+    output duty_t      o_duty_u,
+    output logic       o_duty_clamp,
+    output coef_set_e  o_set_active,
+    output logic       o_tuned_taken,
     output logic       o_drop_evt
 );
 
   // WIDTHS
   localparam int unsigned HALF_W = COMP_HIST_W / 2;  // history split for the shared multiplier
   localparam int unsigned OPERAND_W = HALF_W + 1;
-  localparam int unsigned MUL_W = COEF_W + OPERAND_W;
+  localparam int unsigned MUL_W = COEF_B_W + OPERAND_W;
   localparam int unsigned ROUND_SHIFT = COEF_A_FRAC;
   localparam int unsigned X_FRAC = 4;  // input history in 1/16 mV
-  localparam int unsigned B_SHIFT = ROUND_SHIFT - X_FRAC;
-  localparam int unsigned ACC_W = 56;  // 2^-28 duty LSB, three products of each kind fit
+  localparam int unsigned ACC_FRAC = COEF_A_FRAC + COMP_FRAC;  // accumulator in 2^-28 duty LSB
+  localparam int unsigned SUM_FRAC = COEF_B_FRAC;  // partial sum and sum in 2^-16 duty LSB
+  localparam int unsigned PSUM_SHIFT = ACC_FRAC - SUM_FRAC;
+  localparam int unsigned Y_SHIFT = SUM_FRAC - COMP_FRAC;
+  localparam int unsigned B_SHIFT = ACC_FRAC - COEF_B_FRAC - X_FRAC;
+  localparam int unsigned ACC_W = 56;  // three products of each kind fit
   localparam int unsigned ACC_LO_W = ACC_W / 2;
   localparam int unsigned ACC_HI_W = ACC_W - ACC_LO_W;
-  localparam int unsigned PFULL_W = ACC_W - ROUND_SHIFT;
-  localparam int unsigned PSUM_W = 32;
-  localparam int unsigned B0_PROD_W = COEF_W + ERR_W;
+  localparam int unsigned PFULL_W = ACC_W - PSUM_SHIFT;
+  localparam int unsigned PSUM_W = 40;
+  localparam int unsigned B0_PROD_W = COEF_B_W + ERR_W;
   localparam int unsigned SUM_W = PSUM_W + 1;
+  localparam int unsigned DP_W = DUTY_W + 2;  // signed u + p
+  localparam int unsigned INJ_SUM_W = SUM_FRAC + DP_W;
   localparam int unsigned OP_W = 4;
   localparam int unsigned NUM_OPS = 9;
 
   // BACK-CALCULATION DIVIDER
   localparam int unsigned D_W = PSUM_W + 2;  // signed limit minus partial sum
   localparam int unsigned DMAG_W = D_W - 1;
-  localparam int unsigned DIV_W = COEF_W;  // |b0|
+  localparam int unsigned DIV_W = COEF_B_W;  // |b0|
   localparam int unsigned REM_W = DIV_W + 2;  // partial remainder below 4*|b0|
   localparam int unsigned Q_W = OPERAND_W - 1;  // quotient magnitude, 1/16 mV
   localparam int unsigned DIV_STEPS = Q_W / 2;
@@ -57,6 +70,9 @@ module tvr_comp
   localparam logic signed [PSUM_W-1:0] PSUM_MAX = {1'b0, {(PSUM_W - 1) {1'b1}}};
   localparam logic signed [PSUM_W-1:0] PSUM_MIN = {1'b1, {(PSUM_W - 1) {1'b0}}};
   localparam logic [ROUND_SHIFT-1:0] RESID_ZERO = ROUND_SHIFT'(1) << (ROUND_SHIFT - 1);
+  // Partial sum of a zero history, which holds the rounding offset 2^19 in 2^-16 duty LSB.
+  localparam logic signed [PSUM_W-1:0] PSUM_ZERO = PSUM_W'(1) << (ROUND_SHIFT - 1 - PSUM_SHIFT);
+  localparam logic [SUM_FRAC-1:0] DUTY_HALF = SUM_FRAC'(1) << (SUM_FRAC - 1);
 
   // History products in issue order. An a*y product is split into y halves. b1 goes last,
   // because a clamped sample writes its back-calculated x1 only after the divider.
@@ -110,16 +126,35 @@ module tvr_comp
   logic                           sum_valid_r;
   err_t                           sum_x_r;
   logic signed [       SUM_W-1:0] sum_r;
+  logic signed [        DP_W-1:0] sum_inj_nxt;
+  logic        [   INJ_SUM_W-1:0] inj_term;
+  logic signed [        DP_W-1:0] sum_inj_r;  // rounded u + p of an unsaturated sum
+  tune_inj_t                      inj_r;
   logic                           out_valid_r;
   duty_t                          duty_r;
+  duty_t                          duty_u_r;
+  logic                           clamp_r;
   duty_t                          duty_nxt;
   logic                           drop_r;
+
+  // INJECTION
+  logic signed [        DP_W-1:0] inj_lo;
+  logic signed [        DP_W-1:0] inj_hi;
+  logic                           top_in;
+  duty_t                          duty_lo_inj;
+  duty_t                          duty_hi_inj;
+  duty_t                          duty_in_inj;
+  logic                           clip_hi_inj;
+  logic                           clip_in_inj;
+  duty_t                          duty_d_nxt;
+  logic                           clamp_nxt;
 
   // SATURATION
   hist_t                          limit_lo;
   hist_t                          limit_hi;
   logic signed [       SUM_W-1:0] limit_lo_s;
   logic signed [       SUM_W-1:0] limit_hi_s;
+  logic signed [       SUM_W-1:0] limit_hi_y;  // upper limit as an output, for the divider
   logic                           sat_lo;
   logic                           sat_hi;
   logic                           sat;
@@ -134,7 +169,7 @@ module tvr_comp
   logic                           bc_load_r;  // limit minus history sum selected
   logic signed [         D_W-1:0] bc_d_r;
   logic        [       DIV_W-1:0] bc_div_r;
-  coef_t                          bc_b0;
+  coef_b_t                        bc_b0;
   logic                           bc_b0_neg_r;
   logic                           bc_norm_r;  // magnitudes ready for the first step
   logic        [      DMAG_W-1:0] bc_mag_r;
@@ -157,23 +192,28 @@ module tvr_comp
   xhist_t                         bc_x;
 
   // PARTIAL SUM CONTROL
-  logic                           bank_r;
+  coef_set_e                      set_r;
+  coef_set_e                      set_sel;
+  coef_bank_t                     tuned_r;  // tuned copy in use
+  logic                           take_ready;  // a start takes the pending tuned copy
+  logic                           take;
+  logic                           taken_r;
   logic                           clear_d_r;
   logic                           warm_start;  // partial sum of the start-up history
   logic                           start;
-  logic                           start_held;  // start without the bank restart
+  logic                           start_held;  // start without the set restart
   logic                           restart;
-  coef_bank_t                     bank_cur;
-  coef_t                          next_a1;  // coefficients of the bank a start takes
-  coef_t                          next_b0;
-  coef_t                          head_b0;
+  coef_bank_t                     set_cur;
+  coef_a_t                        next_a1;  // coefficients of the set a start takes
+  coef_b_t                        next_b0;
+  coef_b_t                        head_b0;
   logic                           issue;
   op_e                            op_idx;
   op_e                            op_r;
   logic                           run_r;
 
   // SHARED MULTIPLIER
-  coef_t                          mul_coef;
+  coef_b_t                        mul_coef;
   logic signed [   OPERAND_W-1:0] mul_operand;
   term_e                          mul_term;
   logic signed [       MUL_W-1:0] mul_prod;
@@ -184,7 +224,7 @@ module tvr_comp
 
   // SPLIT ACCUMULATOR
   logic        [ ROUND_SHIFT-1:0] resid_r;  // 2^19 plus the rounding residue of the last output
-  logic        [ ROUND_SHIFT-1:0] psum_resid_r;
+  logic        [  PSUM_SHIFT-1:0] psum_resid_r;
   logic        [       ACC_W-1:0] acc_add;
   logic                           acc_sub;
   logic        [      ACC_LO_W:0] acc_lo_nxt;
@@ -201,16 +241,63 @@ module tvr_comp
   logic signed [      PSUM_W-1:0] psum_r;
   logic                           psum_valid_r;
 
-  // ACCEPT AND BANK RULE
+  // ACCEPT AND SET RULE
+  // A copy stays pending for a cycle after its take, until the tuner has seen the pulse, so
+  // the take is masked then to avoid a second restart on the same copy.
   assign accept = i_err_valid && !i_hold && !i_clear;
   assign in_progress = wait_valid_r || head_valid_r || sum_valid_r;
-  assign restart = !out_valid_r && !in_progress && !accept && (i_cfg.coef_sel != bank_r);
+  assign set_sel = i_tuned_sel ? SET_TUNED : (i_cfg.coef_sel ? SET_BANK1 : SET_BANK0);
+  assign take_ready = i_tuned_sel && i_tuned_new && !taken_r;
+  assign restart = !out_valid_r && !in_progress && !accept && ((set_sel != set_r) || take_ready);
   assign warm_start = clear_d_r && !i_clear;
   assign start_held = out_valid_r || warm_start;
   assign start = start_held || restart;
-  assign bank_cur = bank_r ? i_bank1 : i_bank0;
-  assign next_a1 = i_cfg.coef_sel ? i_bank1.a1 : i_bank0.a1;
-  assign next_b0 = i_cfg.coef_sel ? i_bank1.b0 : i_bank0.b0;
+  assign take = start && take_ready && !i_clear;
+
+  always_comb begin
+    unique case (set_r)
+      SET_BANK1: set_cur = i_bank1;
+      SET_TUNED: set_cur = tuned_r;
+      default:   set_cur = i_bank0;
+    endcase
+  end
+
+  always_comb begin
+    if (i_tuned_sel) begin
+      next_a1 = take_ready ? i_tuned.a1 : tuned_r.a1;
+      next_b0 = take_ready ? i_tuned.b0 : tuned_r.b0;
+    end else if (i_cfg.coef_sel) begin
+      next_a1 = i_bank1.a1;
+      next_b0 = i_bank1.b0;
+    end else begin
+      next_a1 = i_bank0.a1;
+      next_b0 = i_bank0.b0;
+    end
+  end
+
+  // SET IN USE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_r   <= SET_BANK0;
+      taken_r <= 1'b0;
+    end else if (i_clear) begin
+      set_r   <= set_sel;
+      taken_r <= 1'b0;
+    end else begin
+      if (start) begin
+        set_r <= set_sel;
+      end
+      taken_r <= take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tuned_r <= '0;
+    end else if (take) begin
+      tuned_r <= i_tuned;
+    end
+  end
 
   // SAMPLE ENTRY
   // A waiting sample is used only while it can still meet DUTY_LAT_MAX after a full partial
@@ -223,10 +310,10 @@ module tvr_comp
   assign drop_nxt = wait_valid_r && !head_from_wait && (accept || wait_stale);
   assign head_x_nxt = head_from_wait ? wait_x_r : i_err;
 
-  // The head is loaded only when a sample is accepted or waiting, and a bank restart needs
+  // The head is loaded only when a sample is accepted or waiting, and a set restart needs
   // neither, so b0 is chosen without the restart. This keeps the hold input, which is logic
   // of the error sample in the responder, out of the b0*x multiply.
-  assign head_b0 = start_held ? next_b0 : bank_cur.b0;
+  assign head_b0 = start_held ? next_b0 : set_cur.b0;
   assign head_prod_nxt = B0_PROD_W'(head_b0) * B0_PROD_W'(head_x_nxt);
   assign sum_load = head_valid_r && psum_valid_r;
 
@@ -269,16 +356,24 @@ module tvr_comp
     end
 
     if (sum_load) begin
-      sum_x_r <= head_x_r;
-      sum_r   <= SUM_W'(head_prod_r) + SUM_W'(psum_r);
+      sum_x_r   <= head_x_r;
+      sum_r     <= SUM_W'(head_prod_r) + SUM_W'(psum_r);
+      sum_inj_r <= sum_inj_nxt;
+      inj_r     <= i_inj;
     end
   end
+
+  // The injected term and the duty rounding join the sum here, beside the unsaturated sum. The
+  // top bits are right whenever the sum lies inside the limits, the only case that uses them.
+  assign inj_term = {{(INJ_SUM_W - TUNE_INJ_W - SUM_FRAC) {i_inj[TUNE_INJ_W-1]}}, i_inj, DUTY_HALF};
+  assign sum_inj_nxt = DP_W'((INJ_SUM_W'(head_prod_r) + INJ_SUM_W'(psum_r) + inj_term) >> SUM_FRAC);
 
   // OUTPUT SATURATION
   assign limit_lo = {i_cfg.duty_min, {COMP_FRAC{1'b0}}};
   assign limit_hi = {i_cfg.duty_max, {COMP_FRAC{1'b1}}};
-  assign limit_lo_s = $signed(SUM_W'(limit_lo));
-  assign limit_hi_s = $signed(SUM_W'(limit_hi));
+  assign limit_lo_s = $signed(SUM_W'({limit_lo, {Y_SHIFT{1'b0}}}));
+  assign limit_hi_s = $signed(SUM_W'({limit_hi, {Y_SHIFT{1'b1}}}));
+  assign limit_hi_y = $signed(SUM_W'({limit_hi, {Y_SHIFT{1'b0}}}));
 
   assign sat_lo = (sum_r < limit_lo_s);
   assign sat_hi = !sat_lo && (sum_r > limit_hi_s);
@@ -290,7 +385,7 @@ module tvr_comp
     end else if (sat_hi) begin
       y_nxt = limit_hi;
     end else begin
-      y_nxt = sum_r[COMP_HIST_W-1:0];
+      y_nxt = sum_r[Y_SHIFT+:COMP_HIST_W];
     end
   end
 
@@ -317,12 +412,62 @@ module tvr_comp
   assign duty_nxt = (y_nxt[COMP_HIST_W-1:COMP_FRAC] == i_cfg.duty_max) ?
       i_cfg.duty_max : y_nxt[COMP_HIST_W-1:COMP_FRAC] + duty_t'(y_nxt[COMP_FRAC-1]);
 
+  // INJECTED DUTY
+  // u + p for the three cases of u, each clamped to the limits in parallel. A u held at the
+  // upper limit by the rounding takes the upper candidate, as a saturated one does.
+  function automatic duty_t duty_clip(input logic signed [DP_W-1:0] value, input duty_t lo,
+                                      input duty_t hi);
+    if (value < $signed({2'b00, lo})) begin
+      return (lo > hi) ? hi : lo;
+    end else if (value > $signed({2'b00, hi})) begin
+      return hi;
+    end else begin
+      return value[DUTY_W-1:0];
+    end
+  endfunction
+
+  assign inj_lo = $signed({2'b00, i_cfg.duty_min}) + DP_W'(inj_r);
+  assign inj_hi = $signed({2'b00, i_cfg.duty_max}) + DP_W'(inj_r);
+  assign top_in = (sum_r[SUM_FRAC+:DUTY_W] == i_cfg.duty_max);
+
+  assign duty_lo_inj = duty_clip(inj_lo, i_cfg.duty_min, i_cfg.duty_max);
+  assign duty_hi_inj = duty_clip(inj_hi, i_cfg.duty_min, i_cfg.duty_max);
+  assign duty_in_inj = duty_clip(sum_inj_r, i_cfg.duty_min, i_cfg.duty_max);
+  assign clip_hi_inj = (inj_hi < $signed(
+      {2'b00, i_cfg.duty_min}
+  )) || (inj_hi > $signed(
+      {2'b00, i_cfg.duty_max}
+  ));
+  assign clip_in_inj = (sum_inj_r < $signed(
+      {2'b00, i_cfg.duty_min}
+  )) || (sum_inj_r > $signed(
+      {2'b00, i_cfg.duty_max}
+  ));
+
+  always_comb begin
+    if (sat_lo) begin
+      duty_d_nxt = duty_lo_inj;
+      clamp_nxt  = 1'b1;
+    end else if (sat_hi) begin
+      duty_d_nxt = duty_hi_inj;
+      clamp_nxt  = 1'b1;
+    end else if (top_in) begin
+      duty_d_nxt = duty_hi_inj;
+      clamp_nxt  = clip_hi_inj;
+    end else begin
+      duty_d_nxt = duty_in_inj;
+      clamp_nxt  = clip_in_inj;
+    end
+  end
+
   // OUTPUT AND HISTORIES
   // A clamped sample shifts in a zero x1, which the divider overwrites before b1 is issued.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
       duty_r      <= '0;
+      duty_u_r    <= '0;
+      clamp_r     <= 1'b0;
       y1_r        <= '0;
       y2_r        <= '0;
       y3_r        <= '0;
@@ -332,6 +477,8 @@ module tvr_comp
     end else if (i_clear) begin
       out_valid_r <= 1'b0;
       duty_r      <= '0;
+      duty_u_r    <= '0;
+      clamp_r     <= 1'b0;
       y1_r        <= preload_hist;
       y2_r        <= preload_hist;
       y3_r        <= preload_hist;
@@ -341,7 +488,9 @@ module tvr_comp
     end else begin
       out_valid_r <= sum_valid_r;
       if (sum_valid_r) begin
-        duty_r <= duty_nxt;
+        duty_r   <= duty_d_nxt;
+        duty_u_r <= duty_nxt;
+        clamp_r  <= clamp_nxt;
       end
       if (hist_shift) begin
         y1_r <= y_nxt;
@@ -360,18 +509,18 @@ module tvr_comp
   // Limit minus history sum for both limits, one cycle ahead of the clamp decision.
   always_ff @(posedge i_clk) begin
     d_lo_r <= D_W'(limit_lo_s) - D_W'(psum_r);
-    d_hi_r <= D_W'(limit_hi_s) - D_W'(psum_r);
+    d_hi_r <= D_W'(limit_hi_y) - D_W'(psum_r);
   end
 
-  // The sample's bank is bank_r here, as no partial sum starts in its sum cycle. Reading b0
-  // from bank_r keeps this load off the bank select of the b0*x multiply.
-  assign bc_b0 = bank_r ? i_bank1.b0 : i_bank0.b0;
+  // The sample's set is set_r here, as no partial sum starts in its sum cycle. Reading b0
+  // from set_r keeps this load off the set select of the b0*x multiply.
+  assign bc_b0 = set_cur.b0;
 
   always_ff @(posedge i_clk) begin
     if (sum_valid_r && sat) begin
       bc_d_r      <= sat_lo ? d_lo_r : d_hi_r;
-      bc_div_r    <= bc_b0[COEF_W-1] ? DIV_W'(-bc_b0) : DIV_W'(bc_b0);
-      bc_b0_neg_r <= bc_b0[COEF_W-1];
+      bc_div_r    <= bc_b0[COEF_B_W-1] ? DIV_W'(-bc_b0) : DIV_W'(bc_b0);
+      bc_b0_neg_r <= bc_b0[COEF_B_W-1];
     end
   end
 
@@ -446,26 +595,21 @@ module tvr_comp
 
   assign o_duty_valid = out_valid_r;
   assign o_duty = duty_r;
+  assign o_duty_u = duty_u_r;
+  assign o_duty_clamp = clamp_r;
   assign o_drop_evt = drop_r;
-  assign o_bank_active = bank_r;
+  assign o_set_active = set_r;
+  assign o_tuned_taken = taken_r;
 
   // ISSUE SEQUENCE
   assign issue = start || run_r;
   assign op_idx = start ? OP_A1_LO : op_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bank_r <= 1'b0;
-      run_r  <= 1'b0;
-      op_r   <= OP_A1_LO;
-    end else if (i_clear) begin
-      bank_r <= i_cfg.coef_sel;
-      run_r  <= 1'b0;
-      op_r   <= OP_A1_LO;
+    if (!i_rst_n || i_clear) begin
+      run_r <= 1'b0;
+      op_r  <= OP_A1_LO;
     end else begin
-      if (start) begin
-        bank_r <= i_cfg.coef_sel;
-      end
       if (issue) begin
         run_r <= (op_idx != OP_B1);
         op_r  <= (op_idx == OP_B1) ? OP_A1_LO : op_e'(op_idx + 1'b1);
@@ -474,59 +618,59 @@ module tvr_comp
   end
 
   // OPERAND SELECT
-  // A start always issues a1 times the low half of y1 from the next bank. It is selected
-  // last, so the bank restart, which depends on the hold input, drives only that select.
+  // A start always issues a1 times the low half of y1 from the next set. It is selected
+  // last, so the set restart, which depends on the hold input, drives only that select.
   always_comb begin
     unique case (op_r)
       OP_A1_LO: begin
-        mul_coef = bank_cur.a1;
+        mul_coef = COEF_B_W'(set_cur.a1);
         mul_operand = {1'b0, y1_r[HALF_W-1:0]};
         mul_term = TERM_A_LO;
       end
       OP_A1_HI: begin
-        mul_coef = bank_cur.a1;
+        mul_coef = COEF_B_W'(set_cur.a1);
         mul_operand = {1'b0, y1_r[COMP_HIST_W-1:HALF_W]};
         mul_term = TERM_A_HI;
       end
       OP_A2_LO: begin
-        mul_coef = bank_cur.a2;
+        mul_coef = COEF_B_W'(set_cur.a2);
         mul_operand = {1'b0, y2_r[HALF_W-1:0]};
         mul_term = TERM_A_LO;
       end
       OP_A2_HI: begin
-        mul_coef = bank_cur.a2;
+        mul_coef = COEF_B_W'(set_cur.a2);
         mul_operand = {1'b0, y2_r[COMP_HIST_W-1:HALF_W]};
         mul_term = TERM_A_HI;
       end
       OP_A3_LO: begin
-        mul_coef = bank_cur.a3;
+        mul_coef = COEF_B_W'(set_cur.a3);
         mul_operand = {1'b0, y3_r[HALF_W-1:0]};
         mul_term = TERM_A_LO;
       end
       OP_A3_HI: begin
-        mul_coef = bank_cur.a3;
+        mul_coef = COEF_B_W'(set_cur.a3);
         mul_operand = {1'b0, y3_r[COMP_HIST_W-1:HALF_W]};
         mul_term = TERM_A_HI;
       end
       OP_B2: begin
-        mul_coef = bank_cur.b2;
+        mul_coef = set_cur.b2;
         mul_operand = x2_r;
         mul_term = TERM_B;
       end
       OP_B3: begin
-        mul_coef = bank_cur.b3;
+        mul_coef = set_cur.b3;
         mul_operand = x3_r;
         mul_term = TERM_B;
       end
       default: begin
-        mul_coef = bank_cur.b1;
+        mul_coef = set_cur.b1;
         mul_operand = x1_r;
         mul_term = TERM_B;
       end
     endcase
 
     if (start) begin
-      mul_coef = next_a1;
+      mul_coef = COEF_B_W'(next_a1);
       mul_operand = {1'b0, y1_r[HALF_W-1:0]};
       mul_term = TERM_A_LO;
     end
@@ -573,12 +717,13 @@ module tvr_comp
 
   // ROUNDING RESIDUE
   // Each partial sum starts from the residue of the last output rather than from 2^19. An
-  // integrator pole then sees no accumulated rounding error.
+  // integrator pole then sees no accumulated rounding error. The partial sum keeps the low
+  // 12 bits of the residue, and the sum the 8 bits above them.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       resid_r <= RESID_ZERO;
     end else if (hist_shift) begin
-      resid_r <= sat ? RESID_ZERO : psum_resid_r;
+      resid_r <= sat ? RESID_ZERO : {sum_r[Y_SHIFT-1:0], psum_resid_r};
     end
   end
 
@@ -601,15 +746,15 @@ module tvr_comp
   end
 
   // FOLD AND CLAMP STAGE
-  // The clamp to 32 bits cannot change the saturated output, as |b0*x| <= 2^30.
+  // The clamp to 40 bits cannot change the saturated output, as |b0*x| <= 2^38.
   assign fold_hi = acc_hi_r + ACC_HI_W'(acc_lo_r[ACC_LO_W]);
-  assign fold_full = {fold_hi, acc_lo_r[ACC_LO_W-1:ROUND_SHIFT]};
+  assign fold_full = {fold_hi, acc_lo_r[ACC_LO_W-1:PSUM_SHIFT]};
   assign fold_top = fold_full[PFULL_W-1:PSUM_W-1];
   assign fold_overflow = (fold_top != '0) && (fold_top != '1);
   assign psum_sat = fold_full[PFULL_W-1] ? PSUM_MIN : PSUM_MAX;
   assign psum_nxt = fold_overflow ? psum_sat : fold_full[PSUM_W-1:0];
 
-  // After reset the histories are zero and so is their sum. After a clear the sum of the
+  // After reset the histories are zero and their sum is the rounding offset. After a clear the sum of the
   // start-up history is computed in the first cycles, and a sample waits for it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -622,17 +767,16 @@ module tvr_comp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       psum_valid_r <= 1'b1;
-      psum_r       <= '0;
-      psum_resid_r <= RESID_ZERO;
+      psum_r       <= PSUM_ZERO;
+      psum_resid_r <= '0;
     end else if (i_clear) begin
       psum_valid_r <= 1'b0;
-      psum_resid_r <= RESID_ZERO;
     end else if (start || sum_load) begin
       psum_valid_r <= 1'b0;
     end else if (acc_done_r) begin
       psum_valid_r <= 1'b1;
       psum_r       <= psum_nxt;
-      psum_resid_r <= acc_lo_r[ROUND_SHIFT-1:0];
+      psum_resid_r <= acc_lo_r[PSUM_SHIFT-1:0];
     end
   end
 
@@ -692,10 +836,10 @@ module tvr_comp
   a_sum_to_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) sum_valid_r |=> o_duty_valid);
 
-  a_bank_stable_in_sample :
+  a_set_stable_in_sample :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     in_progress && !out_valid_r |=> $stable(
-      o_bank_active
+      o_set_active
   ));
 
   a_psum_idle_when_valid :
@@ -736,12 +880,87 @@ module tvr_comp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_clear |=> !o_duty_valid && o_duty == '0);
 
+  // Partial sums started since reset, so that a sample's b0 and its partial sum can be
+  // matched to one start.
+  localparam int unsigned EPOCH_W = 16;
+  logic    [EPOCH_W-1:0] epoch_r;
+  logic    [EPOCH_W-1:0] head_epoch_r;
+  coef_b_t               head_b0_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r <= '0;
+    end else if (start && !i_clear) begin
+      epoch_r <= epoch_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_from_wait || head_from_input) begin
+      head_epoch_r <= (start && !i_clear) ? epoch_r + 1'b1 : epoch_r;
+      head_b0_r    <= head_b0;
+    end
+  end
+
+  a_sample_one_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    sum_load |-> head_epoch_r == epoch_r && !start);
+
+  a_sample_one_b0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    sum_load |-> head_b0_r == set_cur.b0);
+
+  a_set_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      set_r
+  ) |-> $past(
+      start || i_clear
+  ));
+
+  a_copy_in_use_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !$past(
+      start || i_clear
+  ) |-> $stable(
+      set_cur
+  ));
+
+  a_tuned_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(tuned_r) |-> $past(take));
+
+  a_tuned_take_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tuned_taken |-> $past(
+      start && i_tuned_sel && i_tuned_new
+  ) && o_set_active == SET_TUNED);
+
+  a_tuned_take_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tuned_taken |-> !take);
+
+  a_no_injection :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_duty_valid && $past(
+      inj_r == '0 && i_cfg.duty_min <= i_cfg.duty_max
+  ) |-> o_duty == o_duty_u);
+
+  a_clamp_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) o_duty_valid && $past(
+      !sat && i_cfg.duty_min <= i_cfg.duty_max
+  ) |-> o_duty_clamp == ($signed(
+      {2'b00, o_duty_u}
+  ) + DP_W'($past(
+      inj_r
+  )) != $signed(
+      {2'b00, o_duty}
+  )));
+
   a_duty_in_limits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_duty_valid && $past(
       i_cfg.duty_min <= i_cfg.duty_max
   ) |-> o_duty >= $past(
       i_cfg.duty_min
   ) && o_duty <= $past(
+      i_cfg.duty_max
+  ) && o_duty_u >= $past(
+      i_cfg.duty_min
+  ) && o_duty_u <= $past(
       i_cfg.duty_max
   ));
 `endif

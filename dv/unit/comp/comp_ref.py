@@ -8,14 +8,19 @@ import numpy as np
 from scipy import signal
 
 A_FRAC = 20
-B_FRAC = 8
-COEF_W = 24
+B_FRAC = 16
+A_W = 24
+B_W = 32
 HIST_FRAC = 8
+ACC_FRAC = A_FRAC + HIST_FRAC
+SUM_FRAC = B_FRAC
 X_FRAC = 4
 X_SCALE = 2**X_FRAC
 X_Q_MAX = 4095
 DUTY_MAX_RESET = 0xE000
 COEF_NAMES = ("a1", "a2", "a3", "b0", "b1", "b2", "b3")
+INJ_MIN, INJ_MAX = -2048, 2047
+SIN_FRAC = 14
 
 REPO = pathlib.Path(__file__).resolve().parents[3]
 CASES = REPO / "dv" / "tests" / "cases"
@@ -41,6 +46,16 @@ WINDUP_HOLD = 40
 WINDUP_RAMP = 24
 WINDUP_SETTLE = 200
 KICK_TOL = 1
+TUNED_COPIES = 40
+TUNED_DUTY = (0x0C00, 0x9000)
+
+
+def check_coefs(coefs):
+    for i, value in enumerate(coefs):
+        width = A_W if i < 3 else B_W
+        if not -(2 ** (width - 1)) <= value < 2 ** (width - 1):
+            raise ValueError("coefficient out of range")
+    return coefs
 
 
 def quantize(gain, zeros, poles):
@@ -51,11 +66,20 @@ def quantize(gain, zeros, poles):
     if 1.0 in poles:
         # keep the pole at exactly 1 after rounding
         a_int[2] = -(2**A_FRAC + a_int[0] + a_int[1])
-    coefs = a_int + b_int
-    for value in coefs:
-        if not -(2 ** (COEF_W - 1)) <= value < 2 ** (COEF_W - 1):
-            raise ValueError("coefficient out of range")
-    return coefs
+    return check_coefs(a_int + b_int)
+
+
+def sat32(value):
+    return min(max(value, -(2 ** (B_W - 1))), 2 ** (B_W - 1) - 1)
+
+
+def tuned_copy(bank0, bank1, gain, mix):
+    """Tuned set of Knobs and the tuned set: denominator of bank 0, mixed and scaled numerator."""
+    numer = []
+    for i in range(3, 7):
+        m = (256 - mix) * bank0[i] + mix * bank1[i]
+        numer.append(sat32((gain * m + 2**19) >> 20))
+    return check_coefs(list(bank0[0:3]) + numer)
 
 
 def write_cases(folder):
@@ -66,15 +90,6 @@ def write_cases(folder):
         print(f"wrote {path}")
 
 
-def read_case(path):
-    values = {}
-    for line in path.read_text().splitlines():
-        fields = line.split()
-        if len(fields) == 2:
-            values[fields[0].lower()] = int(fields[1])
-    return [values[n] for n in COEF_NAMES]
-
-
 def real_coefs(coefs):
     a = np.array([1.0] + [v / 2**A_FRAC for v in coefs[0:3]])
     b = np.array([v / 2**B_FRAC for v in coefs[3:7]])
@@ -82,13 +97,22 @@ def real_coefs(coefs):
 
 
 def back_calc(y, partial, b0):
-    """Input history entry of a clamped sample, in 1/X_SCALE mV, truncated toward zero."""
-    d = y - partial
+    """Input history entry of a clamped sample, in 1/X_SCALE mV, truncated toward zero.
+
+    partial is the history sum in 2^-16 duty LSB and y the clamped output in 2^-8.
+    """
+    d = (y << (SUM_FRAC - HIST_FRAC)) - partial
     q = X_Q_MAX if b0 == 0 else min(abs(d) * X_SCALE // abs(b0), X_Q_MAX)
     return -q if (d < 0) != (b0 < 0) else q
 
 
 def exact_step(coefs, state, x, lo, hi):
+    """One output and the state it leaves, see exact_output."""
+    y, state, _ = exact_output(coefs, state, x, lo, hi)
+    return y, state
+
+
+def exact_output(coefs, state, x, lo, hi):
     """One output of the specified arithmetic and the filter state it leaves.
 
     state is (x history in 1/X_SCALE mV, y history, residue), newest first. A clamped
@@ -97,14 +121,15 @@ def exact_step(coefs, state, x, lo, hi):
     """
     a1, a2, a3, b0, b1, b2, b3 = coefs
     xh, yh, resid = state
-    acc = (b0 * x * X_SCALE + b1 * xh[0] + b2 * xh[1] + b3 * xh[2]) * 2 ** (A_FRAC - X_FRAC)
+    acc = (b0 * x * X_SCALE + b1 * xh[0] + b2 * xh[1] + b3 * xh[2]) * 2 ** (ACC_FRAC - B_FRAC - X_FRAC)
     acc -= a1 * yh[0] + a2 * yh[1] + a3 * yh[2]
     acc += resid
     r = (acc + 2 ** (A_FRAC - 1)) >> A_FRAC
     y = min(max(r, lo), hi)
     if y != r:
-        return y, ([back_calc(y, r - b0 * x, b0), xh[0], xh[1]], [y, yh[0], yh[1]], 0)
-    return y, ([x * X_SCALE, xh[0], xh[1]], [y, yh[0], yh[1]], acc - (r << A_FRAC))
+        partial = ((acc + 2 ** (A_FRAC - 1)) >> (ACC_FRAC - SUM_FRAC)) - b0 * x
+        return y, ([back_calc(y, partial, b0), xh[0], xh[1]], [y, yh[0], yh[1]], 0), True
+    return y, ([x * X_SCALE, xh[0], xh[1]], [y, yh[0], yh[1]], acc - (r << A_FRAC)), False
 
 
 def start_state(lo, hi, preload=0):
@@ -115,6 +140,38 @@ def start_state(lo, hi, preload=0):
 
 def exact_duty(y, duty_hi):
     return min((y + 2 ** (HIST_FRAC - 1)) >> HIST_FRAC, duty_hi)
+
+
+def inject(u, p, duty_lo, duty_hi):
+    """Duty with the injected term, d = min(max(u + p, DUTY_MIN), DUTY_MAX)."""
+    return min(max(u + p, duty_lo), duty_hi)
+
+
+def sine_table():
+    k = np.arange(256)
+    return [int(v) for v in np.round(2**SIN_FRAC * np.sin(2 * np.pi * (k + 0.5) / 1024))]
+
+
+def sine(table, phi):
+    k = (phi >> 6) & 1023
+    quarter, idx = divmod(k, 256)
+    value = table[idx if quarter in (0, 2) else 255 - idx]
+    return value if quarter < 2 else -value
+
+
+def injection(count, rng):
+    """Injected terms of Injection for a random frequency and amplitude, with full-scale bursts."""
+    table = sine_table()
+    freq = int(rng.integers(200, 8000))
+    amp = int(rng.integers(100, 600))
+    phi = 0
+    p = np.zeros(count, dtype=np.int64)
+    for n in range(count):
+        p[n] = (amp * sine(table, phi) + 2 ** (SIN_FRAC - 1)) >> SIN_FRAC
+        phi = (phi + freq) % 2**16
+        if n % 5000 >= 4900:
+            p[n] = INJ_MIN if (n // 5) % 2 == 0 else INJ_MAX
+    return p
 
 
 def loop_gain(coefs):
@@ -240,6 +297,25 @@ def windup_faults(x, duty, duty_lo, duty_hi):
 # sat: error driving the output into narrow limits, checked exactly against the clamped formula
 # windup: with a pole at exactly 1, error steps into both limits, checked exactly
 # rand: with a pole at exactly 1, open-loop random samples after a lift to mid-range
+# inj: the walk samples with an injected term, d checked against the clamped lfilter output plus p
+# tuned: closed loop switching between the banks and tuned copies, with injection, checked exactly
+def plain_run(name, x, y_ref, duty_lo, duty_hi, tol):
+    count = len(x)
+    return {
+        "name": name,
+        "x": x,
+        "u": y_ref,
+        "d": y_ref,
+        "p": np.zeros(count, dtype=np.int64),
+        "clamp": None,
+        "req": None,
+        "lo": duty_lo,
+        "hi": duty_hi,
+        "tol": tol,
+        "copies": [],
+    }
+
+
 def make_runs(name, coefs, count, rng):
     b, a = real_coefs(coefs)
     k = np.arange(count)
@@ -260,7 +336,7 @@ def make_runs(name, coefs, count, rng):
                 sys.exit(f"{name}_rand: no span keeps the output inside the limits")
             span /= 2
         print(f"{name}_rand: span {span:g} mV after a lift of {mean[0]:.2f} mV")
-        runs.append((f"{name}_rand", x, y_ref, 0, DUTY_MAX_RESET, 2))
+        runs.append(plain_run(f"{name}_rand", x, y_ref, 0, DUTY_MAX_RESET, 2))
 
     # walk, with the target kept where the loop needs no more than about 90 mV
     dc_gain = abs(np.sum(b)) / max(abs(np.sum(a)), 1e-12)
@@ -269,13 +345,21 @@ def make_runs(name, coefs, count, rng):
     target = np.maximum(ramp_in * (center + 0.7 * center * np.sin(2 * np.pi * k / 25000.0)), 3000.0)
     noise = rng.normal(0.0, 3.0, count) + np.cumsum(rng.normal(0.0, 0.05, count))
     x, _ = closed_loop(coefs, target, noise)
-    runs.append((f"{name}_walk", x, signal.lfilter(b, a, x), 0, DUTY_MAX_RESET, 2))
+    y_walk = signal.lfilter(b, a, x)
+    runs.append(plain_run(f"{name}_walk", x, y_walk, 0, DUTY_MAX_RESET, 2))
+
+    # inj, the walk samples with an injected term on the duty
+    p = injection(count, rng)
+    run = plain_run(f"{name}_inj", x, y_walk, 0, DUTY_MAX_RESET, 2)
+    run["p"] = p
+    run["d"] = np.clip(y_walk + p, 0, DUTY_MAX_RESET)
+    runs.append(run)
 
     # full
     target = np.full(count, 32768.0)
     noise = rng.uniform(-160.0, 160.0, count)
     x, _ = closed_loop(coefs, target, noise)
-    runs.append((f"{name}_full", x, signal.lfilter(b, a, x), 0, 0xFFFF, 2))
+    runs.append(plain_run(f"{name}_full", x, signal.lfilter(b, a, x), 0, 0xFFFF, 2))
 
     # sat, exact clamped model
     sat_count = count // 5
@@ -287,7 +371,7 @@ def make_runs(name, coefs, count, rng):
     noise = rng.normal(0.0, 4.0, sat_count)
     x, y = closed_loop(coefs, target, noise, clamp=(lo, hi))
     duty = np.minimum(np.floor((y + 2 ** (HIST_FRAC - 1)) / 2**HIST_FRAC), duty_hi)
-    runs.append((f"{name}_sat", x, duty, duty_lo, duty_hi, 0))
+    runs.append(plain_run(f"{name}_sat", x, duty, duty_lo, duty_hi, 0))
 
     # windup, with the model's own duty checked against the anti-windup rule
     if sum(coefs[0:3]) == -(2**A_FRAC):
@@ -296,12 +380,96 @@ def make_runs(name, coefs, count, rng):
         if faults:
             sys.exit(f"{name}_windup: model breaks the anti-windup rule, first at sample {faults[0][0]}: {faults[0][1]}")
         print(f"{name}_windup: {len(x)} samples, duty {duty.min():.0f} to {duty.max():.0f}")
-        runs.append((f"{name}_windup", x, duty, *WINDUP_DUTY, 0))
+        runs.append(plain_run(f"{name}_windup", x, duty, *WINDUP_DUTY, 0))
+
+    runs.append(tuned_run(name, coefs, count, rng))
     return runs
 
 
+def second_bank(name):
+    """Bank 1 of a design: the same poles, more gain and zeros moved towards z = 0."""
+    gain, zeros, poles = DESIGNS[name]
+    return quantize(1.25 * gain, tuple(0.97 * z for z in zeros), poles)
+
+
+def tuned_run(name, bank0, count, rng):
+    """Closed loop whose samples switch between the banks and tuned copies.
+
+    A request is applied before a sample (when 0), in the cycle the sample arrives (1) or
+    while it is in progress (2). The set that the rule selects for each sample follows the
+    partial sum start before it, so only a request before the sample applies to it.
+    """
+    bank1 = second_bank(name)
+    copies = []
+    for _ in range(TUNED_COPIES):
+        gain = int(rng.integers(2900, 5800))
+        mix = int(rng.integers(0, 257))
+        copies.append(tuned_copy(bank0, bank1, gain, mix))
+    duty_lo, duty_hi = TUNED_DUTY
+    lo = duty_lo << HIST_FRAC
+    hi = (duty_hi << HIST_FRAC) + 2**HIST_FRAC - 1
+
+    req = np.full((count, 3), -1, dtype=np.int64)
+    k = 0
+    while True:
+        k += int(rng.integers(20, 300))
+        if k >= count:
+            break
+        kind = int(rng.integers(0, 4))
+        copy = int(rng.integers(0, TUNED_COPIES)) if kind >= 2 else -1
+        req[k] = (min(kind, 2), copy, int(rng.integers(0, 3)))
+
+    k = np.arange(count)
+    c = loop_gain(bank0)
+    dc_gain = abs(sum(bank0[3:7]) / 2**B_FRAC) / max(abs(1 + sum(bank0[0:3]) / 2**A_FRAC), 1e-12)
+    center = min(20000.0, 60.0 * dc_gain)
+    target = np.maximum(np.minimum(1.0, k / 2000.0) * (center + 0.6 * center * np.sin(2 * np.pi * k / 17000.0)), 3000.0)
+    noise = rng.normal(0.0, 3.0, count).tolist()
+    target = target.tolist()
+    p = injection(count, rng)
+
+    state = start_state(lo, hi)
+    x = np.zeros(count, dtype=np.int64)
+    u = np.zeros(count)
+    d = np.zeros(count)
+    clamp = np.zeros(count, dtype=np.int64)
+    cur = (0, -1)
+    d_prev = 0
+    for n in range(count):
+        request = (int(req[n][0]), int(req[n][1])) if req[n][0] >= 0 else None
+        if request is not None and req[n][2] == 0:
+            cur = request
+        coefs = bank0 if cur[0] == 0 else bank1 if cur[0] == 1 else copies[cur[1]]
+        if request is not None and req[n][2] != 0:
+            cur = request
+        xn = min(max(round(noise[n] + c * (target[n] - d_prev)), -128), 127)
+        y, state, saturated = exact_output(coefs, state, xn, lo, hi)
+        un = exact_duty(y, duty_hi)
+        dn = inject(un, int(p[n]), duty_lo, duty_hi)
+        x[n] = xn
+        u[n] = un
+        d[n] = dn
+        clamp[n] = int(saturated or dn != un + p[n])
+        d_prev = dn
+    print(f"{name}_tuned: {np.count_nonzero(req[:, 0] >= 0)} requests, {int(clamp.sum())} clamped outputs")
+    return {
+        "name": f"{name}_tuned",
+        "x": x,
+        "u": u,
+        "d": d,
+        "p": p,
+        "clamp": clamp,
+        "req": req,
+        "lo": duty_lo,
+        "hi": duty_hi,
+        "tol": 0,
+        "bank1": bank1,
+        "copies": copies,
+    }
+
+
 def check_range(run):
-    name, x, y_ref, duty_lo, duty_hi, tol = run
+    name, x, y_ref, duty_lo, duty_hi, tol = (run[k] for k in ("name", "x", "u", "lo", "hi", "tol"))
     if tol == 0:
         return
     if y_ref.min() < duty_lo + tol or y_ref.max() > duty_hi - tol:
@@ -326,22 +494,29 @@ def main():
 
     rng = np.random.default_rng(args.seed)
     args.out.mkdir(parents=True, exist_ok=True)
-    case_files = sorted(args.cases.glob("comp_coef_*.txt"))
-    if len(case_files) < 2:
-        sys.exit("need at least two coefficient sets")
 
+    # one line per run: name, samples, limits, tolerance, tuned copies, bank 0 and bank 1
+    # one line per sample: x, requested set, copy, when, p, u, d, clamp (-1 unchecked)
     manifest = []
-    for path in case_files:
-        name = path.stem.removeprefix("comp_coef_")
-        coefs = read_case(path)
+    for name in sorted(DESIGNS):
+        coefs = quantize(*DESIGNS[name])
         for run in make_runs(name, coefs, args.samples, rng):
             check_range(run)
-            run_name, x, y_ref, duty_lo, duty_hi, tol = run
-            with open(args.out / f"{run_name}.vec", "w") as vec:
-                for xn, yn in zip(x, y_ref):
-                    vec.write(f"{xn} {yn:.6f}\n")
-            fields = [run_name, len(x), duty_lo, duty_hi, tol] + coefs
-            manifest.append(" ".join(str(f) for f in fields) + "\n")
+            count = len(run["x"])
+            req = run["req"] if run["req"] is not None else np.full((count, 3), -1, dtype=np.int64)
+            clamp = run["clamp"] if run["clamp"] is not None else np.full(count, -1, dtype=np.int64)
+            with open(args.out / f"{run['name']}.vec", "w") as vec:
+                for n in range(count):
+                    vec.write(
+                        f"{run['x'][n]} {req[n][0]} {req[n][1]} {req[n][2]} {run['p'][n]} "
+                        f"{run['u'][n]:.6f} {run['d'][n]:.6f} {clamp[n]}\n"
+                    )
+            with open(args.out / f"{run['name']}.copies", "w") as out:
+                for copy in run["copies"]:
+                    out.write(" ".join(str(v) for v in copy) + "\n")
+            bank1 = run.get("bank1", second_bank(name))
+            fields = [run["name"], count, run["lo"], run["hi"], run["tol"], len(run["copies"])]
+            manifest.append(" ".join(str(f) for f in fields + coefs + bank1) + "\n")
 
     (args.out / "manifest.txt").write_text("".join(manifest))
     print(f"wrote {len(manifest)} runs to {args.out}")

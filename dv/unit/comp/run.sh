@@ -17,7 +17,7 @@ if ! python3 dv/unit/comp/comp_ref.py --out "$out/vec" --seed "${SEED:-1}" --sam
   exit 1
 fi
 
-if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -j 0 \
+if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -j "${BUILD_JOBS:-2}" \
   $define -f dv/unit/comp/tb.f --top-module tb_comp -Mdir "$out/obj" -o tb_comp \
   >"$out/build.log" 2>&1; then
   tail -20 "$out/build.log"

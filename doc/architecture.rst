@@ -795,12 +795,20 @@ The compensator is a direct form I filter, matching SciPy
    r    = (acc + 2^19) >>> 20
    e[n] = acc - r * 2^20
    y[n] = sat(r, 256*DUTY_MIN, 256*DUTY_MAX + 255)
-   duty = min((y[n] + 128) >> 8, DUTY_MAX)
+   u[n] = min((y[n] + 128) >> 8, DUTY_MAX)
 
-``x`` is in mV, ``y`` in 1/256 duty LSB, ``acc`` in ``2^-28`` duty LSB. During
-each sample interval a single pipelined multiplier sums the six history
-products at full width into a partial sum, so only ``b0 * x[n]`` plus that sum
-lies between the sample and the duty.
+``x`` is in mV, ``y`` in 1/256 duty LSB, ``acc`` in ``2^-28`` duty LSB. ``u``
+is the compensator output. The DPWM takes ``d[n]``, which is ``u[n]`` with the
+injected term of Injection added and clamped to the limits, and equals ``u[n]``
+outside a tuning run. During each sample interval a single pipelined
+multiplier sums the six history products at full width into a partial sum, so
+only ``b0 * x[n]`` plus that sum lies between the sample and the duty.
+
+The multiplier takes a 32-bit coefficient and a 13-bit history operand (an
+``a*y`` product is formed from the two 12-bit halves of ``y``), and ``b0 * x``
+is a product of 32 by 8 bits. Each takes one stage. The partial sum keeps
+``2^-16`` duty LSB, the resolution of ``b0 * x``, and the low 12 bits of the
+accumulator go to the residue.
 
 The output is rounded once per sample, and the rounding residue ``e[n]``
 (``-2^19 <= e[n] < 2^19``, before saturation) is added to the next sum. This
@@ -821,12 +829,15 @@ clamped sample.
   ``IRQ_STATUS.SAMPLE_DROP`` and counts once in ``SAMPLE_DROP_CNT``. A sample
   ignored during a transient hold or while the compensator is cleared is not
   counted.
-- The compensator starts a partial sum after each output, in the first cycle
-  after a clear, and again whenever ``COEF_SEL`` differs from the bank of the current partial sum while no sample
-  is in progress. It samples ``COEF_SEL`` when the partial sum starts, and a
-  sample uses that bank for every term, ``b0`` included. So a bank switch never
-  lands inside a sample, and a switch during a transient hold is in force for
-  the first sample after the hold.
+- The selection is the tuned set while ``tvr_tune`` selects it, and otherwise
+  the bank of ``COEF_SEL``. The compensator starts a partial sum after each
+  output, in the first cycle after a clear, and again whenever the selection
+  differs from the set of the current partial sum, or a new tuned copy waits,
+  while no sample is in progress. It samples the selection when the partial
+  sum starts, takes a waiting tuned copy then, and a sample uses that one copy
+  of that set for every term, ``b0`` included. So a switch never lands inside a
+  sample, and a switch during a transient hold is in force for the first
+  sample after the hold. While cleared, the set in use follows the selection.
 - While the transient responder holds it, the compensator ignores samples and
   keeps its histories.
 - While the rail is off, searching, waiting for calibration or in a fault, the
@@ -846,18 +857,20 @@ output. The clamped ``y[n]`` enters the output history, and in place of
 
 .. code-block:: text
 
-   P    = r - b0 * x[n]                        history sum, residue included
-   d    = y[n] - P
+   P    = ((acc + 2^19) >>> 12) - b0 * x[n]    history sum in 2^-16 duty LSB, residue included
+   d    = 256 * y[n] - P                       2^-16 duty LSB
    q    = min(floor(16 * |d| / |b0|), 4095)    q = 4095 when b0 = 0
    xb   = sign(d) * sign(b0) * q / 16          sign(b0) = +1 when b0 = 0
    x history takes xb, y history takes y[n], e[n] = 0
 
-The input history therefore holds errors in 1/16 mV over ``-256`` to
+``b0`` is in ``2^-16`` duty LSB per mV, so ``q`` is in 1/16 mV. ``P`` is exactly
+the partial sum of the sample, because ``b0 * x[n] * 2^12`` has no bits below
+``2^12``. The input history therefore holds errors in 1/16 mV over ``-256`` to
 ``+255.9375`` mV. An error sample that is not clamped enters as ``16 * x[n]``,
 so an output that stays inside the limits is bit-exact to the formula above.
-``xb`` is truncated toward zero. When ``|d| >= 256 * |b0|`` it is held at
-``+/-4095/16`` mV, and the state then differs from a consistent one until the
-next clamped sample corrects it.
+``xb`` is truncated toward zero. When ``|d| >= 256 * |b0|``, with ``d`` in
+``2^-16`` duty LSB as above, it is held at ``+/-4095/16`` mV, and the state then
+differs from a consistent one until the next clamped sample corrects it.
 
 We back-calculate the input rather than hold the state or shift in the clamped
 output alone, for these reasons:

@@ -114,22 +114,22 @@ package tvr_pkg;
 
   // Why a run ended or a start was refused, TUNE_STATUS.CAUSE
   typedef enum logic [3:0] {
-    TUNE_CAUSE_NONE     = 4'd0,
-    TUNE_REFUSE_RAIL    = 4'd1,
-    TUNE_REFUSE_FAULT   = 4'd2,
-    TUNE_REFUSE_FREQ    = 4'd3,
-    TUNE_REFUSE_DENOM   = 4'd4,
-    TUNE_ABORT_FAULT    = 4'd5,
-    TUNE_ABORT_EN       = 4'd6,
-    TUNE_ABORT_RAMP     = 4'd7,
+    TUNE_CAUSE_NONE      = 4'd0,
+    TUNE_REFUSE_RAIL     = 4'd1,
+    TUNE_REFUSE_FAULT    = 4'd2,
+    TUNE_REFUSE_FREQ     = 4'd3,
+    TUNE_REFUSE_DENOM    = 4'd4,
+    TUNE_ABORT_FAULT     = 4'd5,
+    TUNE_ABORT_EN        = 4'd6,
+    TUNE_ABORT_RAMP      = 4'd7,
     TUNE_ABORT_TRANSIENT = 4'd8,
-    TUNE_ABORT_COMMIT   = 4'd9,
-    TUNE_ABORT_CLAMP    = 4'd10,
-    TUNE_ABORT_LIMIT    = 4'd11,
-    TUNE_ABORT_ITER     = 4'd12,
-    TUNE_ABORT_TIMEOUT  = 4'd13,
-    TUNE_ABORT_REQUEST  = 4'd14,
-    TUNE_ABORT_COEF_SEL = 4'd15
+    TUNE_ABORT_COMMIT    = 4'd9,
+    TUNE_ABORT_CLAMP     = 4'd10,
+    TUNE_ABORT_LIMIT     = 4'd11,
+    TUNE_ABORT_ITER      = 4'd12,
+    TUNE_ABORT_TIMEOUT   = 4'd13,
+    TUNE_ABORT_REQUEST   = 4'd14,
+    TUNE_ABORT_COEF_SEL  = 4'd15
   } tune_cause_e;
 
   // VOLTAGE CODES, 0.5 mV per LSB

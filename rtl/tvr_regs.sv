@@ -44,29 +44,35 @@ module tvr_regs
     output vid_t                                     o_vid_wdata,
     output logic                                     o_fault_clr_latch,
     output logic                                     o_fault_clr_log,
+    output tune_cfg_t                                o_tune_cfg,
+    output logic                                     o_tune_start,
+    output logic                                     o_tune_abort,
+    output logic                                     o_coef_sel_wr,
 
     // Status
-    input logic                                      i_commit_point,
-    input logic                                      i_table_busy,
-    input rail_state_e                               i_rail_state,
-    input logic                                      i_fault,
-    input logic                                      i_pgood,
-    input logic                                      i_cal_ready,
-    input logic                                      i_ramping,
-    input logic                                      i_comp_bank,
-    input duty_t                                     i_comp_duty,
-    input vid_t                                      i_vid_target,
-    input vid_t                                      i_ramp_code,
-    input vid_t                                      i_ref_code,
-    input ph_cnt_t                                   i_active_cnt,
-    input logic        [NUM_PHASES-1:0][  CUR_W-1:0] i_iph_filt,
-    input itot_t                                     i_itotal,
-    input fault_log_t                                i_fault_log,
-    input logic        [           7:0]              i_retry_cnt,
-    input logic                                      i_fault_locked,
-    input tel_res_t                                  i_tel_res,
-    input logic        [NUM_PHASES-1:0][SCALE_W-1:0] i_scale,
-    input ph_mask_t                                  i_scale_valid,
+    input logic                                       i_commit_point,
+    input logic                                       i_table_busy,
+    input rail_state_e                                i_rail_state,
+    input logic                                       i_fault,
+    input logic                                       i_pgood,
+    input logic                                       i_cal_ready,
+    input logic                                       i_ramping,
+    input coef_set_e                                  i_comp_set,
+    input duty_t                                      i_comp_duty,
+    input vid_t                                       i_vid_target,
+    input vid_t                                       i_ramp_code,
+    input vid_t                                       i_ref_code,
+    input ph_cnt_t                                    i_active_cnt,
+    input logic         [NUM_PHASES-1:0][  CUR_W-1:0] i_iph_filt,
+    input itot_t                                      i_itotal,
+    input fault_log_t                                 i_fault_log,
+    input logic         [           7:0]              i_retry_cnt,
+    input logic                                       i_fault_locked,
+    input tel_res_t                                   i_tel_res,
+    input logic         [NUM_PHASES-1:0][SCALE_W-1:0] i_scale,
+    input ph_mask_t                                   i_scale_valid,
+    input tune_status_t                               i_tune_status,
+    input logic         [           1:0]              i_bank_lock,
 
     // Events
     input logic     i_ramp_done_evt,
@@ -77,7 +83,9 @@ module tvr_regs
     input ph_mask_t i_isat_evt,
     input logic     i_telem_done_evt,
     input logic     i_ph_change_evt,
-    input logic     i_transient_evt
+    input logic     i_transient_evt,
+    input logic     i_tune_done_evt,
+    input logic     i_tune_abort_evt
 );
 
   localparam period_t PERIOD_LOW = PERIOD_W'(PERIOD_MIN);
@@ -112,52 +120,69 @@ module tvr_regs
     ctrl_from_bits.bal_en    = bits[CTRL_BAL_EN];
   endfunction
 
-  // STATE
-  logic                                                 pready_r;
-  logic      [          31:0]                           prdata_r;
-  logic                                                 pslverr_r;
-  logic                                                 irq_r;
-  reg_e                                                 access_reg_r;
-  index_t                                               access_index_r;
+  function automatic tune_cfg_t tune_reset();
+    tune_reset.mode      = TUNE_CTRL_RESET[TUNE_CTRL_MODE];
+    tune_reset.mix_start = TUNE_CTRL_RESET[TUNE_CTRL_MIX_LSB+:TUNE_MIX_W];
+    tune_reset.freq      = TUNE_FREQ_RESET[TUNE_PHASE_W-1:0];
+    tune_reset.amp       = TUNE_AMP_RESET[TUNE_AMP_W-1:0];
+    tune_reset.avg       = TUNE_AVG_RESET[2:0];
+    tune_reset.settle    = TUNE_SETTLE_RESET[7:0];
+    tune_reset.pm_target = TUNE_PM_TARGET_RESET[TUNE_ANGLE_W-1:0];
+    tune_reset.gtol      = TUNE_GTOL_RESET[3:0];
+    tune_reset.ptol      = TUNE_PTOL_RESET[TUNE_ANGLE_W-1:0];
+    tune_reset.max_iter  = TUNE_MAX_ITER_RESET[7:0];
+    tune_reset.timeout   = TUNE_TIMEOUT_RESET[15:0];
+  endfunction
 
-  ctrl_t                                                ctrl_r;
-  logic      [   NUM_IRQ-1:0]                           irq_status_r;
-  logic      [   NUM_IRQ-1:0]                           irq_enable_r;
-  logic      [DROP_CNT_W-1:0]                           drop_cnt_r;
-  sp_cfg_t                                              sp_cfg_r;
-  pwm_cfg_t                                             shadow_r;
-  pwm_cfg_t                                             active_r;
-  logic                                                 table_recalc_r;
-  duty_t                                                duty_ol_r;
-  duty_t                                                ff_gain_r;
-  comp_cfg_t                                            comp_cfg_r;
-  logic      [           1:0][NUM_COEF-1:0][COEF_W-1:0] coef_r;
-  auto_cfg_t                                            auto_cfg_r;
-  fe_cfg_t                                              fe_cfg_r;
-  ph_mask_t                                             isat_r;
-  logic      [NUM_PHASES-1:0][  IADC_W-1:0]             ioffset_r;
-  logic      [NUM_PHASES-1:0][ IGAIN_W-1:0]             igain_r;
-  prot_cfg_t                                            prot_cfg_r;
-  tr_cfg_t                                              tr_cfg_r;
-  tel_cfg_t                                             tel_cfg_r;
-  logic      [          15:0]                           energy_hi_r;
-  cal_cfg_t                                             cal_cfg_r;
-  ph_mask_t                                             cal_err_r;
+  // STATE
+  logic                                     pready_r;
+  logic       [          31:0]              prdata_r;
+  logic                                     pslverr_r;
+  logic                                     irq_r;
+  reg_e                                     access_reg_r;
+  index_t                                   access_index_r;
+
+  ctrl_t                                    ctrl_r;
+  logic       [   NUM_IRQ-1:0]              irq_status_r;
+  logic       [   NUM_IRQ-1:0]              irq_enable_r;
+  logic       [DROP_CNT_W-1:0]              drop_cnt_r;
+  sp_cfg_t                                  sp_cfg_r;
+  pwm_cfg_t                                 shadow_r;
+  pwm_cfg_t                                 active_r;
+  logic                                     table_recalc_r;
+  duty_t                                    duty_ol_r;
+  duty_t                                    ff_gain_r;
+  comp_cfg_t                                comp_cfg_r;
+  coef_bank_t [           1:0]              coef_r;
+  auto_cfg_t                                auto_cfg_r;
+  fe_cfg_t                                  fe_cfg_r;
+  ph_mask_t                                 isat_r;
+  logic       [NUM_PHASES-1:0][ IADC_W-1:0] ioffset_r;
+  logic       [NUM_PHASES-1:0][IGAIN_W-1:0] igain_r;
+  prot_cfg_t                                prot_cfg_r;
+  tr_cfg_t                                  tr_cfg_r;
+  tel_cfg_t                                 tel_cfg_r;
+  logic       [          15:0]              energy_hi_r;
+  cal_cfg_t                                 cal_cfg_r;
+  ph_mask_t                                 cal_err_r;
+  tune_cfg_t                                tune_cfg_r;
 
   // SETUP PHASE
-  logic                                                 setup;
-  reg_e                                                 setup_reg;
-  index_t                                               setup_index;
-  logic                                                 setup_missing;
-  logic                                                 setup_bank;
-  logic                                                 range_err;
-  logic                                                 setup_err;
-  logic      [          31:0]                           read_value;
+  logic                                     setup;
+  reg_e                                     setup_reg;
+  index_t                                   setup_index;
+  logic                                     setup_missing;
+  logic                                     setup_bank;
+  logic                                     range_err;
+  logic       [           1:0]              bank_locked;
+  logic                                     tune_busy;
+  logic                                     setup_err;
+  logic       [          31:0]              read_value;
 
-  logic                                                 dt_rise_err;
-  logic                                                 dt_fall_err;
-  logic                                                 toff_min_err;
-  logic      [  TOFF_MIN_W:0]                           dead_sum;
+  logic                                     dt_rise_err;
+  logic                                     dt_fall_err;
+  logic                                     toff_min_err;
+  logic       [  TOFF_MIN_W:0]              dead_sum;
 
   assign setup = i_psel && !i_penable;
   assign setup_reg = decode(i_paddr);
@@ -172,6 +197,19 @@ module tvr_regs
   assign dt_fall_err = (TOFF_MIN_W + 1)'(shadow_r.toff_min) <
       (TOFF_MIN_W + 1)'(shadow_r.dt_rise) + (TOFF_MIN_W + 1)'(i_pwdata[DT_W-1:0]);
   assign toff_min_err = (TOFF_MIN_W + 1)'(i_pwdata[TOFF_MIN_W-1:0]) < dead_sum;
+
+  // BANK LOCKS
+  // COEF_SEL locks its bank even while the tuned set is selected. The selection is then the
+  // start bank, which the tuner locks anyway, and a COEF_SEL write stays locked through the
+  // cycles in which the tuner lets go of the tuned set.
+  assign tune_busy = i_tune_status.busy;
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_locked[bank] = (comp_cfg_r.coef_sel == 1'(bank)) ||
+          (i_comp_set == coef_set_e'(bank)) || i_bank_lock[bank];
+    end
+  end
 
   always_comb begin
     range_err = 1'b0;
@@ -207,8 +245,13 @@ module tvr_regs
       REG_BAL_TRIM_MAX: begin
         range_err = (i_pwdata[TRIM_MAX_W-1:0] > TRIM_MAX_HIGH);
       end
-      REG_COEF: range_err = (comp_cfg_r.coef_sel == setup_bank) || (i_comp_bank == setup_bank);
-      default: range_err = 1'b0;
+      REG_COEF: range_err = bank_locked[setup_bank];
+      REG_TUNE_CTRL: begin
+        range_err = (tune_busy && !i_pwdata[TUNE_CTRL_ABORT]) ||
+            (i_pwdata[TUNE_CTRL_MIX_LSB+:TUNE_MIX_W] > TUNE_MIX_W'(TUNE_MIX_ONE));
+      end
+      REG_TUNE_MAX_ITER: range_err = tune_busy || (i_pwdata[7:0] == '0);
+      default: range_err = is_tune_cfg(setup_reg) && tune_busy;
     endcase
   end
 
@@ -246,13 +289,14 @@ module tvr_regs
       .i_energy_hi    (energy_hi_r),
       .i_cal_cfg      (cal_cfg_r),
       .i_cal_err      (cal_err_r),
+      .i_tune_cfg     (tune_cfg_r),
       .i_rail_state   (i_rail_state),
       .i_fault        (i_fault),
       .i_pgood        (i_pgood),
       .i_cal_ready    (i_cal_ready),
       .i_table_busy   (i_table_busy),
       .i_ramping      (i_ramping),
-      .i_comp_bank    (i_comp_bank),
+      .i_comp_set     (i_comp_set),
       .i_comp_duty    (i_comp_duty),
       .i_drop_cnt     (drop_cnt_r),
       .i_vid_target   (i_vid_target),
@@ -267,6 +311,7 @@ module tvr_regs
       .i_tel_res      (i_tel_res),
       .i_scale        (i_scale),
       .i_scale_valid  (i_scale_valid),
+      .i_tune_status  (i_tune_status),
       .o_value        (read_value)
   );
 
@@ -294,8 +339,9 @@ module tvr_regs
   assign o_pslverr = pslverr_r;
 
   // WRITE SELECT
-  // The refusal was decided in the setup phase. Nothing it depends on can change before the
-  // write lands, because the bank in use only moves towards COEF_SEL.
+  // The refusal was decided in the setup phase. Nothing it depends on can rise before the write
+  // lands. The set in use only moves towards a locked selection, and a run and its locks begin
+  // only with a TUNE_CTRL write, which is a transfer of its own.
   logic                wr;
   /* verilator lint_off UNUSEDSIGNAL */  // selects of read-only registers stay unused
   logic [NUM_REGS-1:0] wr_sel;
@@ -325,6 +371,8 @@ module tvr_regs
     irq_evt[IRQ_TELEM_DONE] = i_telem_done_evt;
     irq_evt[IRQ_PH_CHANGE] = i_ph_change_evt;
     irq_evt[IRQ_TRANSIENT] = i_transient_evt;
+    irq_evt[IRQ_TUNE_DONE] = i_tune_done_evt;
+    irq_evt[IRQ_TUNE_ABORT] = i_tune_abort_evt;
   end
 
   assign irq_clear = wr_sel[REG_IRQ_STATUS] ? i_pwdata[NUM_IRQ-1:0] : '0;
@@ -435,31 +483,28 @@ module tvr_regs
       if (wr_sel[REG_DUTY_MIN]) comp_cfg_r.duty_min <= i_pwdata[DUTY_W-1:0];
       if (wr_sel[REG_DUTY_MAX]) comp_cfg_r.duty_max <= i_pwdata[DUTY_W-1:0];
       for (int bank = 0; bank < 2; bank++) begin
-        for (int coef = 0; coef < NUM_COEF; coef++) begin
-          if (wr_sel[REG_COEF] && access_index_r == index_t'(bank * 8 + coef)) begin
-            coef_r[bank][coef] <= i_pwdata[COEF_W-1:0];
-          end
+        if (wr_sel[REG_COEF] && access_index_r[BANK_BIT] == 1'(bank)) begin
+          case (access_index_r[2:0])
+            3'(COEF_A1): coef_r[bank].a1 <= i_pwdata[COEF_A_W-1:0];
+            3'(COEF_A2): coef_r[bank].a2 <= i_pwdata[COEF_A_W-1:0];
+            3'(COEF_A3): coef_r[bank].a3 <= i_pwdata[COEF_A_W-1:0];
+            3'(COEF_B0): coef_r[bank].b0 <= i_pwdata[COEF_B_W-1:0];
+            3'(COEF_B1): coef_r[bank].b1 <= i_pwdata[COEF_B_W-1:0];
+            3'(COEF_B2): coef_r[bank].b2 <= i_pwdata[COEF_B_W-1:0];
+            3'(COEF_B3): coef_r[bank].b3 <= i_pwdata[COEF_B_W-1:0];
+            default: ;
+          endcase
         end
       end
     end
   end
 
-  assign o_duty_ol  = duty_ol_r;
-  assign o_ff_gain  = ff_gain_r;
-  assign o_comp_cfg = comp_cfg_r;
-
-  function automatic coef_bank_t coef_bank(input logic [NUM_COEF-1:0][COEF_W-1:0] coef);
-    coef_bank.a1 = coef[COEF_A1];
-    coef_bank.a2 = coef[COEF_A2];
-    coef_bank.a3 = coef[COEF_A3];
-    coef_bank.b0 = coef[COEF_B0];
-    coef_bank.b1 = coef[COEF_B1];
-    coef_bank.b2 = coef[COEF_B2];
-    coef_bank.b3 = coef[COEF_B3];
-  endfunction
-
-  assign o_coef_bank0 = coef_bank(coef_r[0]);
-  assign o_coef_bank1 = coef_bank(coef_r[1]);
+  assign o_duty_ol     = duty_ol_r;
+  assign o_ff_gain     = ff_gain_r;
+  assign o_comp_cfg    = comp_cfg_r;
+  assign o_coef_bank0  = coef_r[0];
+  assign o_coef_bank1  = coef_r[1];
+  assign o_coef_sel_wr = wr_sel[REG_COEF_SEL];
 
   // PHASE MANAGER
   always_ff @(posedge i_clk) begin
@@ -616,6 +661,46 @@ module tvr_regs
   assign o_tel_cfg = tel_cfg_r;
   assign o_cal_cfg = cal_cfg_r;
 
+  // COMPENSATOR TUNING
+  // A write with ABORT never changes MODE or MIX, and every other accepted TUNE_CTRL write
+  // happens outside a run.
+  logic tune_ctrl_wr;
+
+  assign tune_ctrl_wr = wr_sel[REG_TUNE_CTRL] && !i_pwdata[TUNE_CTRL_ABORT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tune_cfg_r <= tune_reset();
+    end else begin
+      if (tune_ctrl_wr) begin
+        tune_cfg_r.mode      <= i_pwdata[TUNE_CTRL_MODE];
+        tune_cfg_r.mix_start <= i_pwdata[TUNE_CTRL_MIX_LSB+:TUNE_MIX_W];
+      end
+      if (wr_sel[REG_TUNE_FREQ]) tune_cfg_r.freq <= i_pwdata[TUNE_PHASE_W-1:0];
+      if (wr_sel[REG_TUNE_AMP]) tune_cfg_r.amp <= i_pwdata[TUNE_AMP_W-1:0];
+      if (wr_sel[REG_TUNE_AVG]) tune_cfg_r.avg <= i_pwdata[2:0];
+      if (wr_sel[REG_TUNE_SETTLE]) tune_cfg_r.settle <= i_pwdata[7:0];
+      if (wr_sel[REG_TUNE_PM_TARGET]) tune_cfg_r.pm_target <= i_pwdata[TUNE_ANGLE_W-1:0];
+      if (wr_sel[REG_TUNE_GTOL]) tune_cfg_r.gtol <= i_pwdata[3:0];
+      if (wr_sel[REG_TUNE_PTOL]) tune_cfg_r.ptol <= i_pwdata[TUNE_ANGLE_W-1:0];
+      if (wr_sel[REG_TUNE_MAX_ITER]) tune_cfg_r.max_iter <= i_pwdata[7:0];
+      if (wr_sel[REG_TUNE_TIMEOUT]) tune_cfg_r.timeout <= i_pwdata[15:0];
+    end
+  end
+
+  // The START write carries MODE and MIX to the tuner in its own cycle, so a run starts with
+  // the values written together with START.
+  always_comb begin
+    o_tune_cfg = tune_cfg_r;
+    if (tune_ctrl_wr) begin
+      o_tune_cfg.mode      = i_pwdata[TUNE_CTRL_MODE];
+      o_tune_cfg.mix_start = i_pwdata[TUNE_CTRL_MIX_LSB+:TUNE_MIX_W];
+    end
+  end
+
+  assign o_tune_start = wr_sel[REG_TUNE_CTRL] && i_pwdata[TUNE_CTRL_START];
+  assign o_tune_abort = wr_sel[REG_TUNE_CTRL] && i_pwdata[TUNE_CTRL_ABORT];
+
   // i_pprot carries no meaning for this slave
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_pprot;
@@ -677,16 +762,21 @@ module tvr_regs
   a_irq_matches_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
 
-  logic [1:0] bank_in_use;
-
-  assign bank_in_use[0] = !comp_cfg_r.coef_sel || !i_comp_bank;
-  assign bank_in_use[1] = comp_cfg_r.coef_sel || i_comp_bank;
-
   a_bank0_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_in_use[0] |=> $stable(coef_r[0]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_locked[0] |=> $stable(coef_r[0]));
 
   a_bank1_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_in_use[1] |=> $stable(coef_r[1]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_locked[1] |=> $stable(coef_r[1]));
+
+  a_set_in_use_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_comp_set != coef_set_e'(2'd3));
+
+  a_tune_cfg_kept_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tune_busy |=> $stable(tune_cfg_r));
+
+  a_tune_pulses_with_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_tune_start || o_tune_abort || o_coef_sel_wr) |-> wr);
 `endif
 
 endmodule

@@ -8,57 +8,88 @@ module tvr_regs_read
     input index_t i_index,
 
     // Register contents
-    input ctrl_t                                                i_ctrl,
-    input logic      [   NUM_IRQ-1:0]                           i_irq_status,
-    input logic      [   NUM_IRQ-1:0]                           i_irq_enable,
-    input sp_cfg_t                                              i_sp_cfg,
-    input pwm_cfg_t                                             i_shadow,
-    input period_t                                              i_active_period,
-    input duty_t                                                i_duty_ol,
-    input duty_t                                                i_ff_gain,
-    input comp_cfg_t                                            i_comp_cfg,
-    input logic      [           1:0][NUM_COEF-1:0][COEF_W-1:0] i_coef,
-    input auto_cfg_t                                            i_auto_cfg,
-    input fe_cfg_t                                              i_fe_cfg,
-    input ph_mask_t                                             i_isat,
-    input logic      [NUM_PHASES-1:0][  IADC_W-1:0]             i_ioffset,
-    input logic      [NUM_PHASES-1:0][ IGAIN_W-1:0]             i_igain,
-    input prot_cfg_t                                            i_prot_cfg,
-    input tr_cfg_t                                              i_tr_cfg,
-    input tel_cfg_t                                             i_tel_cfg,
-    input logic      [          15:0]                           i_energy_hi,
-    input cal_cfg_t                                             i_cal_cfg,
-    input ph_mask_t                                             i_cal_err,
+    input ctrl_t                                    i_ctrl,
+    input logic       [   NUM_IRQ-1:0]              i_irq_status,
+    input logic       [   NUM_IRQ-1:0]              i_irq_enable,
+    input sp_cfg_t                                  i_sp_cfg,
+    input pwm_cfg_t                                 i_shadow,
+    input period_t                                  i_active_period,
+    input duty_t                                    i_duty_ol,
+    input duty_t                                    i_ff_gain,
+    input comp_cfg_t                                i_comp_cfg,
+    input coef_bank_t [           1:0]              i_coef,
+    input auto_cfg_t                                i_auto_cfg,
+    input fe_cfg_t                                  i_fe_cfg,
+    input ph_mask_t                                 i_isat,
+    input logic       [NUM_PHASES-1:0][ IADC_W-1:0] i_ioffset,
+    input logic       [NUM_PHASES-1:0][IGAIN_W-1:0] i_igain,
+    input prot_cfg_t                                i_prot_cfg,
+    input tr_cfg_t                                  i_tr_cfg,
+    input tel_cfg_t                                 i_tel_cfg,
+    input logic       [          15:0]              i_energy_hi,
+    input cal_cfg_t                                 i_cal_cfg,
+    input ph_mask_t                                 i_cal_err,
+    input tune_cfg_t                                i_tune_cfg,
 
     // Unit status
-    input rail_state_e                               i_rail_state,
-    input logic                                      i_fault,
-    input logic                                      i_pgood,
-    input logic                                      i_cal_ready,
-    input logic                                      i_table_busy,
-    input logic                                      i_ramping,
-    input logic                                      i_comp_bank,
-    input duty_t                                     i_comp_duty,
-    input logic        [DROP_CNT_W-1:0]              i_drop_cnt,
-    input vid_t                                      i_vid_target,
-    input vid_t                                      i_ramp_code,
-    input vid_t                                      i_ref_code,
-    input ph_cnt_t                                   i_active_cnt,
-    input logic        [NUM_PHASES-1:0][  CUR_W-1:0] i_iph_filt,
-    input itot_t                                     i_itotal,
-    input fault_log_t                                i_fault_log,
-    input logic        [           7:0]              i_retry_cnt,
-    input logic                                      i_fault_locked,
-    input tel_res_t                                  i_tel_res,
-    input logic        [NUM_PHASES-1:0][SCALE_W-1:0] i_scale,
-    input ph_mask_t                                  i_scale_valid,
+    input rail_state_e                                i_rail_state,
+    input logic                                       i_fault,
+    input logic                                       i_pgood,
+    input logic                                       i_cal_ready,
+    input logic                                       i_table_busy,
+    input logic                                       i_ramping,
+    input coef_set_e                                  i_comp_set,
+    input duty_t                                      i_comp_duty,
+    input logic         [DROP_CNT_W-1:0]              i_drop_cnt,
+    input vid_t                                       i_vid_target,
+    input vid_t                                       i_ramp_code,
+    input vid_t                                       i_ref_code,
+    input ph_cnt_t                                    i_active_cnt,
+    input logic         [NUM_PHASES-1:0][  CUR_W-1:0] i_iph_filt,
+    input itot_t                                      i_itotal,
+    input fault_log_t                                 i_fault_log,
+    input logic         [           7:0]              i_retry_cnt,
+    input logic                                       i_fault_locked,
+    input tel_res_t                                   i_tel_res,
+    input logic         [NUM_PHASES-1:0][SCALE_W-1:0] i_scale,
+    input ph_mask_t                                   i_scale_valid,
+    input tune_status_t                               i_tune_status,
 
     output logic [31:0] o_value
 );
 
   logic bank;
+  coef_bank_t coef;
 
   assign bank = i_index[BANK_BIT];
+  assign coef = i_coef[bank];
+
+  // COEFFICIENT FIELDS
+  logic [31:0] coef_read;
+  logic [31:0] tune_b_read;
+
+  always_comb begin
+    coef_read = '0;
+    case (i_index[2:0])
+      3'(COEF_A1): coef_read[COEF_A_W-1:0] = coef.a1;
+      3'(COEF_A2): coef_read[COEF_A_W-1:0] = coef.a2;
+      3'(COEF_A3): coef_read[COEF_A_W-1:0] = coef.a3;
+      3'(COEF_B0): coef_read[COEF_B_W-1:0] = coef.b0;
+      3'(COEF_B1): coef_read[COEF_B_W-1:0] = coef.b1;
+      3'(COEF_B2): coef_read[COEF_B_W-1:0] = coef.b2;
+      3'(COEF_B3): coef_read[COEF_B_W-1:0] = coef.b3;
+      default: coef_read = '0;
+    endcase
+  end
+
+  always_comb begin
+    case (i_index[1:0])
+      2'd0: tune_b_read = i_tune_status.b0;
+      2'd1: tune_b_read = i_tune_status.b1;
+      2'd2: tune_b_read = i_tune_status.b2;
+      default: tune_b_read = i_tune_status.b3;
+    endcase
+  end
 
   // PER-PHASE FIELDS, zero for phases the build lacks
   logic [MAX_PHASES-1:0][PH_READ_W-1:0] iphase_read;
@@ -152,10 +183,10 @@ module tvr_regs_read
 
       REG_FF_GAIN: o_value[DUTY_W-1:0] = i_ff_gain;
       REG_COEF_SEL: o_value[0] = i_comp_cfg.coef_sel;
-      REG_COEF: o_value[COEF_W-1:0] = i_coef[bank][i_index[2:0]];
+      REG_COEF: o_value = coef_read;
       REG_COMP_STATUS: begin
-        o_value[0] = i_comp_bank;
-        o_value[COMP_DUTY_LSB+:DUTY_W] = i_comp_duty;
+        o_value[COMP_STATUS_SET_LSB+:2] = i_comp_set;
+        o_value[COMP_STATUS_DUTY_LSB+:DUTY_W] = i_comp_duty;
       end
       REG_SAMPLE_DROP_CNT: o_value[DROP_CNT_W-1:0] = i_drop_cnt;
 
@@ -236,6 +267,34 @@ module tvr_regs_read
       REG_CAL_STATUS: o_value[NUM_PHASES-1:0] = i_scale_valid;
       REG_CAL_ERR: o_value[NUM_PHASES-1:0] = i_cal_err;
       REG_DL_SCALE: o_value[PH_READ_W-1:0] = scale_read[i_index];
+
+      REG_TUNE_CTRL: begin
+        o_value[TUNE_CTRL_MODE] = i_tune_cfg.mode;
+        o_value[TUNE_CTRL_MIX_LSB+:TUNE_MIX_W] = i_tune_cfg.mix_start;
+      end
+      REG_TUNE_FREQ: o_value[TUNE_PHASE_W-1:0] = i_tune_cfg.freq;
+      REG_TUNE_AMP: o_value[TUNE_AMP_W-1:0] = i_tune_cfg.amp;
+      REG_TUNE_AVG: o_value[2:0] = i_tune_cfg.avg;
+      REG_TUNE_SETTLE: o_value[7:0] = i_tune_cfg.settle;
+      REG_TUNE_PM_TARGET: o_value[TUNE_ANGLE_W-1:0] = i_tune_cfg.pm_target;
+      REG_TUNE_GTOL: o_value[3:0] = i_tune_cfg.gtol;
+      REG_TUNE_PTOL: o_value[TUNE_ANGLE_W-1:0] = i_tune_cfg.ptol;
+      REG_TUNE_MAX_ITER: o_value[7:0] = i_tune_cfg.max_iter;
+      REG_TUNE_TIMEOUT: o_value[15:0] = i_tune_cfg.timeout;
+      REG_TUNE_STATUS: begin
+        o_value[TUNE_STATUS_BUSY] = i_tune_status.busy;
+        o_value[TUNE_STATUS_DONE] = i_tune_status.done;
+        o_value[TUNE_STATUS_CONVERGED] = i_tune_status.converged;
+        o_value[TUNE_STATUS_TUNED] = (i_comp_set == SET_TUNED);
+        o_value[TUNE_STATUS_CAUSE_LSB+:4] = i_tune_status.cause;
+        o_value[TUNE_STATUS_ITER_LSB+:8] = i_tune_status.iter;
+      end
+      REG_TUNE_K: o_value[TUNE_K_W-1:0] = i_tune_status.k;
+      REG_TUNE_MIX: o_value[TUNE_MIX_W-1:0] = i_tune_status.mix;
+      REG_TUNE_MAG_U: o_value = i_tune_status.mag_u;
+      REG_TUNE_MAG_D: o_value = i_tune_status.mag_d;
+      REG_TUNE_MARGIN: o_value[TUNE_ANGLE_W-1:0] = i_tune_status.margin;
+      REG_TUNE_B: o_value = tune_b_read;
       default: o_value = '0;
     endcase
   end

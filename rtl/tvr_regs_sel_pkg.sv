@@ -88,6 +88,23 @@ package tvr_regs_sel_pkg;
     REG_CAL_STATUS,
     REG_CAL_ERR,
     REG_DL_SCALE,
+    REG_TUNE_CTRL,
+    REG_TUNE_FREQ,
+    REG_TUNE_AMP,
+    REG_TUNE_AVG,
+    REG_TUNE_SETTLE,
+    REG_TUNE_PM_TARGET,
+    REG_TUNE_GTOL,
+    REG_TUNE_PTOL,
+    REG_TUNE_MAX_ITER,
+    REG_TUNE_TIMEOUT,
+    REG_TUNE_STATUS,
+    REG_TUNE_K,
+    REG_TUNE_MIX,
+    REG_TUNE_MAG_U,
+    REG_TUNE_MAG_D,
+    REG_TUNE_MARGIN,
+    REG_TUNE_B,
     REG_COUNT
   } reg_e;
 
@@ -107,15 +124,16 @@ package tvr_regs_sel_pkg;
   localparam block_t BLOCK_TELEM_PH_MIN = ADDR_TELEM_PH_MIN_BASE[ADDR_W-1:BLOCK_LSB];
   localparam block_t BLOCK_TELEM_PH_MAX = ADDR_TELEM_PH_MAX_BASE[ADDR_W-1:BLOCK_LSB];
   localparam block_t BLOCK_DL_SCALE = ADDR_DL_SCALE_BASE[ADDR_W-1:BLOCK_LSB];
+  localparam block_t BLOCK_TUNE_B = ADDR_TUNE_B_BASE[ADDR_W-1:BLOCK_LSB];
 
   localparam index_t LAST_MAP_PHASE = index_t'(MAX_PHASES - 1);
   localparam index_t LAST_PHASE = index_t'(NUM_PHASES - 1);
   localparam logic [2:0] LAST_COEF = 3'(NUM_COEF - 1);
   localparam int unsigned BANK_BIT = 3;  // of the index, 0x20 bank stride
+  localparam index_t LAST_TUNE_B = index_t'(3);
 
   // PACKED FIELDS
   localparam int unsigned BUILD_VERSION_LSB = 8;
-  localparam int unsigned COMP_DUTY_LSB = 16;
   localparam int unsigned DROP_CNT_W = 16;  // SAMPLE_DROP_CNT, saturating
   localparam int unsigned VID_REF_LSB = 16;
   localparam int unsigned PV_DEB_LSB = 8;  // OVP_CFG, UVP_CFG
@@ -210,10 +228,28 @@ package tvr_regs_sel_pkg;
       ADDR_CAL_INTERVAL: decode = REG_CAL_INTERVAL;
       ADDR_CAL_STATUS: decode = REG_CAL_STATUS;
       ADDR_CAL_ERR: decode = REG_CAL_ERR;
+      ADDR_TUNE_CTRL: decode = REG_TUNE_CTRL;
+      ADDR_TUNE_FREQ: decode = REG_TUNE_FREQ;
+      ADDR_TUNE_AMP: decode = REG_TUNE_AMP;
+      ADDR_TUNE_AVG: decode = REG_TUNE_AVG;
+      ADDR_TUNE_SETTLE: decode = REG_TUNE_SETTLE;
+      ADDR_TUNE_PM_TARGET: decode = REG_TUNE_PM_TARGET;
+      ADDR_TUNE_GTOL: decode = REG_TUNE_GTOL;
+      ADDR_TUNE_PTOL: decode = REG_TUNE_PTOL;
+      ADDR_TUNE_MAX_ITER: decode = REG_TUNE_MAX_ITER;
+      ADDR_TUNE_TIMEOUT: decode = REG_TUNE_TIMEOUT;
+      ADDR_TUNE_STATUS: decode = REG_TUNE_STATUS;
+      ADDR_TUNE_K: decode = REG_TUNE_K;
+      ADDR_TUNE_MIX: decode = REG_TUNE_MIX;
+      ADDR_TUNE_MAG_U: decode = REG_TUNE_MAG_U;
+      ADDR_TUNE_MAG_D: decode = REG_TUNE_MAG_D;
+      ADDR_TUNE_MARGIN: decode = REG_TUNE_MARGIN;
       default: begin
         if (addr[1:0] == 2'b00) begin
           if (block == BLOCK_COEF) begin
             if (index[2:0] <= LAST_COEF) decode = REG_COEF;
+          end else if (block == BLOCK_TUNE_B) begin
+            if (index <= LAST_TUNE_B) decode = REG_TUNE_B;
           end else if (index <= LAST_MAP_PHASE) begin
             case (block)
               BLOCK_IOFFSET: decode = REG_IOFFSET;
@@ -238,7 +274,8 @@ package tvr_regs_sel_pkg;
       REG_PROT_STATUS, REG_TELEM_IOUT, REG_TELEM_IOUT_MIN, REG_TELEM_IOUT_MAX,
       REG_TELEM_VOUT, REG_TELEM_VOUT_MIN, REG_TELEM_VOUT_MAX, REG_ENERGY_LO,
       REG_ENERGY_HI, REG_TELEM_PH_I, REG_TELEM_PH_MIN, REG_TELEM_PH_MAX,
-      REG_CAL_STATUS, REG_DL_SCALE:
+      REG_CAL_STATUS, REG_DL_SCALE, REG_TUNE_STATUS, REG_TUNE_K, REG_TUNE_MIX, REG_TUNE_MAG_U,
+      REG_TUNE_MAG_D, REG_TUNE_MARGIN, REG_TUNE_B:
       is_read_only = 1'b1;
       default: is_read_only = 1'b0;
     endcase
@@ -253,5 +290,14 @@ package tvr_regs_sel_pkg;
     endcase
   endfunction
 
+  // Tuning configuration, refused while a run is busy
+  function automatic logic is_tune_cfg(input reg_e sel);
+    case (sel)
+      REG_TUNE_FREQ, REG_TUNE_AMP, REG_TUNE_AVG, REG_TUNE_SETTLE, REG_TUNE_PM_TARGET, REG_TUNE_GTOL,
+      REG_TUNE_PTOL, REG_TUNE_MAX_ITER, REG_TUNE_TIMEOUT:
+      is_tune_cfg = 1'b1;
+      default: is_tune_cfg = 1'b0;
+    endcase
+  endfunction
 
 endpackage

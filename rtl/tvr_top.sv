@@ -60,102 +60,119 @@ module tvr_top
 );
 
   // CONFIGURATION
-  pwm_cfg_t                                  pwm_cfg;
+  pwm_cfg_t                                   pwm_cfg;
   // The phase manager reads only the shadow count and period, and HOLD acts inside the
   // register block.
   /* verilator lint_off UNUSEDSIGNAL */
-  pwm_cfg_t                                  pwm_shadow;
-  ctrl_t                                     ctrl;
+  pwm_cfg_t                                   pwm_shadow;
+  ctrl_t                                      ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
-  sp_cfg_t                                   sp_cfg;
-  comp_cfg_t                                 comp_cfg;
-  coef_bank_t                                coef_bank0;
-  coef_bank_t                                coef_bank1;
-  fe_cfg_t                                   fe_cfg;
-  logic        [NUM_PHASES-1:0][ IADC_W-1:0] ioffset;
-  logic        [NUM_PHASES-1:0][IGAIN_W-1:0] igain;
-  prot_cfg_t                                 prot_cfg;
-  tr_cfg_t                                   tr_cfg;
-  auto_cfg_t                                 auto_cfg;
-  tel_cfg_t                                  tel_cfg;
-  cal_cfg_t                                  cal_cfg;
-  duty_t                                     duty_ol;
-  logic                                      commit;
-  logic                                      table_recalc;
-  logic                                      vid_wr;
-  vid_t                                      vid_wdata;
-  logic                                      fault_clr_latch;
-  logic                                      fault_clr_log;
+  sp_cfg_t                                    sp_cfg;
+  comp_cfg_t                                  comp_cfg;
+  coef_bank_t                                 coef_bank0;
+  coef_bank_t                                 coef_bank1;
+  fe_cfg_t                                    fe_cfg;
+  logic         [NUM_PHASES-1:0][ IADC_W-1:0] ioffset;
+  logic         [NUM_PHASES-1:0][IGAIN_W-1:0] igain;
+  prot_cfg_t                                  prot_cfg;
+  tr_cfg_t                                    tr_cfg;
+  auto_cfg_t                                  auto_cfg;
+  tel_cfg_t                                   tel_cfg;
+  cal_cfg_t                                   cal_cfg;
+  duty_t                                      duty_ol;
+  logic                                       commit;
+  logic                                       table_recalc;
+  logic                                       vid_wr;
+  vid_t                                       vid_wdata;
+  logic                                       fault_clr_latch;
+  logic                                       fault_clr_log;
+  tune_cfg_t                                  tune_cfg;
+  logic                                       tune_start;
+  logic                                       tune_abort;
+  logic                                       coef_sel_wr;
 
   // SETPOINT
-  vid_t                                      ref_code;
-  vid_t                                      vid_target;
-  vid_t                                      ramp_code;
-  rail_state_e                               rail_state;
-  logic                                      rail_run;
-  logic                                      pre_bias;
-  logic                                      soft_diode_emu;
-  logic                                      comp_clear;
-  duty_t                                     comp_preload;
-  duty_t                                     ff_gain;
-  logic                                      ramping;
-  logic                                      ramp_done_evt;
-  logic                                      dvfs_conflict_evt;
+  vid_t                                       ref_code;
+  vid_t                                       vid_target;
+  vid_t                                       ramp_code;
+  rail_state_e                                rail_state;
+  logic                                       rail_run;
+  logic                                       pre_bias;
+  logic                                       soft_diode_emu;
+  logic                                       comp_clear;
+  duty_t                                      comp_preload;
+  duty_t                                      ff_gain;
+  logic                                       ramping;
+  logic                                       ramp_done_evt;
+  logic                                       dvfs_conflict_evt;
 
   // FRONT END
-  logic                                      err_valid;
-  err_t                                      err_data;
-  ph_mask_t                                  iph_valid;
-  logic        [NUM_PHASES-1:0][  CUR_W-1:0] iph;
-  logic        [NUM_PHASES-1:0][  CUR_W-1:0] iph_filt;
-  itot_t                                     itotal;
-  ph_mask_t                                  isat_evt;
+  logic                                       err_valid;
+  err_t                                       err_data;
+  ph_mask_t                                   iph_valid;
+  logic         [NUM_PHASES-1:0][  CUR_W-1:0] iph;
+  logic         [NUM_PHASES-1:0][  CUR_W-1:0] iph_filt;
+  itot_t                                      itotal;
+  ph_mask_t                                   isat_evt;
 
   // COMPENSATOR AND TRANSIENT
-  logic                                      duty_valid;
-  duty_t                                     duty;
-  logic                                      comp_bank;
-  logic                                      sample_drop_evt;
-  ph_mask_t                                  overlap_mask;
-  logic                                      blank;
-  logic                                      brake;
-  logic                                      comp_hold;
-  logic                                      step_up_evt;
-  logic                                      transient_evt;
+  logic                                       duty_valid;
+  duty_t                                      duty;
+  duty_t                                      duty_u;
+  logic                                       duty_clamp;
+  coef_set_e                                  comp_set;
+  logic                                       tuned_taken;
+  logic                                       sample_drop_evt;
+  ph_mask_t                                   overlap_mask;
+  logic                                       blank;
+  logic                                       brake;
+  logic                                       comp_hold;
+  logic                                       step_up_evt;
+  logic                                       transient_evt;
+
+  // COMPENSATOR TUNING
+  tune_inj_t                                  tune_inj;
+  coef_bank_t                                 tuned;
+  logic                                       tuned_new;
+  logic                                       tuned_sel;
+  logic         [           1:0]              bank_lock;
+  tune_status_t                               tune_status;
+  logic                                       tune_done_evt;
+  logic                                       tune_abort_evt;
 
   // PHASE MANAGER AND BALANCER
-  logic                                      table_busy;
-  ph_cnt_t                                   active_cnt;
-  ph_mask_t                                  active_mask;
-  logic        [NUM_PHASES-1:0][ SPAN_W-1:0] offset;
-  recip_t                                    active_recip;
-  logic                                      ph_change_evt;
-  logic        [NUM_PHASES-1:0][ TRIM_W-1:0] trim;
+  logic                                       table_busy;
+  ph_cnt_t                                    active_cnt;
+  ph_mask_t                                   active_mask;
+  logic         [NUM_PHASES-1:0][ SPAN_W-1:0] offset;
+  recip_t                                     active_recip;
+  logic                                       ph_change_evt;
+  logic         [NUM_PHASES-1:0][ TRIM_W-1:0] trim;
 
   // DPWM
-  logic                                      commit_point;
-  logic                                      period_tick;
-  ph_mask_t                                  phase_start;
-  ph_mask_t                                  isample_req;
-  ph_mask_t                                  edge_evt;
-  ph_mask_t                                  ocp_trunc_evt;
+  logic                                       commit_point;
+  logic                                       period_tick;
+  ph_mask_t                                   phase_start;
+  ph_mask_t                                   isample_req;
+  ph_mask_t                                   edge_evt;
+  ph_mask_t                                   ocp_trunc_evt;
 
   // PROTECTION
-  ph_mask_t                                  ocp_sync;
-  logic                                      fault;
-  logic                                      fault_evt;
-  fault_log_t                                fault_log;
-  logic        [           7:0]              retry_cnt;
-  logic                                      fault_locked;
-  logic                                      pgood;
+  ph_mask_t                                   ocp_sync;
+  logic                                       fault;
+  logic                                       fault_evt;
+  fault_log_t                                 fault_log;
+  logic         [           7:0]              retry_cnt;
+  logic                                       fault_locked;
+  logic                                       pgood;
 
   // TELEMETRY AND CALIBRATION
-  tel_res_t                                  tel_res;
-  logic                                      telem_done_evt;
-  logic        [NUM_PHASES-1:0][SCALE_W-1:0] scale;
-  ph_mask_t                                  scale_valid;
-  ph_mask_t                                  cal_err_evt;
-  logic                                      cal_ready;
+  tel_res_t                                   tel_res;
+  logic                                       telem_done_evt;
+  logic         [NUM_PHASES-1:0][SCALE_W-1:0] scale;
+  ph_mask_t                                   scale_valid;
+  ph_mask_t                                   cal_err_evt;
+  logic                                       cal_ready;
 
   // REGISTER BLOCK
   tvr_regs u_regs (
@@ -195,6 +212,10 @@ module tvr_top
       .o_vid_wdata        (vid_wdata),
       .o_fault_clr_latch  (fault_clr_latch),
       .o_fault_clr_log    (fault_clr_log),
+      .o_tune_cfg         (tune_cfg),
+      .o_tune_start       (tune_start),
+      .o_tune_abort       (tune_abort),
+      .o_coef_sel_wr      (coef_sel_wr),
       .i_commit_point     (commit_point),
       .i_table_busy       (table_busy),
       .i_rail_state       (rail_state),
@@ -202,7 +223,7 @@ module tvr_top
       .i_pgood            (pgood),
       .i_cal_ready        (cal_ready),
       .i_ramping          (ramping),
-      .i_comp_bank        (comp_bank),
+      .i_comp_set         (comp_set),
       .i_comp_duty        (duty),
       .i_vid_target       (vid_target),
       .i_ramp_code        (ramp_code),
@@ -216,6 +237,8 @@ module tvr_top
       .i_tel_res          (tel_res),
       .i_scale            (scale),
       .i_scale_valid      (scale_valid),
+      .i_tune_status      (tune_status),
+      .i_bank_lock        (bank_lock),
       .i_ramp_done_evt    (ramp_done_evt),
       .i_fault_evt        (fault_evt),
       .i_dvfs_conflict_evt(dvfs_conflict_evt),
@@ -224,7 +247,9 @@ module tvr_top
       .i_isat_evt         (isat_evt),
       .i_telem_done_evt   (telem_done_evt),
       .i_ph_change_evt    (ph_change_evt),
-      .i_transient_evt    (transient_evt)
+      .i_transient_evt    (transient_evt),
+      .i_tune_done_evt    (tune_done_evt),
+      .i_tune_abort_evt   (tune_abort_evt)
   );
 
   // SETPOINT SEQUENCER
@@ -294,6 +319,10 @@ module tvr_top
       .i_cfg        (comp_cfg),
       .i_bank0      (coef_bank0),
       .i_bank1      (coef_bank1),
+      .i_tuned      (tuned),
+      .i_tuned_new  (tuned_new),
+      .i_tuned_sel  (tuned_sel),
+      .i_inj        (tune_inj),
       .i_err_valid  (err_valid),
       .i_err        (err_data),
       .i_hold       (comp_hold),
@@ -301,8 +330,48 @@ module tvr_top
       .i_preload    (comp_preload),
       .o_duty_valid (duty_valid),
       .o_duty       (duty),
-      .o_bank_active(comp_bank),
+      .o_duty_u     (duty_u),
+      .o_duty_clamp (duty_clamp),
+      .o_set_active (comp_set),
+      .o_tuned_taken(tuned_taken),
       .o_drop_evt   (sample_drop_evt)
+  );
+
+  // COMPENSATOR TUNING
+  tvr_tune u_tune (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (tune_cfg),
+      .i_start      (tune_start),
+      .i_abort      (tune_abort),
+      .i_coef_sel_wr(coef_sel_wr),
+      .i_coef_sel   (comp_cfg.coef_sel),
+      .i_bank0      (coef_bank0),
+      .i_bank1      (coef_bank1),
+      .i_en         (ctrl.en),
+      .i_open_loop  (ctrl.open_loop),
+      .i_rail_state (rail_state),
+      .i_ramping    (ramping),
+      .i_vid_target (vid_target),
+      .i_ramp_code  (ramp_code),
+      .i_fault      (fault),
+      .i_tr_active  (comp_hold),
+      .i_active_cnt (active_cnt),
+      .i_period     (pwm_cfg.period),
+      .i_duty_valid (duty_valid),
+      .i_duty       (duty),
+      .i_duty_u     (duty_u),
+      .i_duty_clamp (duty_clamp),
+      .i_set_active (comp_set),
+      .i_tuned_taken(tuned_taken),
+      .o_inj        (tune_inj),
+      .o_tuned      (tuned),
+      .o_tuned_new  (tuned_new),
+      .o_tuned_sel  (tuned_sel),
+      .o_bank_lock  (bank_lock),
+      .o_status     (tune_status),
+      .o_done_evt   (tune_done_evt),
+      .o_abort_evt  (tune_abort_evt)
   );
 
   // TRANSIENT RESPONDER

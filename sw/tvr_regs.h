@@ -57,7 +57,7 @@
 #define TVR_COEF_B0                    3u
 #define TVR_COEF_B1                    4u
 #define TVR_COEF_B2                    5u
-#define TVR_COEF_B3                    6u
+#define TVR_COEF_B3                    6u  /* A: 24 bits, 20 fraction bits. B: 32 bits, 16 fraction bits */
 
 /* PHASE MANAGER */
 #define TVR_ADDR_PH_DWELL              0x0D0u
@@ -125,6 +125,26 @@
 #define TVR_ADDR_DL_SCALE_BASE         0x3C0u
 #define TVR_ADDR_DL_SCALE(k)           (TVR_ADDR_DL_SCALE_BASE + 4u * (k))
 
+/* COMPENSATOR TUNING */
+#define TVR_ADDR_TUNE_CTRL             0x400u
+#define TVR_ADDR_TUNE_FREQ             0x404u
+#define TVR_ADDR_TUNE_AMP              0x408u
+#define TVR_ADDR_TUNE_AVG              0x40Cu
+#define TVR_ADDR_TUNE_SETTLE           0x410u
+#define TVR_ADDR_TUNE_PM_TARGET        0x414u
+#define TVR_ADDR_TUNE_GTOL             0x418u
+#define TVR_ADDR_TUNE_PTOL             0x41Cu
+#define TVR_ADDR_TUNE_MAX_ITER         0x420u
+#define TVR_ADDR_TUNE_TIMEOUT          0x424u
+#define TVR_ADDR_TUNE_STATUS           0x428u
+#define TVR_ADDR_TUNE_K                0x42Cu
+#define TVR_ADDR_TUNE_MIX              0x430u
+#define TVR_ADDR_TUNE_MAG_U            0x434u
+#define TVR_ADDR_TUNE_MAG_D            0x438u
+#define TVR_ADDR_TUNE_MARGIN           0x43Cu
+#define TVR_ADDR_TUNE_B_BASE           0x440u  /* b0..b3 of the tuned set */
+#define TVR_ADDR_TUNE_B(i)             (TVR_ADDR_TUNE_B_BASE + 4u * (i))
+
 /* CTRL FIELDS */
 #define TVR_CTRL_EN_POS                0u
 #define TVR_CTRL_EN_MSK                (1u << TVR_CTRL_EN_POS)
@@ -184,7 +204,11 @@
 #define TVR_IRQ_PH_CHANGE_MSK          (1u << TVR_IRQ_PH_CHANGE_POS)
 #define TVR_IRQ_TRANSIENT_POS          8u
 #define TVR_IRQ_TRANSIENT_MSK          (1u << TVR_IRQ_TRANSIENT_POS)
-#define TVR_NUM_IRQ                    9u
+#define TVR_IRQ_TUNE_DONE_POS          9u
+#define TVR_IRQ_TUNE_DONE_MSK          (1u << TVR_IRQ_TUNE_DONE_POS)
+#define TVR_IRQ_TUNE_ABORT_POS         10u
+#define TVR_IRQ_TUNE_ABORT_MSK         (1u << TVR_IRQ_TUNE_ABORT_POS)
+#define TVR_NUM_IRQ                    11u
 
 /* PROT_EN FIELDS */
 #define TVR_PROT_OVP_POS               0u
@@ -201,6 +225,36 @@
 /* TR_CTRL FIELDS */
 #define TVR_TR_CTRL_BRAKE_POS          0u
 #define TVR_TR_CTRL_BRAKE_MSK          (1u << TVR_TR_CTRL_BRAKE_POS)
+
+/* TUNE_CTRL FIELDS */
+#define TVR_TUNE_CTRL_START_POS        0u
+#define TVR_TUNE_CTRL_START_MSK        (1u << TVR_TUNE_CTRL_START_POS)
+#define TVR_TUNE_CTRL_ABORT_POS        1u
+#define TVR_TUNE_CTRL_ABORT_MSK        (1u << TVR_TUNE_CTRL_ABORT_POS)
+#define TVR_TUNE_CTRL_MODE_POS         2u  /* 0 gain, 1 gain and phase */
+#define TVR_TUNE_CTRL_MODE_MSK         (1u << TVR_TUNE_CTRL_MODE_POS)
+#define TVR_TUNE_CTRL_MIX_POS          8u  /* 9 bits, 0 to 256 */
+#define TVR_TUNE_CTRL_MIX_MSK          (0x1FFu << TVR_TUNE_CTRL_MIX_POS)
+
+/* TUNE_STATUS FIELDS */
+#define TVR_TUNE_STATUS_BUSY_POS       0u
+#define TVR_TUNE_STATUS_BUSY_MSK       (1u << TVR_TUNE_STATUS_BUSY_POS)
+#define TVR_TUNE_STATUS_DONE_POS       1u
+#define TVR_TUNE_STATUS_DONE_MSK       (1u << TVR_TUNE_STATUS_DONE_POS)
+#define TVR_TUNE_STATUS_CONVERGED_POS  2u
+#define TVR_TUNE_STATUS_CONVERGED_MSK  (1u << TVR_TUNE_STATUS_CONVERGED_POS)
+#define TVR_TUNE_STATUS_TUNED_POS      3u
+#define TVR_TUNE_STATUS_TUNED_MSK      (1u << TVR_TUNE_STATUS_TUNED_POS)
+#define TVR_TUNE_STATUS_CAUSE_POS      4u  /* 4 bits */
+#define TVR_TUNE_STATUS_CAUSE_MSK      (0xFu << TVR_TUNE_STATUS_CAUSE_POS)
+#define TVR_TUNE_STATUS_ITER_POS       8u  /* 8 bits */
+#define TVR_TUNE_STATUS_ITER_MSK       (0xFFu << TVR_TUNE_STATUS_ITER_POS)
+
+/* COMP_STATUS FIELDS */
+#define TVR_COMP_STATUS_SET_POS        0u  /* 2 bits, 0 bank 0, 1 bank 1, 2 tuned set */
+#define TVR_COMP_STATUS_SET_MSK        (0x3u << TVR_COMP_STATUS_SET_POS)
+#define TVR_COMP_STATUS_DUTY_POS       16u
+#define TVR_COMP_STATUS_DUTY_MSK       (0xFFFFu << TVR_COMP_STATUS_DUTY_POS)
 
 /* FAULT_CLR FIELDS */
 #define TVR_FAULT_CLR_LATCH_POS        0u
@@ -255,6 +309,16 @@
 #define TVR_TR_CTRL_RESET              1u  /* braking on */
 #define TVR_TELEM_CFG_RESET            4u
 #define TVR_CAL_INTERVAL_RESET         256u
+#define TVR_TUNE_CTRL_RESET            0u
+#define TVR_TUNE_FREQ_RESET            819u  /* 50 kHz at 4 MS/s */
+#define TVR_TUNE_AMP_RESET             64u
+#define TVR_TUNE_AVG_RESET             2u
+#define TVR_TUNE_SETTLE_RESET          4u
+#define TVR_TUNE_PM_TARGET_RESET       10923u  /* 60 degrees */
+#define TVR_TUNE_GTOL_RESET            4u
+#define TVR_TUNE_PTOL_RESET            546u  /* 3 degrees */
+#define TVR_TUNE_MAX_ITER_RESET        32u
+#define TVR_TUNE_TIMEOUT_RESET         4096u  /* 4096 x 1024 cycles */
 
 /* LEGAL RANGES */
 #define TVR_SLEW_MAX                   424u

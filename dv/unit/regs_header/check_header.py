@@ -9,8 +9,21 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 
 # Package constants with these prefixes are bit positions, named <NAME>_POS in C.
-FIELD_PREFIXES = ("CTRL_", "MODE_", "STATUS_", "IRQ_", "PROT_", "TR_CTRL_", "FAULT_CLR_")
+FIELD_PREFIXES = (
+    "CTRL_",
+    "MODE_",
+    "STATUS_",
+    "IRQ_",
+    "PROT_",
+    "TR_CTRL_",
+    "FAULT_CLR_",
+    "TUNE_CTRL_",
+    "TUNE_STATUS_",
+    "COMP_STATUS_",
+)
 MAP_PHASES = 12
+# Address blocks that are not per-phase: base name and number of words
+SHORT_BLOCKS = {"ADDR_TUNE_B_BASE": 4}
 WORD = 0xFFFFFFFF
 
 SV_PARAM = re.compile(r"^\s*localparam\s+(.+?)\s+([A-Za-z_]\w*)\s*=\s*([^;]+);")
@@ -194,7 +207,7 @@ def check_function(name, definition, expected, evaluator):
     base = expected.get(name + "_BASE")
     if base is None or base[1] != "address" or len(args) != 1:
         return [f"header macro {name} has no per-phase base in the package"]
-    for k in range(MAP_PHASES):
+    for k in range(SHORT_BLOCKS.get(base[0], MAP_PHASES)):
         got = evaluator.expression(body, {args[0]: k})
         if got != base[2] + 4 * k:
             return [f"{name}({k}) is {got:#x}, package {base[2] + 4 * k:#x}"]
@@ -214,7 +227,7 @@ def check_map(params):
             stride = params.get("COEF_BANK_STRIDE", ("", 32))[1]
             span = [value + stride * b + 4 * i for b in range(2) for i in range(7)]
         elif name.endswith("_BASE"):
-            span = [value + 4 * k for k in range(MAP_PHASES)]
+            span = [value + 4 * k for k in range(SHORT_BLOCKS.get(name, MAP_PHASES))]
         else:
             span = [value]
         for address in span:

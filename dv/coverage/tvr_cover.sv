@@ -37,15 +37,17 @@ module tvr_cover
     input logic        [LL_W-1:0] i_loadline_used,
 
     // Front end, compensator and transient responder
-    input logic                                 i_err_valid,
-    input ph_mask_t                             i_iph_valid,
-    input logic     [NUM_PHASES-1:0][CUR_W-1:0] i_iph,
-    input logic                                 i_duty_valid,
-    input duty_t                                i_duty,
-    input logic                                 i_sample_drop_evt,
-    input ph_mask_t                             i_overlap_mask,
-    input logic                                 i_blank,
-    input logic                                 i_transient_evt,
+    input logic                                  i_err_valid,
+    input ph_mask_t                              i_iph_valid,
+    input logic      [NUM_PHASES-1:0][CUR_W-1:0] i_iph,
+    input logic                                  i_duty_valid,
+    input duty_t                                 i_duty,
+    input logic                                  i_sample_drop_evt,
+    input ph_mask_t                              i_overlap_mask,
+    input logic                                  i_blank,
+    input logic                                  i_transient_evt,
+    input coef_set_e                             i_comp_set,
+    input logic      [           1:0]            i_bank_lock,
 
     // Phase manager, balancer and DPWM
     input ph_cnt_t                               i_active_cnt,
@@ -285,6 +287,13 @@ module tvr_cover
 
   assign apb_done = i_psel && i_penable && i_pready;
 
+  // coefficient writes and their bank
+  logic coef_wr;
+  logic coef_bank;
+
+  assign coef_wr   = apb_done && i_pwrite && (i_paddr[11:6] == ADDR_COEF_BASE[11:6]);
+  assign coef_bank = i_paddr[5];
+
   // COVER POINTS
   default clocking @(posedge i_clk);
   endclocking
@@ -437,6 +446,13 @@ module tvr_cover
   cover property ((|i_overlap_mask) && !overlap_r);
   c_release_blank :
   cover property (i_blank && !blank_r);
+  c_coef_lock_selected :
+  cover property (coef_wr && i_pslverr && coef_bank == i_comp_cfg.coef_sel);
+  c_coef_lock_tuned :
+  cover property (coef_wr && i_pslverr && coef_bank != i_comp_cfg.coef_sel &&
+      i_comp_set != coef_set_e'(coef_bank) && i_bank_lock[coef_bank]);
+  c_coef_write_beside_tuned :
+  cover property (coef_wr && !i_pslverr && i_comp_set == SET_TUNED);
   c_bank_switch_transient :
   cover property ((sel_change && since_transient_r <= 4'(NEAR))
       || (i_transient_evt && since_sel_r <= 4'(NEAR)));
@@ -515,6 +531,8 @@ bind tvr_top tvr_cover u_cover (
     .i_overlap_mask     (overlap_mask),
     .i_blank            (blank),
     .i_transient_evt    (transient_evt),
+    .i_comp_set         (comp_set),
+    .i_bank_lock        (bank_lock),
     .i_active_cnt       (active_cnt),
     .i_trim             (trim),
     .i_period_tick      (period_tick),

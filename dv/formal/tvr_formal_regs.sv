@@ -16,27 +16,29 @@ module tvr_formal_regs
     input logic  [ 2:0] i_pprot,
 
     // Status
-    input logic                                      i_commit_point,
-    input logic                                      i_table_busy,
-    input rail_state_e                               i_rail_state,
-    input logic                                      i_fault,
-    input logic                                      i_pgood,
-    input logic                                      i_cal_ready,
-    input logic                                      i_ramping,
-    input logic                                      i_comp_bank,
-    input duty_t                                     i_comp_duty,
-    input vid_t                                      i_vid_target,
-    input vid_t                                      i_ramp_code,
-    input vid_t                                      i_ref_code,
-    input ph_cnt_t                                   i_active_cnt,
-    input logic        [NUM_PHASES-1:0][  CUR_W-1:0] i_iph_filt,
-    input itot_t                                     i_itotal,
-    input fault_log_t                                i_fault_log,
-    input logic        [           7:0]              i_retry_cnt,
-    input logic                                      i_fault_locked,
-    input tel_res_t                                  i_tel_res,
-    input logic        [NUM_PHASES-1:0][SCALE_W-1:0] i_scale,
-    input ph_mask_t                                  i_scale_valid,
+    input logic                                       i_commit_point,
+    input logic                                       i_table_busy,
+    input rail_state_e                                i_rail_state,
+    input logic                                       i_fault,
+    input logic                                       i_pgood,
+    input logic                                       i_cal_ready,
+    input logic                                       i_ramping,
+    input coef_set_e                                  i_comp_set,
+    input duty_t                                      i_comp_duty,
+    input vid_t                                       i_vid_target,
+    input vid_t                                       i_ramp_code,
+    input vid_t                                       i_ref_code,
+    input ph_cnt_t                                    i_active_cnt,
+    input logic         [NUM_PHASES-1:0][  CUR_W-1:0] i_iph_filt,
+    input itot_t                                      i_itotal,
+    input fault_log_t                                 i_fault_log,
+    input logic         [           7:0]              i_retry_cnt,
+    input logic                                       i_fault_locked,
+    input tel_res_t                                   i_tel_res,
+    input logic         [NUM_PHASES-1:0][SCALE_W-1:0] i_scale,
+    input ph_mask_t                                   i_scale_valid,
+    input tune_status_t                               i_tune_status,
+    input logic         [           1:0]              i_bank_lock,
 
     // Events
     input logic     i_ramp_done_evt,
@@ -47,7 +49,9 @@ module tvr_formal_regs
     input ph_mask_t i_isat_evt,
     input logic     i_telem_done_evt,
     input logic     i_ph_change_evt,
-    input logic     i_transient_evt
+    input logic     i_transient_evt,
+    input logic     i_tune_done_evt,
+    input logic     i_tune_abort_evt
 );
 
   logic                                     pready;
@@ -76,6 +80,10 @@ module tvr_formal_regs
   vid_t                                     vid_wdata;
   logic                                     fault_clr_latch;
   logic                                     fault_clr_log;
+  tune_cfg_t                                tune_cfg;
+  logic                                     tune_start;
+  logic                                     tune_abort;
+  logic                                     coef_sel_wr;
 
   tvr_regs u_regs (
       .i_clk              (i_clk),
@@ -113,6 +121,10 @@ module tvr_formal_regs
       .o_vid_wdata        (vid_wdata),
       .o_fault_clr_latch  (fault_clr_latch),
       .o_fault_clr_log    (fault_clr_log),
+      .o_tune_cfg         (tune_cfg),
+      .o_tune_start       (tune_start),
+      .o_tune_abort       (tune_abort),
+      .o_coef_sel_wr      (coef_sel_wr),
       .i_commit_point     (i_commit_point),
       .i_table_busy       (i_table_busy),
       .i_rail_state       (i_rail_state),
@@ -120,7 +132,7 @@ module tvr_formal_regs
       .i_pgood            (i_pgood),
       .i_cal_ready        (i_cal_ready),
       .i_ramping          (i_ramping),
-      .i_comp_bank        (i_comp_bank),
+      .i_comp_set         (i_comp_set),
       .i_comp_duty        (i_comp_duty),
       .i_vid_target       (i_vid_target),
       .i_ramp_code        (i_ramp_code),
@@ -134,6 +146,8 @@ module tvr_formal_regs
       .i_tel_res          (i_tel_res),
       .i_scale            (i_scale),
       .i_scale_valid      (i_scale_valid),
+      .i_tune_status      (i_tune_status),
+      .i_bank_lock        (i_bank_lock),
       .i_ramp_done_evt    (i_ramp_done_evt),
       .i_fault_evt        (i_fault_evt),
       .i_dvfs_conflict_evt(i_dvfs_conflict_evt),
@@ -142,7 +156,9 @@ module tvr_formal_regs
       .i_isat_evt         (i_isat_evt),
       .i_telem_done_evt   (i_telem_done_evt),
       .i_ph_change_evt    (i_ph_change_evt),
-      .i_transient_evt    (i_transient_evt)
+      .i_transient_evt    (i_transient_evt),
+      .i_tune_done_evt    (i_tune_done_evt),
+      .i_tune_abort_evt   (i_tune_abort_evt)
   );
 
   // HISTORY

@@ -134,7 +134,7 @@ package tvr_tb_pkg;
 
   // REGISTER NAMES
   // Names are the register names of the map. Per-phase and coefficient registers take an
-  // index in brackets: IOFFSET[3], COEF[9] (bank 1, A2), DL_SCALE[0].
+  // index in brackets: IOFFSET[3], COEF[9] (bank 1, A2), DL_SCALE[0], TUNE_B[2].
   function automatic bit reg_addr(input string text, output addr_t addr);
     string name;
     int index;
@@ -221,6 +221,23 @@ package tvr_tb_pkg;
       "CAL_STATUS": base = ADDR_CAL_STATUS;
       "CAL_ERR": base = ADDR_CAL_ERR;
       "DL_SCALE": base = ADDR_DL_SCALE_BASE;
+      "TUNE_CTRL": base = ADDR_TUNE_CTRL;
+      "TUNE_FREQ": base = ADDR_TUNE_FREQ;
+      "TUNE_AMP": base = ADDR_TUNE_AMP;
+      "TUNE_AVG": base = ADDR_TUNE_AVG;
+      "TUNE_SETTLE": base = ADDR_TUNE_SETTLE;
+      "TUNE_PM_TARGET": base = ADDR_TUNE_PM_TARGET;
+      "TUNE_GTOL": base = ADDR_TUNE_GTOL;
+      "TUNE_PTOL": base = ADDR_TUNE_PTOL;
+      "TUNE_MAX_ITER": base = ADDR_TUNE_MAX_ITER;
+      "TUNE_TIMEOUT": base = ADDR_TUNE_TIMEOUT;
+      "TUNE_STATUS": base = ADDR_TUNE_STATUS;
+      "TUNE_K": base = ADDR_TUNE_K;
+      "TUNE_MIX": base = ADDR_TUNE_MIX;
+      "TUNE_MAG_U": base = ADDR_TUNE_MAG_U;
+      "TUNE_MAG_D": base = ADDR_TUNE_MAG_D;
+      "TUNE_MARGIN": base = ADDR_TUNE_MARGIN;
+      "TUNE_B": base = ADDR_TUNE_B_BASE;
       default: ok = 0;
     endcase
     addr = base + addr_t'(4 * index);

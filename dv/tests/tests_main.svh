@@ -35,11 +35,11 @@ function automatic void reg_table_build();
   for (int k = 0; k < MAX_PHASES; k++)
   reg_add($sformatf("DL_SCALE[%0d]", k), k < NUM_PHASES ? 2048 : 0, 32'hFFF, ACC_RO);
   reg_add("STATUS", 0, 32'hFF, ACC_RO);
-  reg_add("IRQ_STATUS", 0, 32'h1FF, ACC_W1C);
+  reg_add("IRQ_STATUS", 0, 32'h7FF, ACC_W1C);
   reg_add("ID", ID_VALUE, 32'hFFFF_FFFF, ACC_RO);
   reg_add("BUILD", {16'h0, VERSION, 4'h0, 4'(NUM_PHASES)}, 32'h0000_FF0F, ACC_RO);
   reg_add("CTRL", CTRL_RESET, 32'hFF, ACC_RW);
-  reg_add("IRQ_ENABLE", 0, 32'h1FF, ACC_RW);
+  reg_add("IRQ_ENABLE", 0, 32'h7FF, ACC_RW);
   reg_add("ACTIVE_PH", NUM_PHASES, 32'hF, ACC_RO);
   reg_add("ACTIVE_PERIOD", PERIOD_RESET, 32'hFFFF, ACC_RO);
   reg_add("VID_TARGET", VID_TARGET_RESET, 32'hFFF, ACC_RW);
@@ -66,8 +66,9 @@ function automatic void reg_table_build();
   reg_add("FF_GAIN", FF_GAIN_RESET, 32'hFFFF, ACC_RW);
   reg_add("COEF_SEL", 0, 32'h1, ACC_RW);
   for (int b = 0; b < 2; b++)
-  for (int i = 0; i < 7; i++) reg_add($sformatf("COEF[%0d]", 8 * b + i), 0, 32'hFF_FFFF, ACC_RW);
-  reg_add("COMP_STATUS", 0, 32'hFFFF_0001, ACC_RO);
+  for (int i = 0; i < 7; i++)
+  reg_add($sformatf("COEF[%0d]", 8 * b + i), 0, i < 3 ? 32'hFF_FFFF : 32'hFFFF_FFFF, ACC_RW);
+  reg_add("COMP_STATUS", 0, 32'hFFFF_0003, ACC_RO);
   reg_add("SAMPLE_DROP_CNT", 0, 32'hFFFF, ACC_RO);
   reg_add("PH_DWELL", PH_DWELL_RESET, 32'hFF, ACC_RW);
   reg_add("PH_ADD_THR", PH_ADD_THR_RESET, 32'hFFFF, ACC_RW);
@@ -106,6 +107,23 @@ function automatic void reg_table_build();
   reg_add("TR_CTRL", TR_CTRL_RESET, 32'h1, ACC_RW);
   reg_add("TELEM_CFG", TELEM_CFG_RESET, 32'hF, ACC_RW);
   reg_add("CAL_INTERVAL", CAL_INTERVAL_RESET, 32'hFFFF, ACC_RW);
+  reg_add("TUNE_CTRL", TUNE_CTRL_RESET, 32'h1_FF04, ACC_RW);
+  reg_add("TUNE_FREQ", TUNE_FREQ_RESET, 32'hFFFF, ACC_RW);
+  reg_add("TUNE_AMP", TUNE_AMP_RESET, 32'h7FF, ACC_RW);
+  reg_add("TUNE_AVG", TUNE_AVG_RESET, 32'h7, ACC_RW);
+  reg_add("TUNE_SETTLE", TUNE_SETTLE_RESET, 32'hFF, ACC_RW);
+  reg_add("TUNE_PM_TARGET", TUNE_PM_TARGET_RESET, 32'hFFFF, ACC_RW);
+  reg_add("TUNE_GTOL", TUNE_GTOL_RESET, 32'hF, ACC_RW);
+  reg_add("TUNE_PTOL", TUNE_PTOL_RESET, 32'hFFFF, ACC_RW);
+  reg_add("TUNE_MAX_ITER", TUNE_MAX_ITER_RESET, 32'hFF, ACC_RW);
+  reg_add("TUNE_TIMEOUT", TUNE_TIMEOUT_RESET, 32'hFFFF, ACC_RW);
+  reg_add("TUNE_STATUS", 0, 32'hFFFF, ACC_RO);
+  reg_add("TUNE_K", 0, 32'hFFFF, ACC_RO);
+  reg_add("TUNE_MIX", 0, 32'h1FF, ACC_RO);
+  reg_add("TUNE_MAG_U", 0, 32'hFFFF_FFFF, ACC_RO);
+  reg_add("TUNE_MAG_D", 0, 32'hFFFF_FFFF, ACC_RO);
+  reg_add("TUNE_MARGIN", 0, 32'hFFFF, ACC_RO);
+  for (int i = 0; i < 4; i++) reg_add($sformatf("TUNE_B[%0d]", i), 0, 32'hFFFF_FFFF, ACC_RO);
 endfunction
 
 function automatic addr_t slot(addr_t base, int index);
@@ -137,6 +155,7 @@ function automatic bit addr_mapped(addr_t addr);
   if (addr >= ADDR_TELEM_CFG && addr <= ADDR_TELEM_VOUT_MAX) return 1;
   if (addr == ADDR_ENERGY_LO || addr == ADDR_ENERGY_HI) return 1;
   if (addr >= ADDR_CAL_INTERVAL && addr <= ADDR_CAL_ERR) return 1;
+  if (addr >= ADDR_TUNE_CTRL && addr < slot(ADDR_TUNE_B_BASE, 4)) return 1;
   foreach (base[i]) if (addr >= base[i] && addr < slot(base[i], MAX_PHASES)) return 1;
   return 0;
 endfunction
@@ -205,6 +224,8 @@ function automatic logic [31:0] legal_value(string name, logic [31:0] mask);
     "IFILT_SHIFT": value = value % 11;
     "BAL_TRIM_MAX": value = value % (TRIM_MAX_LIMIT + 1);
     "COEF_SEL": value = 0;
+    "TUNE_CTRL": value = (value & 32'h4) | ((value >> 8) % 257) << 8;  // neither START nor ABORT
+    "TUNE_MAX_ITER": value = 1 + value % 255;
     default: ;
   endcase
   return value;
@@ -386,31 +407,60 @@ task automatic test_main_reg_pslverr();
   rd_expect(ADDR_DUTY_MAX, 32'h1000, '1, 0, "DUTY_MAX after refused writes");
   rd_expect(ADDR_IFILT_SHIFT, 10, '1, 0, "IFILT_SHIFT after refused writes");
 
-  // coefficient bank in use
+  // tuning fields with a range, outside a run
+  wr_expect(ADDR_TUNE_CTRL, 32'd257 << TUNE_CTRL_MIX_LSB, 1, "TUNE_CTRL.MIX 257");
+  wr_expect(ADDR_TUNE_CTRL, 32'h1FF << TUNE_CTRL_MIX_LSB, 1, "TUNE_CTRL.MIX 511");
+  wr_expect(ADDR_TUNE_CTRL, (32'd256 << TUNE_CTRL_MIX_LSB) | (32'h1 << TUNE_CTRL_MODE), 0,
+            "TUNE_CTRL.MIX 256");
+  wr_expect(ADDR_TUNE_MAX_ITER, 0, 1, "TUNE_MAX_ITER 0");
+  wr_expect(ADDR_TUNE_MAX_ITER, 32'h100, 1, "TUNE_MAX_ITER 0 with a bit above the field");
+  wr_expect(ADDR_TUNE_MAX_ITER, 255, 0, "TUNE_MAX_ITER 255");
+  wr_expect(ADDR_TUNE_FREQ, 0, 0, "TUNE_FREQ 0 outside a run");
+  rd_expect(ADDR_TUNE_CTRL, (32'd256 << TUNE_CTRL_MIX_LSB) | (32'h1 << TUNE_CTRL_MODE), '1, 0,
+            "TUNE_CTRL after refused writes");
+  rd_expect(ADDR_TUNE_MAX_ITER, 255, '1, 0, "TUNE_MAX_ITER after refused writes");
+  wr_expect(ADDR_TUNE_CTRL, TUNE_CTRL_RESET, 0, "TUNE_CTRL back");
+  wr_expect(ADDR_TUNE_MAX_ITER, TUNE_MAX_ITER_RESET, 0, "TUNE_MAX_ITER back");
+  wr_expect(ADDR_TUNE_FREQ, TUNE_FREQ_RESET, 0, "TUNE_FREQ back");
+
+  // locked coefficient banks: the selected bank and the bank in use, with no tuned set
+  rd_expect(ADDR_TUNE_STATUS, 0, 32'h1 << TUNE_STATUS_TUNED, 0, "TUNE_STATUS.TUNED after reset");
   for (int i = 0; i < 7; i++) begin
-    wr_expect(slot(ADDR_COEF_BASE, i), 32'h12_3456, 1, "coefficient of bank 0 in use");
-    wr_expect(slot(ADDR_COEF_BASE, 8 + i), 32'h12_3456, 0, "coefficient of idle bank 1");
+    wr_expect(slot(ADDR_COEF_BASE, i), 32'h8012_3456, 1, "coefficient of bank 0 in use");
+    wr_expect(slot(ADDR_COEF_BASE, 8 + i), 32'h8012_3456, 0, "coefficient of idle bank 1");
   end
   wr_expect(ADDR_COEF_SEL, 1, 0, "COEF_SEL 1");
   wait_cycles(64);
   for (int i = 0; i < 7; i++) begin
+    logic [31:0] field;
+    field = i < 3 ? 32'hFF_FFFF : 32'hFFFF_FFFF;
     wr_expect(slot(ADDR_COEF_BASE, 8 + i), 0, 1, "coefficient of bank 1 in use");
-    wr_expect(slot(ADDR_COEF_BASE, i), 32'hFF_FFFE, 0, "coefficient of idle bank 0");
-    rd_expect(slot(ADDR_COEF_BASE, i), 32'hFF_FFFE, '1, 0, "coefficient of bank 0");
-    rd_expect(slot(ADDR_COEF_BASE, 8 + i), 32'h12_3456, '1, 0, "coefficient of bank 1");
+    wr_expect(slot(ADDR_COEF_BASE, i), 32'hFFFF_FFFE, 0, "coefficient of idle bank 0");
+    rd_expect(slot(ADDR_COEF_BASE, i), 32'hFFFF_FFFE & field, '1, 0, "coefficient of bank 0");
+    rd_expect(slot(ADDR_COEF_BASE, 8 + i), 32'h8012_3456 & field, '1, 0, "coefficient of bank 1");
   end
-  rd_expect(ADDR_COMP_STATUS, 1, 32'h1, 0, "COMP_STATUS bank");
+  rd_expect(ADDR_COMP_STATUS, 1, 32'h3, 0, "COMP_STATUS set in use");
+  rd_expect(ADDR_TUNE_STATUS, 0, 32'h1 << TUNE_STATUS_TUNED, 0, "TUNE_STATUS.TUNED on bank 1");
+
+  // the selection locks its bank at once, and the bank in use stays locked until the switch
+  wr_expect(ADDR_COEF_SEL, 0, 0, "COEF_SEL 0");
+  wr_expect(slot(ADDR_COEF_BASE, COEF_B0), 0, 1, "coefficient of the newly selected bank 0");
+  wait_cycles(64);
+  wr_expect(slot(ADDR_COEF_BASE, 8 + COEF_B0), 32'h12_3456, 0, "coefficient of bank 1 after it");
+  rd_expect(ADDR_COMP_STATUS, 0, 32'h3, 0, "COMP_STATUS set in use after the switch back");
+  wr_expect(ADDR_COEF_SEL, 1, 0, "COEF_SEL 1 again");
+  wait_cycles(64);
 endtask
 
 task automatic test_main_reg_irq();
   bit ok;
   logic [31:0] quiet;
   u_apb.gap = 0;
-  quiet = 32'h1FF & ~(32'h1 << IRQ_TELEM_DONE);
+  quiet = 32'h7FF & ~(32'h1 << IRQ_TELEM_DONE);
 
   // a target write with the rail off ramps nothing and raises nothing
   wr("IRQ_ENABLE", 32'h1 << IRQ_RAMP_DONE);
-  wr("IRQ_STATUS", 32'h1FF);
+  wr("IRQ_STATUS", 32'h7FF);
   wr("VID_TARGET", 0);
   wait_cycles(4);
   wr("VID_TARGET", 100);
@@ -424,7 +474,7 @@ task automatic test_main_reg_irq();
   bring_up(100, 300_000, ok);
   if (!ok) return;
   wr("IRQ_ENABLE", 0);
-  wr("IRQ_STATUS", 32'h1FF);
+  wr("IRQ_STATUS", 32'h7FF);
   wr("VID_TARGET", BOOT_VID_RESET + 40);
   wait_cycles(200);
   expect_reg("IRQ_STATUS", 32'h0, 32'h1);
@@ -438,7 +488,7 @@ task automatic test_main_reg_irq();
   if (irq !== 1'b1) tb_error("IRQ low with RAMP_DONE set and enabled");
 
   // W1C: writing zero keeps, writing one clears
-  wr("IRQ_STATUS", 32'h1FE);
+  wr("IRQ_STATUS", 32'h7FE);
   expect_reg("IRQ_STATUS", 32'h1, 32'h1);
   wr("IRQ_STATUS", 32'h1);
   expect_reg("IRQ_STATUS", 32'h0, 32'h1);
@@ -453,14 +503,14 @@ task automatic test_main_reg_irq();
   wait_cycles(2);
   if (irq !== 1'b0) tb_error("IRQ high with RAMP_DONE disabled");
   expect_reg("IRQ_STATUS", 32'h1, quiet);
-  wr("IRQ_STATUS", 32'h1FF);
+  wr("IRQ_STATUS", 32'h7FF);
   expect_reg("IRQ_STATUS", 32'h0, quiet);
 
   // the rail off again: a target write holds the ramp code and raises nothing
   wr("IRQ_ENABLE", 32'h1 << IRQ_RAMP_DONE);
   wr("CTRL", CTRL_RESET);
   wait_cycles(64);
-  wr("IRQ_STATUS", 32'h1FF);
+  wr("IRQ_STATUS", 32'h7FF);
   wr("VID_TARGET", BOOT_VID_RESET + 100);
   wait_cycles(2000);
   expect_reg("IRQ_STATUS", 32'h0, quiet);
@@ -542,7 +592,7 @@ task automatic loop_report(input string what);
   tb_info($sformatf(
           "%s: bank %0d, duty %0d, ramp %0d, reference %0d, ITOTAL %.2f A, output %.1f mV",
           what,
-          comp[0],
+          comp[1:0],
           comp[31:16],
           vid[11:0],
           vid[27:16],
@@ -557,7 +607,7 @@ task automatic bring_up(input int ss_slew, input int max_wait, output bit ok);
   iadc_correction_write();
   run_case(repo_path($sformatf("dv/tests/cases/main_comp_n%0d.txt", NUM_PHASES)));
   wr("SS_SLEW", ss_slew);
-  wr("IRQ_STATUS", 32'h1FF);
+  wr("IRQ_STATUS", 32'h7FF);
   wr("IRQ_ENABLE", 32'h1 << IRQ_RAMP_DONE | 32'h1 << IRQ_FAULT);
   wait_cycles(64);
   loop_report("before enable");
@@ -641,7 +691,7 @@ task automatic test_main_bringup();
   regulation_check(800.0, 10.0, 20 * 425, "regulation at 800 mV");
 
   // RAMP 800 TO 900 MV AT 10 MV/US
-  wr("IRQ_STATUS", 32'h1FF);
+  wr("IRQ_STATUS", 32'h7FF);
   wait_cycles(2);
   if (irq !== 1'b0) tb_error("IRQ high after clearing every status bit");
   last_code = int'(ref_code);
@@ -836,7 +886,7 @@ task automatic test_main_dvfs_race();
   int target;
   int apb_end;
   logic [31:0] data;
-  wr("IRQ_STATUS", 32'h1FF);
+  wr("IRQ_STATUS", 32'h7FF);
 
   // the DVFS request raised in the setup cycle of the write meets it at the access edge
   fork
@@ -854,7 +904,7 @@ task automatic test_main_dvfs_race();
   expect_reg("IRQ_STATUS", 32'h1 << IRQ_DVFS_CONFLICT, 32'h1 << IRQ_DVFS_CONFLICT);
 
   // one edge apart: the later one wins, no conflict
-  wr("IRQ_STATUS", 32'h1FF);
+  wr("IRQ_STATUS", 32'h7FF);
   fork
     u_apb.write(ADDR_VID_TARGET, 701, err);
     begin
@@ -888,7 +938,7 @@ task automatic test_main_dvfs_softstart();
   iadc_correction_write();
   run_case(repo_path($sformatf("dv/tests/cases/main_comp_n%0d.txt", NUM_PHASES)));
   wr("SS_SLEW", 40);
-  wr("IRQ_STATUS", 32'h1FF);
+  wr("IRQ_STATUS", 32'h7FF);
   wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN));
   wait_rail(RAIL_SOFT, 100_000, ok);
   if (!ok) begin

@@ -1964,12 +1964,22 @@ function automatic longint prot_dfi(input longint coef[7], input longint x[4], i
                                     input longint y_max);
   longint acc;
   longint out;
-  acc = (coef[3] * x[0] + coef[4] * x[1] + coef[5] * x[2] + coef[6] * x[3]) * (64'sd1 <<< 20);
+  acc = (coef[3] * x[0] + coef[4] * x[1] + coef[5] * x[2] + coef[6] * x[3]) * (64'sd1 <<< 12);
   acc = acc - coef[0] * y[0] - coef[1] * y[1] - coef[2] * y[2];
   out = (acc + (64'sd1 <<< 19)) >>> 20;
   if (out < 0) out = 0;
   if (out > y_max) out = y_max;
   return out;
+endfunction
+
+// Register value of coefficient i of a bank, a 24-bit A or a 32-bit B field
+function automatic logic [31:0] prot_coef_field(input int i, input longint value);
+  return (i < 3) ? 32'(value) & 32'hFF_FFFF : 32'(value);
+endfunction
+
+// Coefficient i of a bank from its register value
+function automatic longint prot_coef_value(input int i, input logic [31:0] data);
+  return (i < 3) ? longint'(signed'(data[23:0])) : longint'(signed'(data));
 endfunction
 
 function automatic int prot_duty_of(input longint y);
@@ -1992,8 +2002,8 @@ always @(posedge clk) begin
 end
 
 task automatic test_prot_coef_transient();
-  longint old_bank[7] = '{0, 0, 0, 300 * 256, 200 * 256, 150 * 256, 50 * 256};
-  longint new_bank[7] = '{-(64'sd1 <<< 19), 0, 0, 100 * 256, 300 * 256, 0, 200 * 256};
+  longint old_bank[7] = '{0, 0, 0, 300 * 65536, 200 * 65536, 150 * 65536, 50 * 65536};
+  longint new_bank[7] = '{-(64'sd1 <<< 19), 0, 0, 100 * 65536, 300 * 65536, 0, 200 * 65536};
   longint y_max;
   longint x_hist[4];
   longint y_hist[3];
@@ -2015,10 +2025,10 @@ task automatic test_prot_coef_transient();
   load_set(2.0 * NUM_PHASES);
 
   // banks, then the rail on a constant forced error of 6 mV
-  for (int i = 0; i < 7; i++) wr($sformatf("COEF[%0d]", 8 + i), 32'(old_bank[i]) & 32'hFF_FFFF);
+  for (int i = 0; i < 7; i++) wr($sformatf("COEF[%0d]", 8 + i), prot_coef_field(i, old_bank[i]));
   wr("COEF_SEL", 1);
   wait_cycles(40);
-  for (int i = 0; i < 7; i++) wr($sformatf("COEF[%0d]", i), 32'(new_bank[i]) & 32'hFF_FFFF);
+  for (int i = 0; i < 7; i++) wr($sformatf("COEF[%0d]", i), prot_coef_field(i, new_bank[i]));
   wr("PROT_EN", 0);
   wr("SS_SLEW", 424);
   wr("TR_UP_LVL", 60);
@@ -2040,7 +2050,7 @@ task automatic test_prot_coef_transient();
   wait_cycles(20 * spacing);
   rd("COMP_STATUS", data);
   tb_info($sformatf("prot: COMP_STATUS 0x%08h before the switch", data));
-  if (data[0] !== 1'b1 || int'(data[31:16]) != 4200)
+  if (data[1:0] !== 2'd1 || int'(data[31:16]) != 4200)
     tb_error($sformatf(
              "bank switch: COMP_STATUS 0x%08h on a steady 6 mV, expected bank 1, duty 4200", data));
 
@@ -2113,7 +2123,7 @@ task automatic test_prot_coef_transient();
           ),
           expect_name[2]
           ));
-  if (data[0] !== 1'b0) tb_error("bank switch: COMP_STATUS still shows bank 1");
+  if (data[1:0] !== 2'd0) tb_error("bank switch: COMP_STATUS still shows bank 1");
   if (duty_seen != prot_duty_of(
           expect_y[0]
       ) && duty_seen != prot_duty_of(

@@ -198,6 +198,8 @@ function automatic bit rnd_refuse(input addr_t a, input logic [31:0] d, input lo
     ADDR_DUTY_MAX: return f < int'(rnd_reg(ADDR_DUTY_MIN));
     ADDR_IFILT_SHIFT: return f > int'(IFILT_SHIFT_MAX);
     ADDR_BAL_TRIM_MAX: return f > int'(TRIM_MAX_LIMIT);
+    ADDR_TUNE_CTRL: return (f >> TUNE_CTRL_MIX_LSB) > int'(TUNE_MIX_ONE);
+    ADDR_TUNE_MAX_ITER: return f == 0;
     default: ;
   endcase
   if (a >= ADDR_COEF_BASE && a < ADDR_COEF_BASE + 64) begin
@@ -304,8 +306,8 @@ task automatic rnd_read_check(input addr_t a);
     if (d !== '0) tb_error($sformatf("SAMPLE_DROP_CNT reads %0d with a fixed ADC latency", d));
     ADDR_CAL_ERR: if (d !== '0) tb_error($sformatf("CAL_ERR reads 0x%0h with lines in range", d));
     ADDR_COMP_STATUS:
-    if (rnd_expect_run && int'(d[0]) != int'(rnd_reg(ADDR_COEF_SEL)))
-      tb_error($sformatf("COMP_STATUS bank %0d, COEF_SEL %0d", d[0], rnd_reg(ADDR_COEF_SEL)));
+    if (rnd_expect_run && int'(d[1:0]) != int'(rnd_reg(ADDR_COEF_SEL)))
+      tb_error($sformatf("COMP_STATUS set %0d, COEF_SEL %0d", d[1:0], rnd_reg(ADDR_COEF_SEL)));
     ADDR_VID_STATUS: rnd_ramp_check(d, view);
     ADDR_STATUS: rnd_status_check(d);
     ADDR_ACTIVE_PH, ADDR_ACTIVE_PERIOD: rnd_active_check(a, d, view);
@@ -425,6 +427,8 @@ task automatic rnd_irq_check(input bit clear_all);
   if (s[IRQ_SAMPLE_DROP]) tb_error("IRQ_STATUS.SAMPLE_DROP set with a fixed ADC latency");
   if (s[IRQ_CAL_ERR]) tb_error("IRQ_STATUS.CAL_ERR set with every line in range");
   if (s[IRQ_TRANSIENT]) tb_error("IRQ_STATUS.TRANSIENT set with the responder off");
+  if (s[IRQ_TUNE_DONE] || s[IRQ_TUNE_ABORT])
+    tb_error($sformatf("IRQ_STATUS 0x%03h shows a tuning event without a tuning run", s));
   foreach (en[b]) begin
     bit known;
     int must;
@@ -452,7 +456,7 @@ task automatic rnd_irq_check(input bit clear_all);
 
   // W1C of a random set of bits, or of all
   wmask = clear_all ? '1 : NUM_IRQ'(rnd_range(0, (1 << NUM_IRQ) - 1));
-  rnd_wr(ADDR_IRQ_STATUS, 32'(wmask) | (rnd_chance(30) ? 32'hFFFF_FE00 : 32'h0));
+  rnd_wr(ADDR_IRQ_STATUS, 32'(wmask) | (rnd_chance(30) ? ~((32'h1 << NUM_IRQ) - 1) : 32'h0));
   if (u_apb.aborted || rnd_stop) return;
   foreach (wmask[b]) if (wmask[b]) rnd_irq_clear[b] = longint'(u_apb.last_end);
   rnd_irq_seen = s[NUM_IRQ-1:0] & ~wmask;
@@ -460,8 +464,8 @@ endtask
 
 // TUNED COMPENSATORS, as in the case files of the build
 function automatic int rnd_coef(input int i);
-  int n12[7] = '{-1899012, 850436, 0, 38485, -75418, 36949, 0};
-  int n4 [7] = '{-1756608, 708032, 0, 28544, -54085, 25666, 0};
+  int n12[7] = '{-1899012, 850436, 0, 9852160, -19307008, 9458944, 0};
+  int n4 [7] = '{-1756608, 708032, 0, 7307264, -13845760, 6570496, 0};
   return (NUM_PHASES == 12) ? n12[i] : n4[i];
 endfunction
 
@@ -483,8 +487,9 @@ task automatic rnd_bank_switch();
   for (int i = 0; i < NUM_COEF; i++) begin
     int value;
     if (rnd_closed) value = (i >= 3) ? int'(real'(rnd_coef(i)) * scale) : rnd_coef(i);
-    else value = rnd_range(-(1 << 23), (1 << 23) - 1);
-    rnd_write(slot(ADDR_COEF_BASE, 8 * idle + i), 32'(value) & 32'hFF_FFFF, 4'hF, sel, err);
+    else if (i < 3) value = rnd_range(-(1 << 23), (1 << 23) - 1);
+    else value = rnd_range(-2147483647 - 1, 2147483647);
+    rnd_write(slot(ADDR_COEF_BASE, 8 * idle + i), prot_coef_field(i, value), 4'hF, sel, err);
   end
   rnd_write(slot(ADDR_COEF_BASE, 8 * sel + rnd_range(0, 6)), 32'(rnd_range(0, 1 << 20)), 4'hF, sel,
             err);
@@ -494,9 +499,9 @@ task automatic rnd_bank_switch();
   forever begin
     rnd_rd(ADDR_COMP_STATUS, d, ok);
     if (!ok) return;
-    if (int'(d[0]) == idle) break;
+    if (int'(d[1:0]) == idle) break;
     if (int'(u_apb.last_end) > switch_edge + 64) begin
-      tb_error($sformatf("COMP_STATUS shows bank %0d 64 cycles after COEF_SEL %0d", d[0], idle));
+      tb_error($sformatf("COMP_STATUS shows set %0d 64 cycles after COEF_SEL %0d", d[1:0], idle));
       break;
     end
   end
@@ -603,7 +608,7 @@ task automatic rnd_config_write();
     6: rnd_wr(ADDR_PG_WIN, rnd_range(20, 127));
     7: rnd_wr(ADDR_FF_GAIN, rnd_chance(20) ? 0 : rnd_range(8000, 14000));
     8: rnd_wr(ADDR_CAL_INTERVAL, rnd_range(16, 1024));
-    9: rnd_wr(ADDR_IRQ_ENABLE, rnd_range(0, 511));
+    9: rnd_wr(ADDR_IRQ_ENABLE, rnd_range(0, (1 << NUM_IRQ) - 1));
     10: rnd_wr(ADDR_OCP_CNT, rnd_range(1, 255));
     11: rnd_wr(ADDR_BAL_TRIM_MAX, rnd_range(0, 2048));
     12: rnd_wr(ADDR_BAL_KP, rnd_range(8, 64));
@@ -899,7 +904,7 @@ task automatic rnd_bring_up(input logic [31:0] ctrl, input bit dvfs_early, outpu
     rnd_wr(slot(ADDR_IGAIN_BASE, k), 32'(int'(4096.0 * 6.4 / (1.0 + iadc_gain_err[k]))));
   end
   for (int i = 0; i < NUM_COEF; i++)
-    rnd_wr(slot(ADDR_COEF_BASE, 8 + i), 32'(rnd_coef(i)) & 32'hFF_FFFF);
+    rnd_wr(slot(ADDR_COEF_BASE, 8 + i), prot_coef_field(i, rnd_coef(i)));
   rnd_wr(ADDR_COEF_SEL, 1);
   // Above about 120 the reference compensators overshoot into OVP at the end of the ramp.
   ss_slew = rnd_range(40, 100);
@@ -1195,10 +1200,11 @@ task automatic rnd_restart(input string what, input int faults_in, output bit ok
            int'(cycle) < start + 300_000)
     rail_state(state);
     if (state != int'(RAIL_SOFT) && state != int'(RAIL_RUN)) begin
-      tb_error($sformatf("%s: no soft start after the latch cleared (rail state %0d)", what, state));
+      tb_error($sformatf("%s: no soft start after the latch cleared (rail state %0d)", what, state
+               ));
       return;
     end
-    entry = int'(cycle);
+    entry   = int'(cycle);
     v_entry = vout;
     wait_cycles(8);
     level = int'(ref_code);
@@ -1228,7 +1234,8 @@ task automatic rnd_restart(input string what, input int faults_in, output bit ok
       if (state != int'(RAIL_RUN)) wait_cycles(60);
     end
     if (prot_fault_rise.size() == faults) begin
-      if (state != int'(RAIL_RUN)) tb_error($sformatf("%s: no return to run after the hiccup", what));
+      if (state != int'(RAIL_RUN))
+        tb_error($sformatf("%s: no return to run after the hiccup", what));
       else ok = 1;
       return;
     end

@@ -576,7 +576,7 @@ task automatic ref_latency_monitor();
 endtask
 
 task automatic ref_test_latency();
-  localparam int B0 = 64 * 256;  // 64 duty LSB per mV
+  localparam int B0 = 64 * 65536;  // 64 duty LSB per mV
   localparam int SEARCH = 64;  // edges searched for the duty of a sample
   localparam int HOLD_PERIODS = 16;
   int counts[$];
@@ -989,7 +989,7 @@ task automatic ref_replace_monitor();
 endtask
 
 task automatic ref_test_sample_replace();
-  localparam int B0 = 64 * 256;  // 64 duty LSB per mV
+  localparam int B0 = 64 * 65536;  // 64 duty LSB per mV
   localparam int SEARCH = 64;
   localparam int GROUPS = 16;
   localparam int NEXT_OUTPUT = 13;  // cycles from an output to the next one at the earliest

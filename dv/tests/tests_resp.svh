@@ -448,11 +448,11 @@ task automatic test_resp_no_false_dvfs();
 
   // the same loop in bank 0 with B scaled by 7/8
   for (int i = 0; i < 7; i++) begin
-    logic signed [23:0] coef;
+    longint coef;
     rd($sformatf("COEF[%0d]", 8 + i), data);
-    coef = data[23:0];
-    if (i >= 3) coef = 24'((longint'(coef) * 7) / 8);
-    wr($sformatf("COEF[%0d]", i), 32'(coef) & 32'hFF_FFFF);
+    coef = prot_coef_value(i, data);
+    if (i >= 3) coef = (coef * 7) / 8;
+    wr($sformatf("COEF[%0d]", i), prot_coef_field(i, coef));
   end
   wr("COEF_SEL", 0);
   wait_us(30.0);
@@ -904,7 +904,7 @@ task automatic test_resp_brake_slow();
   if (!ok) return;
   for (int i = 0; i < 7; i++) begin
     rd($sformatf("COEF[%0d]", 8 + i), data);
-    coef[i] = longint'(signed'(data[23:0]));
+    coef[i] = prot_coef_value(i, data);
   end
   rd("TR_BLANK_WIDTH", width);
   wait_us(100.0);
@@ -986,7 +986,7 @@ task automatic test_resp_brake();
   wait_us(20.0);
   for (int i = 0; i < 7; i++) begin
     rd($sformatf("COEF[%0d]", 8 + i), data);
-    coef[i] = longint'(signed'(data[23:0]));
+    coef[i] = prot_coef_value(i, data);
   end
   rd("TR_BLANK_WIDTH", width);
   rd("TR_OVL_WIDTH", ovl_width);

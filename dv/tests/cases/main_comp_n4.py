@@ -7,7 +7,10 @@ import pathlib
 import numpy as np
 
 A_FRAC = 20
-B_FRAC = 8
+B_FRAC = 16
+# The numerators are rounded to 8 fraction bits, the resolution they were designed at, so the
+# cases keep their responses.
+B_DESIGN_FRAC = 8
 DUTY_FULL = 65536
 BANK_BASE = 8  # COEF index of bank 1, A1
 
@@ -41,7 +44,8 @@ def coefficients():
 
 
 def quantize(a, b):
-    return ([round(v * 2**A_FRAC) for v in a], [round(v * 2**B_FRAC) for v in b])
+    return ([round(v * 2**A_FRAC) for v in a],
+            [round(v * 2**B_DESIGN_FRAC) << (B_FRAC - B_DESIGN_FRAC) for v in b])
 
 
 def loop_gain(freq, a_int, b_int, delay):

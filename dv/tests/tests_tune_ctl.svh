@@ -856,15 +856,17 @@ endtask
 task automatic test_tune_ctl_coef_sel();
   bit ok;
   int abort_edge;
+  string mode_name[2];
   ctl_bring_up(ok);
   if (!ok) return;
 
   // gain mode on bank 1, then phase mode from bank 0, each switched in mid-run
+  mode_name = '{"gain", "phase"};
   for (int run = 0; run < 2; run++) begin
     string what;
     int written;
     written = 1 - int'(ctl_coef_sel);
-    what = $sformatf("COEF_SEL %0d in a %s-mode run", written, run == 0 ? "gain" : "phase");
+    what = $sformatf("COEF_SEL %0d in a %s-mode run", written, mode_name[run]);
     ctl_abort_begin(run == 1, ok);
     if (!ok) return;
     ctl_coef_sel_write(written[0]);
@@ -896,7 +898,7 @@ task automatic test_tune_ctl_coef_sel_knob();
   latency = ctl_new_edge[1] - ctl_boundary_edge[index];
   tb_info($sformatf("knob update %0d edges after the last output of the first window", latency));
   wr_expect(ADDR_TUNE_CTRL, 32'h2, 0, "TUNE_CTRL ABORT");
-  ctl_expect_end(TUNE_ABORT_REQUEST, 0, "abort after the first knob update");
+  ctl_expect_end(TUNE_ABORT_REQUEST, int'(ctl_coef_sel), "abort after the first knob update");
   if (latency < 4) begin
     tb_error($sformatf("knob update latency %0d too short to aim a write at", latency));
     return;

@@ -628,6 +628,20 @@ task automatic test_tune_ctl_abort_request();
   wr_expect(ADDR_TUNE_CTRL, 32'h3, 0, "TUNE_CTRL START and ABORT in a run");
   ctl_expect_end(TUNE_ABORT_REQUEST, 1, "START and ABORT in a run");
 
+  // with the tuning interrupts disabled the status bit is set and o_irq stays low
+  wr("IRQ_ENABLE", 0);
+  ctl_abort_begin(0, ok);
+  if (!ok) return;
+  wr_expect(ADDR_TUNE_CTRL, 32'h2, 0, "TUNE_CTRL ABORT");
+  wait_cycles(8);
+  rd_expect(ADDR_IRQ_STATUS, 32'h1 << IRQ_TUNE_ABORT, CTL_IRQS, 0,
+            "IRQ_STATUS with the tuning interrupts disabled");
+  if (irq !== 1'b0) tb_error("o_irq high with the tuning interrupts disabled");
+  wr("IRQ_ENABLE", CTL_IRQS);
+  wait_cycles(3);
+  if (irq !== 1'b1) tb_error("o_irq low once TUNE_ABORT is enabled");
+  wr("IRQ_STATUS", CTL_IRQS);
+
   // START and ABORT in one write outside a run: no run, no status change, no interrupt
   ctl_status(status);
   ctl_run_clear();

@@ -350,3 +350,60 @@ failing seeds of finding 18 and take its severity.
      - ``sys_random_faults_any_s6``, ``_any_s13`` (small build only)
      - pass on the small build since the start from above of finding 26, not
        traced further. The large build has no row for this finding
+   * - A1
+     - Gain mode on bank 1 ran on bank 0's denominator.
+     - high
+     - The tuned set is a whole set, with its denominator copied from the
+       start bank. Writes to every coefficient the tuned set was built from
+       are refused while a run is busy or the set is selected or in use.
+     - ``tune_ctl_lock`` (gain-mode runs on each bank with unequal
+       denominators, every coefficient of both banks written before, during
+       and after each run, the denominator and numerator of every copy the
+       compensator takes), ``tune_ctl_refuse``, ``tune_ctl_coef_sel``
+     - pass
+   * - A2
+     - A run had no time limit. ``CTRL.EN`` cleared in mid-run stops the
+       strobes, so the run stays busy for ever.
+     - high
+     - Start checks, aborts on ``CTRL.EN`` cleared, a soft start or a ramp,
+       and ``TUNE_TIMEOUT``.
+     - ``tune_ctl_refuse`` (every refusal cause), ``tune_ctl_abort_*`` (every
+       abort cause, each ending with its cause, its interrupt and the bank of
+       before), ``tune_ctl_abort_timeout`` (``TUNE_TIMEOUT`` 1, 3 and 12),
+       proof ``tvr_tune`` ``timeout`` and ``timeout_one``
+     - pass, proofs unbounded with ``TIMEOUT_SHIFT`` 2 and ``TUNE_TIMEOUT``
+       3 and 1
+   * - A3
+     - Eight fraction bits in the tuned numerator broke the search on 12
+       phases.
+     - medium
+     - Numerators carry 16 fraction bits.
+     - ``comp_unit`` against SciPy at the new format, and gain-mode runs on
+       twelve phases from 0.4 to 2.5 times the crossover gain in the TUNE
+       family
+     - ``comp_unit`` pass. The TUNE family has no rows in ``dv/tests.list``
+       yet
+   * - A4
+     - The serial engine rewrote the tuned set in use.
+     - medium
+     - A double buffer. The compensator takes a complete pending copy when a
+       partial sum starts.
+     - proof ``tvr_tune`` ``set`` (the set in use changes only while no
+       sample is in progress), the port monitor of the ``tune_ctl_*`` tests
+       (``i_tuned`` stable while offered, ``o_set_active`` stable inside
+       every sample, every take with ``i_tuned_new`` and ``i_tuned_sel``)
+     - pass, proof unbounded. The duty around each knob update is not
+       checked by these tests
+   * - A5
+     - An abort by a ``COEF_SEL`` write contradicted itself.
+     - medium
+     - A ``COEF_SEL`` write aborts the run, and the written bank takes effect
+       at the next partial sum. The refusal of coefficient writes follows the
+       set actually in use.
+     - ``tune_ctl_coef_sel`` (writes in mid-run in both modes, then to both
+       banks), ``tune_ctl_coef_sel_knob`` (writes from 2 edges before to 2
+       edges after the knob update)
+     - ``tune_ctl_coef_sel`` pass. ``tune_ctl_coef_sel_knob`` known: a write
+       one edge after the new copy completes meets a partial-sum start, the
+       compensator takes the copy at the abort edge and
+       ``a_take_when_offered`` of ``tvr_tune_ctrl`` fails

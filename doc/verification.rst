@@ -367,6 +367,57 @@ tests added for the mutation check are described further in Mutation testing.
      - ``ISAT`` and ``IRQ_STATUS.ISAT`` clears ending from two edges before to
        two edges after the edge at which a saturated sample sets the bit, found
        from ``o_irq`` and from reads. The bit stays set when both meet
+   * - tuning control
+     - ``tune_ctl_refuse``
+     - every refused start (rail off, open loop, a setpoint ramp, a responder
+       action, a latched fault, ``TUNE_FREQ`` 0, 32768 and 65535, unequal
+       ``a1``, ``a2`` or ``a3`` in phase mode) and the order of the checks.
+       Each ends with ``DONE``, its cause, ``IRQ_STATUS.TUNE_ABORT`` and
+       ``o_irq``, and leaves the knobs and the set in use, a converged tuned
+       set included
+   * -
+     - ``tune_ctl_abort_*``
+     - one test per group of abort causes: ``TUNE_CTRL.ABORT``, ``START`` and
+       ``ABORT`` in one write, a ``VID_TARGET`` write, a DVFS request, a
+       ``PHASE_CNT`` or ``PERIOD`` commit, a load step with the responder on,
+       ``CTRL.EN`` cleared, an OTP fault, ``TUNE_TIMEOUT`` 1, 3 and 12 timed
+       by ``o_irq``, ``TUNE_MAX_ITER``, the mix held at 256 (``ABORT_LIMIT``
+       at the fourth window) and a clamp in a window. Each ends with its
+       cause and interrupt, and the bank of before returns by the next
+       partial sum
+   * -
+     - ``tune_ctl_coef_sel``, ``tune_ctl_coef_sel_knob``
+     - ``COEF_SEL`` written in mid-run in both modes, and with its access edge
+       from 2 edges before to 2 edges after a knob update, located from the
+       window's last output. The coefficient writes to both banks that follow
+       are judged from the set in use at their setup edge
+   * -
+     - ``tune_ctl_lock``, ``tune_ctl_pslverr``
+     - the bank lock before, during and after gain-mode runs on each bank with
+       unequal denominators and phase-mode runs, the denominator and numerator
+       of every copy taken, and every ``PSLVERR`` refusal of the tuning
+       registers idle and busy
+   * -
+     - ``tune_ctl_reset``
+     - a reset in a phase-mode run with a read in the first cycle after it,
+       every tuning register at its reset value and bank 0 in use, then a
+       start in the first cycle after a reset
+   * -
+     - every ``tune_ctl_*`` test
+     - the port monitor on ``u_comp``: ``o_set_active`` stable from the edge
+       after a sample is accepted to its output, ``i_tuned`` stable while
+       ``i_tuned_new`` is high, and every take with ``i_tuned_new`` and
+       ``i_tuned_sel`` high
+   * - tuning measurement
+     - ``tune_meas_unit``
+     - ``tvr_tune_meas`` against the window formulas in ``real`` arithmetic,
+       with the testbench as the compensator: tones of known amplitude and
+       phase with offsets and noise, ``d`` clamped from the unit's own
+       ``o_inj``. Nine fixed and 16 random settings of ``TUNE_FREQ`` (150 to
+       32767), ``TUNE_AVG`` and ``TUNE_SETTLE``, restarts in mid-window,
+       ``i_run`` falling, clamp and saturation flags and a step past the
+       16-bit difference. ``MAG_U`` and ``MAG_D`` within ``2^-12`` plus 1 LSB,
+       ``MARGIN`` within 8 LSB, ``o_inj`` exact at every output
 
 Gate, start-up and responder tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1761,6 +1812,21 @@ limit.
    * - Shadow commits are atomic
      - proof
      - proved (abc pdr, unbounded, small build)
+     - ``make formal``
+   * - A tuning run ends within ``TUNE_TIMEOUT`` (``tvr_tune``), all inputs
+       free but a constant ``TUNE_TIMEOUT`` and no ``START`` alone while busy
+     - proof
+     - proved (abc pdr, unbounded, small build) with ``TIMEOUT_SHIFT`` 2 and
+       ``TUNE_TIMEOUT`` 3 and 1: busy lasts at most ``TUNE_TIMEOUT << 2``
+       cycles, and a run that lasts exactly that long is covered
+     - ``make formal``
+   * - The compensator's set in use changes only between samples
+       (``tvr_comp``), all inputs free
+     - proof
+     - proved (abc pdr, unbounded, small build): ``o_set_active`` keeps its
+       value from the edge after a sample is accepted to the edge of its
+       output. A sample that arrives while another is in progress, or that
+       has no output within 24 cycles, is not followed
      - ``make formal``
    * - One pulse per period through add and drop, trailing and dual edge, pulse
        skipping free

@@ -1825,8 +1825,9 @@ limit.
      - proof
      - proved (abc pdr, unbounded, small build): ``o_set_active`` keeps its
        value from the edge after a sample is accepted to the edge of its
-       output. A sample that arrives while another is in progress, or that
-       has no output within 24 cycles, is not followed
+       output. A sample that arrives while another is in progress is not
+       followed, and every followed sample has its output or a clear within
+       24 cycles
      - ``make formal``
    * - One pulse per period through add and drop, trailing and dual edge, pulse
        skipping free

@@ -144,9 +144,10 @@ module tvr_formal_tune
 
     // SET IN USE OF THE COMPENSATOR
     // A sample is in progress from the edge that accepts it to the edge of its output, and the
-    // set in use may change at neither end but not between them. A sample that arrives while
-    // another is in progress is not followed, and one with no output after SAMPLE_AGE cycles
-    // is let go.
+    // set in use may change at either end but not between them. A sample that arrives while
+    // another is in progress is not followed. Every followed sample has its output or a clear
+    // within SAMPLE_AGE cycles, which a_sample_output proves, so the release there never
+    // applies.
     localparam int unsigned SAMPLE_AGE = 24;
     localparam int unsigned AGE_W = 5;
 
@@ -216,6 +217,7 @@ module tvr_formal_tune
       if (!comp_init_r && i_rst_n) begin
         a_set_between_samples : assert ((set_active == set_r) || (age_r == '0) || duty_valid);
         a_set_legal : assert (set_active != 2'd3);
+        a_sample_output : assert (age_r != AGE_W'(SAMPLE_AGE));
       end
     end
 

@@ -35,6 +35,9 @@ int ctl_phi;
 int ctl_freq = CTL_FREQ;
 int ctl_irq_edge;  // first edge with o_irq high since the run began, -1 before
 int ctl_monitor_errors;
+int ctl_followed;  // samples followed by the monitor
+int ctl_changes;  // changes of o_set_active
+int ctl_takes;
 
 always @(posedge clk) begin
   logic [1:0] set_now;
@@ -72,11 +75,15 @@ always @(posedge clk) begin
       end
       ctl_set_edge.push_back(int'(cycle) - 1);
       ctl_set_value.push_back(int'(set_now));
+      ctl_changes++;
     end
     if (out_now === 1'b1 || dut.u_comp.i_clear === 1'b1) ctl_sample_age = 0;
     else if (ctl_sample_age > 0) ctl_sample_age++;
     if (ctl_sample_age > CTL_SAMPLE_AGE) ctl_sample_age = 0;
-    if (ctl_accept_q && ctl_sample_age == 0 && out_now !== 1'b1) ctl_sample_age = 1;
+    if (ctl_accept_q && ctl_sample_age == 0 && out_now !== 1'b1) begin
+      ctl_sample_age = 1;
+      ctl_followed++;
+    end
 
     // pending copy stays put while it is offered
     if (ctl_new_q && new_now && !taken_now && !ctl_taken_q && tuned_now != ctl_tuned_q) begin
@@ -102,6 +109,7 @@ always @(posedge clk) begin
       end
       ctl_take_edge.push_back(int'(cycle) - 1);
       ctl_take_copy.push_back(ctl_tuned_q);
+      ctl_takes++;
       if (!ctl_numbering) begin
         ctl_numbering = 1;
         ctl_phi = 0;
@@ -822,8 +830,10 @@ task automatic test_tune_ctl_abort_window();
   ctl_expect_end(TUNE_ABORT_ITER, 1, "TUNE_MAX_ITER 1");
   rd_expect(ADDR_TUNE_STATUS, 32'h1 << TUNE_STATUS_ITER_LSB, 32'hFF00, 0, "ITER after ABORT_ITER");
   ctl_config(15, 3, 200);
+  ctl_bank0_prepare(3, 0);
   ctl_start(1, 128);
   ctl_expect_end(TUNE_ABORT_ITER, 1, "TUNE_MAX_ITER 3, phase mode");
+  ctl_check_copies(1, 128, "TUNE_MAX_ITER 3, phase mode");
   rd_expect(ADDR_TUNE_STATUS, 32'h3 << TUNE_STATUS_ITER_LSB, 32'hFF00, 0, "ITER after ABORT_ITER");
 
   // a mix pushed against 256 twice: the target lies a quarter turn above the margin measured
@@ -1199,6 +1209,9 @@ task automatic run_tune_ctl_test(input string name, output bit found);
   found = 1;
   ctl_mon_on = 0;
   ctl_monitor_errors = 0;
+  ctl_followed = 0;
+  ctl_changes = 0;
+  ctl_takes = 0;
   u_apb.gap = 1;
   case (name)
     "tune_ctl_refuse": test_tune_ctl_refuse();
@@ -1217,6 +1230,12 @@ task automatic run_tune_ctl_test(input string name, output bit found);
     "tune_ctl_reset": test_tune_ctl_reset();
     default: found = 0;
   endcase
-  if (found && ctl_monitor_errors != 0)
-    tb_info($sformatf("tuning monitor: %0d errors", ctl_monitor_errors));
+  if (found)
+    tb_info($sformatf(
+            "tuning monitor: %0d samples followed, %0d set changes, %0d takes, %0d errors",
+            ctl_followed,
+            ctl_changes,
+            ctl_takes,
+            ctl_monitor_errors
+            ));
 endtask

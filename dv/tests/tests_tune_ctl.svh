@@ -830,6 +830,7 @@ task automatic test_tune_ctl_abort_window();
   ctl_expect_end(TUNE_ABORT_ITER, 1, "TUNE_MAX_ITER 1");
   rd_expect(ADDR_TUNE_STATUS, 32'h1 << TUNE_STATUS_ITER_LSB, 32'hFF00, 0, "ITER after ABORT_ITER");
   ctl_config(15, 3, 200);
+  wr_expect(ADDR_TUNE_PTOL, 0, 0, "TUNE_PTOL 0");
   ctl_bank0_prepare(3, 0);
   ctl_start(1, 128);
   ctl_expect_end(TUNE_ABORT_ITER, 1, "TUNE_MAX_ITER 3, phase mode");

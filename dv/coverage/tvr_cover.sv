@@ -37,17 +37,21 @@ module tvr_cover
     input logic        [LL_W-1:0] i_loadline_used,
 
     // Front end, compensator and transient responder
-    input logic                                  i_err_valid,
-    input ph_mask_t                              i_iph_valid,
-    input logic      [NUM_PHASES-1:0][CUR_W-1:0] i_iph,
-    input logic                                  i_duty_valid,
-    input duty_t                                 i_duty,
-    input logic                                  i_sample_drop_evt,
-    input ph_mask_t                              i_overlap_mask,
-    input logic                                  i_blank,
-    input logic                                  i_transient_evt,
-    input coef_set_e                             i_comp_set,
-    input logic      [           1:0]            i_bank_lock,
+    input logic                                     i_err_valid,
+    input ph_mask_t                                 i_iph_valid,
+    input logic         [NUM_PHASES-1:0][CUR_W-1:0] i_iph,
+    input logic                                     i_duty_valid,
+    input duty_t                                    i_duty,
+    input logic                                     i_sample_drop_evt,
+    input ph_mask_t                                 i_overlap_mask,
+    input logic                                     i_blank,
+    input logic                                     i_transient_evt,
+    input coef_set_e                                i_comp_set,
+    input logic         [           1:0]            i_bank_lock,
+    input tune_cfg_t                                i_tune_cfg,
+    input tune_status_t                             i_tune_status,
+    input logic                                     i_tune_done_evt,
+    input logic                                     i_tune_abort_evt,
 
     // Phase manager, balancer and DPWM
     input ph_cnt_t                               i_active_cnt,
@@ -457,6 +461,56 @@ module tvr_cover
   cover property ((sel_change && since_transient_r <= 4'(NEAR))
       || (i_transient_evt && since_sel_r <= 4'(NEAR)));
 
+  // Compensator tuning
+  // A run's status settles by the cycle after its event.
+  logic tune_end_r;
+  logic tune_abort_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tune_end_r   <= 1'b0;
+      tune_abort_r <= 1'b0;
+    end else begin
+      tune_end_r   <= i_tune_done_evt;
+      tune_abort_r <= i_tune_abort_evt;
+    end
+  end
+
+  c_tune_converged_gain :
+  cover property (tune_end_r && i_tune_status.converged && !i_tune_cfg.mode);
+  c_tune_converged_phase :
+  cover property (tune_end_r && i_tune_status.converged && i_tune_cfg.mode);
+  c_tune_refuse_rail :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_REFUSE_RAIL);
+  c_tune_refuse_fault :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_REFUSE_FAULT);
+  c_tune_refuse_freq :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_REFUSE_FREQ);
+  c_tune_refuse_denom :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_REFUSE_DENOM);
+  c_tune_abort_fault :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_ABORT_FAULT);
+  c_tune_abort_en :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_ABORT_EN);
+  c_tune_abort_ramp :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_ABORT_RAMP);
+  c_tune_abort_transient :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_ABORT_TRANSIENT);
+  c_tune_abort_commit :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_ABORT_COMMIT);
+  c_tune_abort_clamp :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_ABORT_CLAMP);
+  c_tune_abort_limit :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_ABORT_LIMIT);
+  c_tune_abort_iter :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_ABORT_ITER);
+  c_tune_abort_timeout :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_ABORT_TIMEOUT);
+  c_tune_abort_request :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_ABORT_REQUEST);
+  c_tune_abort_coef_sel :
+  cover property (tune_abort_r && i_tune_status.cause == TUNE_ABORT_COEF_SEL);
+
   // Rail sequence and targets
   c_rail_off :
   cover property (i_rail_state == RAIL_OFF && rail_state_r != RAIL_OFF);
@@ -533,6 +587,10 @@ bind tvr_top tvr_cover u_cover (
     .i_transient_evt    (transient_evt),
     .i_comp_set         (comp_set),
     .i_bank_lock        (bank_lock),
+    .i_tune_cfg         (tune_cfg),
+    .i_tune_status      (tune_status),
+    .i_tune_done_evt    (tune_done_evt),
+    .i_tune_abort_evt   (tune_abort_evt),
     .i_active_cnt       (active_cnt),
     .i_trim             (trim),
     .i_period_tick      (period_tick),

@@ -605,12 +605,16 @@ module tvr_tune_ctrl
   end
 
   // BANK LOCK
-  assign o_bank_lock = ((busy || sel_r) ? run_mask_r : '0) |
+  // A copy taken at the edge where a run ends is in use before its take pulse arrives, so the
+  // pulse holds the run's banks locked for that cycle.
+  assign o_bank_lock = ((busy || sel_r || i_tuned_taken) ? run_mask_r : '0) |
       ((i_set_active == SET_TUNED) ? use_mask_r : '0);
 
   assign o_run = run_r;
   assign o_restart = restart_r;
-  assign o_tuned_new = new_r;
+  // An abort withdraws the offer in its own cycle, so a copy cannot be taken at the edge where
+  // the run ends.
+  assign o_tuned_new = new_r && !abort;
   assign o_tuned_sel = sel_r;
   assign o_done_evt = done_evt_r;
   assign o_abort_evt = abort_evt_r;
@@ -652,7 +656,7 @@ module tvr_tune_ctrl
     done_evt_r || abort_evt_r |-> status_r.done && !busy);
 
   a_take_when_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tuned_taken |-> new_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tuned_taken |-> new_r || $past(new_r));
 `endif
 
 endmodule

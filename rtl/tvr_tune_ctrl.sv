@@ -61,6 +61,7 @@ module tvr_tune_ctrl
   localparam logic [SHIFT_W-1:0] SHIFT_FIRST = SHIFT_W'(TUNE_GAIN_SHIFT_FIRST);
   localparam logic [SHIFT_W-1:0] SHIFT_LAST = SHIFT_W'(TUNE_GAIN_SHIFT_LAST);
   localparam tune_mix_t MIX_STEP_FIRST = tune_mix_t'(TUNE_MIX_STEP_FIRST);
+  localparam logic signed [RAW_MIX_W-1:0] MIX_ONE_WIDE = RAW_MIX_W'(TUNE_MIX_ONE);
 
   typedef enum logic [STATE_W-1:0] {
     ST_IDLE       = 4'd0,
@@ -138,6 +139,8 @@ module tvr_tune_ctrl
   logic                            step_gain_r;
   tune_k_t                         k_delta_r;
   logic         [     RAW_K_W-1:0] k_raw_r;
+  logic signed  [   RAW_MIX_W-1:0] mix_wide;
+  logic signed  [   RAW_MIX_W-1:0] mix_step_wide;
   logic signed  [   RAW_MIX_W-1:0] mix_raw_r;
   logic                            at_limit;
   tune_k_t                         k_clamped;
@@ -246,6 +249,9 @@ module tvr_tune_ctrl
   end
 
   // STEP RULES
+  assign mix_wide = $signed({1'b0, mix_r});
+  assign mix_step_wide = $signed({1'b0, mix_step_r});
+
   always_comb begin
     shift_nxt = shift_r;
     if (gain_seen_r && (u_above_r != gain_dir_r) && (shift_r != SHIFT_LAST)) begin
@@ -266,15 +272,7 @@ module tvr_tune_ctrl
     if (state_r == ST_STEP_ADD) begin
       k_raw_r <= u_above_r ? RAW_K_W'(k_r) - RAW_K_W'(k_delta_r) :
           RAW_K_W'(k_r) + RAW_K_W'(k_delta_r);
-      mix_raw_r <= margin_low_r ? $signed(
-          RAW_MIX_W'(mix_r)
-      ) + $signed(
-          RAW_MIX_W'(mix_step_r)
-      ) : $signed(
-          RAW_MIX_W'(mix_r)
-      ) - $signed(
-          RAW_MIX_W'(mix_step_r)
-      );
+      mix_raw_r <= margin_low_r ? mix_wide + mix_step_wide : mix_wide - mix_step_wide;
     end
   end
 
@@ -297,8 +295,8 @@ module tvr_tune_ctrl
       end
     end else begin
       if (margin_low_r) begin
-        at_limit = (mix_r == MIX_ONE) || (mix_raw_r > $signed(RAW_MIX_W'(MIX_ONE)));
-        if (mix_raw_r > $signed(RAW_MIX_W'(MIX_ONE))) begin
+        at_limit = (mix_r == MIX_ONE) || (mix_raw_r > MIX_ONE_WIDE);
+        if (mix_raw_r > MIX_ONE_WIDE) begin
           mix_clamped = MIX_ONE;
         end
       end else begin

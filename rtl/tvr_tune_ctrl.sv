@@ -61,6 +61,7 @@ module tvr_tune_ctrl
   localparam logic [SHIFT_W-1:0] SHIFT_FIRST = SHIFT_W'(TUNE_GAIN_SHIFT_FIRST);
   localparam logic [SHIFT_W-1:0] SHIFT_LAST = SHIFT_W'(TUNE_GAIN_SHIFT_LAST);
   localparam tune_mix_t MIX_STEP_FIRST = tune_mix_t'(TUNE_MIX_STEP_FIRST);
+  localparam logic signed [RAW_MIX_W-1:0] MIX_ONE_WIDE = RAW_MIX_W'(TUNE_MIX_ONE);
 
   typedef enum logic [STATE_W-1:0] {
     ST_IDLE       = 4'd0,
@@ -138,6 +139,8 @@ module tvr_tune_ctrl
   logic                            step_gain_r;
   tune_k_t                         k_delta_r;
   logic         [     RAW_K_W-1:0] k_raw_r;
+  logic signed  [   RAW_MIX_W-1:0] mix_wide;
+  logic signed  [   RAW_MIX_W-1:0] mix_step_wide;
   logic signed  [   RAW_MIX_W-1:0] mix_raw_r;
   logic                            at_limit;
   tune_k_t                         k_clamped;
@@ -246,6 +249,9 @@ module tvr_tune_ctrl
   end
 
   // STEP RULES
+  assign mix_wide = $signed({1'b0, mix_r});
+  assign mix_step_wide = $signed({1'b0, mix_step_r});
+
   always_comb begin
     shift_nxt = shift_r;
     if (gain_seen_r && (u_above_r != gain_dir_r) && (shift_r != SHIFT_LAST)) begin
@@ -266,15 +272,7 @@ module tvr_tune_ctrl
     if (state_r == ST_STEP_ADD) begin
       k_raw_r <= u_above_r ? RAW_K_W'(k_r) - RAW_K_W'(k_delta_r) :
           RAW_K_W'(k_r) + RAW_K_W'(k_delta_r);
-      mix_raw_r <= margin_low_r ? $signed(
-          RAW_MIX_W'(mix_r)
-      ) + $signed(
-          RAW_MIX_W'(mix_step_r)
-      ) : $signed(
-          RAW_MIX_W'(mix_r)
-      ) - $signed(
-          RAW_MIX_W'(mix_step_r)
-      );
+      mix_raw_r <= margin_low_r ? mix_wide + mix_step_wide : mix_wide - mix_step_wide;
     end
   end
 
@@ -297,8 +295,8 @@ module tvr_tune_ctrl
       end
     end else begin
       if (margin_low_r) begin
-        at_limit = (mix_r == MIX_ONE) || (mix_raw_r > $signed(RAW_MIX_W'(MIX_ONE)));
-        if (mix_raw_r > $signed(RAW_MIX_W'(MIX_ONE))) begin
+        at_limit = (mix_r == MIX_ONE) || (mix_raw_r > MIX_ONE_WIDE);
+        if (mix_raw_r > MIX_ONE_WIDE) begin
           mix_clamped = MIX_ONE;
         end
       end else begin
@@ -605,12 +603,16 @@ module tvr_tune_ctrl
   end
 
   // BANK LOCK
-  assign o_bank_lock = ((busy || sel_r) ? run_mask_r : '0) |
+  // A copy taken at the edge where a run ends is in use before its take pulse arrives, so the
+  // pulse holds the run's banks locked for that cycle.
+  assign o_bank_lock = ((busy || sel_r || i_tuned_taken) ? run_mask_r : '0) |
       ((i_set_active == SET_TUNED) ? use_mask_r : '0);
 
   assign o_run = run_r;
   assign o_restart = restart_r;
-  assign o_tuned_new = new_r;
+  // An abort withdraws the offer in its own cycle, so a copy cannot be taken at the edge where
+  // the run ends.
+  assign o_tuned_new = new_r && !abort;
   assign o_tuned_sel = sel_r;
   assign o_done_evt = done_evt_r;
   assign o_abort_evt = abort_evt_r;
@@ -652,7 +654,7 @@ module tvr_tune_ctrl
     done_evt_r || abort_evt_r |-> status_r.done && !busy);
 
   a_take_when_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tuned_taken |-> new_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tuned_taken |-> new_r || $past(new_r));
 `endif
 
 endmodule

@@ -312,8 +312,9 @@ module tvr_comp
 
   // The head is loaded only when a sample is accepted or waiting, and a set restart needs
   // neither, so b0 is chosen without the restart. This keeps the hold input, which is logic
-  // of the error sample in the responder, out of the b0*x multiply.
-  assign head_b0 = start_held ? next_b0 : set_cur.b0;
+  // of the error sample in the responder, out of the b0*x multiply. A head loaded during a
+  // clear is discarded, so the clear input is left out of the select as well.
+  assign head_b0 = (out_valid_r || clear_d_r) ? next_b0 : set_cur.b0;
   assign head_prod_nxt = B0_PROD_W'(head_b0) * B0_PROD_W'(head_x_nxt);
   assign sum_load = head_valid_r && psum_valid_r;
 

@@ -234,9 +234,11 @@ tests added for the mutation check are described further in Mutation testing.
    * - compensator
      - ``comp_unit``
      - the unit against SciPy ``lfilter`` over 100,000 random samples per run
-       with the PID, slow-pole, close-pole and Type III sets, clamped runs
-       exact to the anti-windup rule, clears and bank switches in flight, and
-       the latency from capture to duty latch
+       with the PID, slow-pole, close-pole and Type III sets, with and without
+       an injected term, clamped runs exact to the anti-windup rule, runs that
+       switch between the banks and tuned copies exact to the reference model,
+       clears and switches in flight, and the latency from capture to duty
+       latch
    * - loop and open-loop handover
      - ``main_loop_release``
      - reference steps down at the fastest slew that clamp the duty at
@@ -1551,15 +1553,15 @@ limit.
    * - Compensator against SciPy ``lfilter``, 100,000 samples per run, PID,
        slow pole, close poles, Type III with an integrator at z = 1
      - at most 2 LSB
-     - worst 0.531 LSB (Type III 0.504), clamped runs exact to the anti-windup
-       rule, the same on both builds
+     - worst 0.532 LSB (Type III 0.504), also for ``d`` with an injected term,
+       clamped runs exact to the anti-windup rule, the same on both builds
      - ``make test`` (``comp_unit``)
    * - Compensator in its unit testbench, samples as close as one cycle apart,
        clamps and clears
      - 24-bit state with saturation and anti-windup, one sample every 17 cycles
-     - all 986,646 outputs bit-exact with the testbench's model, 435 samples
-       dropped as the model drops them, 65,698 clamped samples back-calculated,
-       the same on both builds
+     - all 1,787,723 outputs (``u``, ``d`` and the clamp flag) bit-exact with
+       the testbench's model, 1,286 samples dropped as the model drops them,
+       67,274 clamped samples back-calculated, the same on both builds
      - ``make test`` (``comp_unit``)
    * - Coefficient bank switch
      - between two samples, never inside one
@@ -1567,6 +1569,12 @@ limit.
        inside a partial sum, and 128 at a transient hold, every output
        bit-exact with the model, which takes the bank at the start of each
        sample; the same on both builds
+   * - Tuned set, switches between banks and tuned copies
+     - one copy of one set for every term of a sample
+     - 1,885 copies taken and 199,119 outputs on the tuned set, in runs exact
+       to the reference model, which applies the set of the last partial sum
+       start before each sample, and in random switches against samples and
+       partial sums in flight; the same on both builds
      - ``make test`` (``comp_unit``)
    * - Error-ADC valid to duty latch, every used sample
      - at most 16 cycles
@@ -1959,11 +1967,12 @@ phases (Reset settings in :doc:`architecture`). The rows that show it:
 An overlap that ends at the first capture back inside the arming band, with the
 width as its bound, would follow the size of the step. It is not built.
 
-Compensator products. The history product (24 by 13 bits) and ``b0*x`` (24 by
+Compensator products. The history product (32 by 13 bits) and ``b0*x`` (32 by
 8 bits) each take one stage, wider than the 16 by 16 budget. Each product is
 built as a single stage, and why no second stage was added was not traced.
-They meet timing at the slow corner in ``make synth BUILD=small`` on the
-present RTL.
+``tvr_comp`` synthesized alone meets its register-to-register paths at the
+slow corner with 605 ps of slack. Its paths from the ports are not yet timed
+against budgets of the whole block, which needs the top with the tuning ports.
 
 Proof depth. The one-pulse-per-period proof in ``make formal`` is bounded at
 two periods of a quarter-size period and one count change. The three-period

@@ -109,7 +109,7 @@ gate-level simulation run on the small build.
 | Edge placement, N = 1, 2, 3, 4, 6, 8, 12 at 250 kHz, 1 MHz and 2 MHz, lines at 40, 63 and drifting | within 1 fine step | 0.712, 0.497, 0.668 fs over 613 edges each (N = 1 to 4) | 0.738, 0.497, 0.672 fs over 2,220 edges each | `make test` (`ref_edge_matrix_40`, `_63`, `_drift`) |
 | Phase spacing, in the matrix and across adds and drops | spacing within 1 fine step | 0.533, 0.444, 0.659 fs; 0.427 fs | 0.533, 0.444, 0.602 fs; 0.533 fs | `make test` (`ref_edge_matrix_*`, `sys_add_drop_low`, `_high`) |
 | Error-ADC valid to duty latch | at most 16 cycles | 5 to 16 edges (unit), at most 15 (top) | 5 to 16 edges (unit), at most 15 (top) | `make test` (`comp_unit`, `ref_latency`, `ref_sample_replace`) |
-| Compensator against SciPy `lfilter`, 100,000 samples per run | at most 2 LSB | 0.531 LSB | 0.531 LSB | `make test` (`comp_unit`) |
+| Compensator against SciPy `lfilter`, 100,000 samples per run | at most 2 LSB | 0.532 LSB | 0.532 LSB | `make test` (`comp_unit`) |
 | Current sharing, +/-10% DCR and L mismatch | +/-5% within 200 us | in band at 42.0 us, worst 1.52% | in band at 44.0 us, worst 0.95% | `make test` (`sys_share`) |
 | Cycle-by-cycle OCP to high side off | within 3 cycles of the comparator flag | at most 3 edges | at most 3 edges | `make test` (`prot_ocp_cycle`, `prot_ocp_drop`) |
 | Fault to all gates low | within 4 cycles | 3 edges, average OCP 2 | 3 edges, average OCP 2 | `make test` (`prot_*_timing`, `prot_ocp_count`, `sys_random_faults`) |
@@ -181,6 +181,6 @@ The detail of each is in Sign-off flow in `doc/verification.rst`.
 - Responder overlap: a width set by the active count alone (`1/n`, then `1/sqrt(n)` of `TR_OVL_WIDTH`, reset 216) cannot serve both a 60 A step and the full-load step of `prot_tr_chatter` on twelve phases, which needs at least 56 cycles where the 60 A step needs about 30. So `resp_detect` and `resp_steps_all` (large) and `resp_steps_half` (small) rise further with the responder on than off, and `prot_auto_step` (large) reaches UVP with 62 cycles on twelve phases where 96 passed. An overlap ended by the error, with the width as its bound, is the fix and is not built.
 - `resp_steps_one`: at one phase the smaller steps meet no rule of the reset settings, so the responder takes no action and on equals off.
 - `sag_softstart`: the output lags the ramp by 30 mV (small) and 40 mV (large) at `RAMP_DONE` and dips 27 to 45 mV about 12 us later, because the end of the charging current acts as a load release on the test compensators.
-- The compensator's history product (24 by 13 bits) and `b0*x` (24 by 8 bits) each take one stage, wider than the 16 by 16 budget, and why no second stage was added was not traced (both meet timing in `make synth`).
+- The compensator's history product (32 by 13 bits) and `b0*x` (32 by 8 bits) each take one stage, wider than the 16 by 16 budget, and why no second stage was added was not traced. With 32-bit numerators they meet timing register to register at the slow corner in a synthesis of `tvr_comp` alone (605 ps of slack). Its paths from the ports wait for port budgets from the whole block.
 - The one-pulse-per-period proof is bounded and the dead time at tap level under dual-edge dither is checked in simulation only, because abc pdr gave no result (14 and 25 minutes).
 - The mutation scripts are two files of 729 lines against the aim of about 600, because every remaining part carries a rule of the mutation table or an option the Makefile uses.

@@ -138,6 +138,7 @@ module tb_comp;
   int         cov_tuned_outputs;
   int         cov_inj_clamp;
   int         cov_tuned_sat;
+  int         cov_top_inj;
   int         cov_same_cycle_switch;
   int         cov_hold_switch;
   int         cov_clear_in_flight;
@@ -357,6 +358,7 @@ module tb_comp;
           if (saturated) cov_tuned_sat++;
         end
         if (clamp_model && !saturated) cov_inj_clamp++;
+        if (!saturated && u_model == m_lim_hi_prev && m_inj_prev2 != '0) cov_top_inj++;
         if (duty_u !== u_model || duty !== d_model || duty_clamp !== clamp_model)
           fail($sformatf(
                "u %0d d %0d clamp %0d, model %0d %0d %0d (x %0d set %0d p %0d)",
@@ -853,6 +855,27 @@ module tb_comp;
     idle(DRAIN_CYCLES);
   endtask
 
+  // A pure gain of 100.5 duty LSB per mV puts u at the upper limit without saturation, by
+  // the rounding for odd errors, when DUTY_MAX is the integer part of the output.
+  task automatic cap_cases();
+    bank0 = '0;
+    bank0.b0 = coef_b_t'(201 <<< (COEF_B_FRAC - 1));
+    bank1 = bank0;
+    cfg.coef_sel = 1'b0;
+    cfg.duty_min = '0;
+    clear_pulse(CLEAR_CYCLES);
+    for (int i = 0; i < 2000; i++) begin
+      int x;
+      x = 1 + $urandom_range(126);
+      cfg.duty_max = duty_t'((201 * x) / 2 + rand_err(1));
+      inj = tune_inj_t'(rand_err(300));
+      sample (x, -1);
+      idle(COMP_INTERVAL);
+    end
+    inj = '0;
+    idle(DRAIN_CYCLES);
+  endtask
+
   // MAIN
   initial begin
     string dir;
@@ -899,6 +922,7 @@ module tb_comp;
     cov_tuned_outputs = 0;
     cov_inj_clamp = 0;
     cov_tuned_sat = 0;
+    cov_top_inj = 0;
     err_all_max = 0.0;
     outputs_expected_idx = -1;
     m_tuned = '0;
@@ -935,6 +959,7 @@ module tb_comp;
     cfg.duty_min = 16'h0800;
     cfg.duty_max = 16'hA000;
     tuned_cases();
+    cap_cases();
 
     $display("outputs %0d, drops %0d, waits promoted %0d, waits expired %0d", outputs, drops_seen,
              cov_wait_promote, cov_wait_stale);
@@ -948,10 +973,13 @@ module tb_comp;
     $display(
         "tuned set: %0d copies taken, %0d outputs on the tuned set, %0d of them saturated, %0d outputs clamped by the injection alone",
         cov_takes, cov_tuned_outputs, cov_tuned_sat, cov_inj_clamp);
+    $display("injection: %0d outputs at the upper limit without saturation and with a nonzero p",
+             cov_top_inj);
     $display("worst |duty - reference| over the vector runs: %.3f LSB", err_all_max);
     if (cov_takes == 0) fail("no tuned copy taken");
     if (cov_tuned_sat == 0) fail("no saturated output on the tuned set");
     if (cov_inj_clamp == 0) fail("no duty clamped by the injection");
+    if (cov_top_inj == 0) fail("no injection on an output held at the limit by the rounding");
     if (cov_backcalc == 0) fail("no clamped sample");
     if (cov_backcalc_sat == 0) fail("no back-calculated input at the limit of the history");
     if (cov_preload == 0) fail("no clear with a start-up duty");

@@ -138,6 +138,8 @@ module tvr_comp
   logic                           drop_r;
 
   // INJECTION
+  logic signed [        DP_W-1:0] duty_min_s;
+  logic signed [        DP_W-1:0] duty_max_s;
   logic signed [        DP_W-1:0] inj_lo;
   logic signed [        DP_W-1:0] inj_hi;
   logic                           top_in;
@@ -416,34 +418,29 @@ module tvr_comp
   // INJECTED DUTY
   // u + p for the three cases of u, each clamped to the limits in parallel. A u held at the
   // upper limit by the rounding takes the upper candidate, as a saturated one does.
-  function automatic duty_t duty_clip(input logic signed [DP_W-1:0] value, input duty_t lo,
-                                      input duty_t hi);
-    if (value < $signed({2'b00, lo})) begin
-      return (lo > hi) ? hi : lo;
-    end else if (value > $signed({2'b00, hi})) begin
-      return hi;
+  function automatic duty_t duty_clip(input logic signed [DP_W-1:0] value,
+                                      input logic signed [DP_W-1:0] lo,
+                                      input logic signed [DP_W-1:0] hi);
+    if (value < lo) begin
+      return (lo > hi) ? hi[DUTY_W-1:0] : lo[DUTY_W-1:0];
+    end else if (value > hi) begin
+      return hi[DUTY_W-1:0];
     end else begin
       return value[DUTY_W-1:0];
     end
   endfunction
 
-  assign inj_lo = $signed({2'b00, i_cfg.duty_min}) + DP_W'(inj_r);
-  assign inj_hi = $signed({2'b00, i_cfg.duty_max}) + DP_W'(inj_r);
+  assign duty_min_s = $signed({2'b00, i_cfg.duty_min});
+  assign duty_max_s = $signed({2'b00, i_cfg.duty_max});
+  assign inj_lo = duty_min_s + DP_W'(inj_r);
+  assign inj_hi = duty_max_s + DP_W'(inj_r);
   assign top_in = (sum_r[SUM_FRAC+:DUTY_W] == i_cfg.duty_max);
 
-  assign duty_lo_inj = duty_clip(inj_lo, i_cfg.duty_min, i_cfg.duty_max);
-  assign duty_hi_inj = duty_clip(inj_hi, i_cfg.duty_min, i_cfg.duty_max);
-  assign duty_in_inj = duty_clip(sum_inj_r, i_cfg.duty_min, i_cfg.duty_max);
-  assign clip_hi_inj = (inj_hi < $signed(
-      {2'b00, i_cfg.duty_min}
-  )) || (inj_hi > $signed(
-      {2'b00, i_cfg.duty_max}
-  ));
-  assign clip_in_inj = (sum_inj_r < $signed(
-      {2'b00, i_cfg.duty_min}
-  )) || (sum_inj_r > $signed(
-      {2'b00, i_cfg.duty_max}
-  ));
+  assign duty_lo_inj = duty_clip(inj_lo, duty_min_s, duty_max_s);
+  assign duty_hi_inj = duty_clip(inj_hi, duty_min_s, duty_max_s);
+  assign duty_in_inj = duty_clip(sum_inj_r, duty_min_s, duty_max_s);
+  assign clip_hi_inj = (inj_hi < duty_min_s) || (inj_hi > duty_max_s);
+  assign clip_in_inj = (sum_inj_r < duty_min_s) || (sum_inj_r > duty_max_s);
 
   always_comb begin
     if (sat_lo) begin
@@ -865,7 +862,7 @@ module tvr_comp
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     bc_done_r |-> !sum_valid_r && !(bc_load_r || bc_norm_r || bc_run_r));
 
-  a_backcalc_bank :
+  a_no_start_in_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) sum_valid_r |-> !start);
 
   a_remainder_below_divisor :

@@ -1559,9 +1559,9 @@ limit.
    * - Compensator in its unit testbench, samples as close as one cycle apart,
        clamps and clears
      - 24-bit state with saturation and anti-windup, one sample every 17 cycles
-     - all 1,787,723 outputs (``u``, ``d`` and the clamp flag) bit-exact with
+     - all 1,789,723 outputs (``u``, ``d`` and the clamp flag) bit-exact with
        the testbench's model, 1,286 samples dropped as the model drops them,
-       67,274 clamped samples back-calculated, the same on both builds
+       67,967 clamped samples back-calculated, the same on both builds
      - ``make test`` (``comp_unit``)
    * - Coefficient bank switch
      - between two samples, never inside one

@@ -205,6 +205,7 @@ module tvr_comp
   logic                           start;
   logic                           start_held;  // start without the set restart
   logic                           restart;
+  logic                           start_mul;  // start as the operand select sees it
   coef_bank_t                     set_cur;
   coef_a_t                        next_a1;  // coefficients of the set a start takes
   coef_b_t                        next_b0;
@@ -255,6 +256,11 @@ module tvr_comp
   assign start_held = out_valid_r || warm_start;
   assign start = start_held || restart;
   assign take = start && take_ready && !i_clear;
+
+  // A product issued during a clear is dropped, so the operand select takes the start
+  // without the clear input.
+  assign start_mul = out_valid_r || clear_d_r ||
+      (!in_progress && !(i_err_valid && !i_hold) && ((set_sel != set_r) || take_ready));
 
   always_comb begin
     unique case (set_r)
@@ -667,7 +673,7 @@ module tvr_comp
       end
     endcase
 
-    if (start) begin
+    if (start_mul) begin
       mul_coef = COEF_B_W'(next_a1);
       mul_operand = {1'b0, y1_r[HALF_W-1:0]};
       mul_term = TERM_A_LO;
@@ -861,6 +867,9 @@ module tvr_comp
   a_backcalc_not_with_shift :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     bc_done_r |-> !sum_valid_r && !(bc_load_r || bc_norm_r || bc_run_r));
+
+  a_start_mul :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |-> start_mul == start);
 
   a_no_start_in_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) sum_valid_r |-> !start);

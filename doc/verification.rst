@@ -1971,7 +1971,7 @@ Compensator products. The history product (32 by 13 bits) and ``b0*x`` (32 by
 8 bits) each take one stage, wider than the 16 by 16 budget. Each product is
 built as a single stage, and why no second stage was added was not traced.
 ``tvr_comp`` synthesized alone meets its register-to-register paths at the
-slow corner with 605 ps of slack. Its paths from the ports are not yet timed
+slow corner with 574 ps of slack. Its paths from the ports are not yet timed
 against budgets of the whole block, which needs the top with the tuning ports.
 
 Proof depth. The one-pulse-per-period proof in ``make formal`` is bounded at

@@ -181,6 +181,6 @@ The detail of each is in Sign-off flow in `doc/verification.rst`.
 - Responder overlap: a width set by the active count alone (`1/n`, then `1/sqrt(n)` of `TR_OVL_WIDTH`, reset 216) cannot serve both a 60 A step and the full-load step of `prot_tr_chatter` on twelve phases, which needs at least 56 cycles where the 60 A step needs about 30. So `resp_detect` and `resp_steps_all` (large) and `resp_steps_half` (small) rise further with the responder on than off, and `prot_auto_step` (large) reaches UVP with 62 cycles on twelve phases where 96 passed. An overlap ended by the error, with the width as its bound, is the fix and is not built.
 - `resp_steps_one`: at one phase the smaller steps meet no rule of the reset settings, so the responder takes no action and on equals off.
 - `sag_softstart`: the output lags the ramp by 30 mV (small) and 40 mV (large) at `RAMP_DONE` and dips 27 to 45 mV about 12 us later, because the end of the charging current acts as a load release on the test compensators.
-- The compensator's history product (32 by 13 bits) and `b0*x` (32 by 8 bits) each take one stage, wider than the 16 by 16 budget, and why no second stage was added was not traced. With 32-bit numerators they meet timing register to register at the slow corner in a synthesis of `tvr_comp` alone (605 ps of slack). Its paths from the ports wait for port budgets from the whole block.
+- The compensator's history product (32 by 13 bits) and `b0*x` (32 by 8 bits) each take one stage, wider than the 16 by 16 budget, and why no second stage was added was not traced. With 32-bit numerators they meet timing register to register at the slow corner in a synthesis of `tvr_comp` alone (574 ps of slack). Its paths from the ports wait for port budgets from the whole block.
 - The one-pulse-per-period proof is bounded and the dead time at tap level under dual-edge dither is checked in simulation only, because abc pdr gave no result (14 and 25 minutes).
 - The mutation scripts are two files of 729 lines against the aim of about 600, because every remaining part carries a rule of the mutation table or an option the Makefile uses.

@@ -141,6 +141,15 @@ lists them all). "All" means every test that brings the rail up.
    * - ``c_bank_switch_transient``
      - ``COEF_SEL`` changes in the sample that enters a transient
      - ``prot_coef_transient``
+   * - ``c_coef_lock_selected``
+     - a coefficient write to the bank of ``COEF_SEL`` is refused
+     - ``main_reg_pslverr``
+   * - ``c_coef_lock_tuned``
+     - a coefficient write is refused only because the tuned set was built from that bank
+     - a phase-mode tuning run
+   * - ``c_coef_write_beside_tuned``
+     - a coefficient write is accepted while the tuned set is in use
+     - a gain-mode tuning run
    * - ``c_rail_off``
      - the rail returns to off
      - ``main_reg_irq``, ``prot_fault_log``

@@ -200,8 +200,8 @@ module tvr_regs
 
   // BANK LOCKS
   // COEF_SEL locks its bank even while the tuned set is selected. The selection is then the
-  // start bank, which the tuner locks anyway, and a COEF_SEL write stays locked through the
-  // cycles in which the tuner lets go of the tuned set.
+  // start bank, which the tuner locks anyway, and the bank a COEF_SEL write selects is locked
+  // at once, also in the cycles in which the tuner still holds the tuned set selected.
   assign tune_busy = i_tune_status.busy;
 
   always_comb begin

@@ -22,8 +22,6 @@ COEF_NAMES = ("a1", "a2", "a3", "b0", "b1", "b2", "b3")
 INJ_MIN, INJ_MAX = -2048, 2047
 SIN_FRAC = 14
 
-REPO = pathlib.Path(__file__).resolve().parents[3]
-CASES = REPO / "dv" / "tests" / "cases"
 
 # Real-valued designs: gain (b0, duty LSB per mV), zeros and poles.
 DESIGNS = {
@@ -81,13 +79,6 @@ def tuned_copy(bank0, bank1, gain, mix):
         numer.append(sat32((gain * m + 2**19) >> 20))
     return check_coefs(list(bank0[0:3]) + numer)
 
-
-def write_cases(folder):
-    for name, design in DESIGNS.items():
-        coefs = quantize(*design)
-        path = folder / f"comp_coef_{name}.txt"
-        path.write_text("".join(f"{n} {v}\n" for n, v in zip(COEF_NAMES, coefs)))
-        print(f"wrote {path}")
 
 
 def real_coefs(coefs):
@@ -480,15 +471,10 @@ def check_range(run):
 def main():
     parser = argparse.ArgumentParser(description="Compensator reference vectors")
     parser.add_argument("--out", type=pathlib.Path, help="vector folder")
-    parser.add_argument("--cases", type=pathlib.Path, default=CASES)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--samples", type=int, default=100000)
-    parser.add_argument("--write-cases", action="store_true", help="quantize DESIGNS into the case folder")
     args = parser.parse_args()
 
-    if args.write_cases:
-        write_cases(args.cases)
-        return
     if args.out is None:
         parser.error("--out is required")
 

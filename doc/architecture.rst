@@ -1192,24 +1192,19 @@ of 40 mV/us asks for a rise of 5 mV and 11 mV over one spacing, and of 7 mV
 and 21 mV over two.
 
 A step-up asserts the overlap on every active phase, or on every built phase in
-auto mode. ``TR_OVL_WIDTH`` is the overlap width on one phase, and an overlap
-on ``n`` phases lasts
+auto mode, and a release blanks every high side. Each action ends on the error
+by the ending rule below, and at the latest at its bound:
 
 .. code-block:: text
 
-   W(n) = max(1, (TR_OVL_WIDTH * RSQRT[n] + 2^23) >> 24)      cycles
-   RSQRT[n] = round(2^24 / sqrt(n)) = 16777216, 11863283, 9686330, 8388608,
-              7502999, 6849270, 6341192, 5931642, 5592405, 5305422, 5058521,
-              4843165
+   Wovl   = max(1, TR_OVL_WIDTH)      cycles, on every phase count
+   Wblank = max(1, TR_BLANK_WIDTH)    cycles
 
-with ``n`` the active count, or ``NUM_PHASES`` in auto mode. A width of 0
-gives one cycle. The reason for the square root is given under Reset
-settings. A release blanks every high side for ``TR_BLANK_WIDTH`` cycles
-(0 acts as 1). The action starts at most 3 edges after ``E0`` of the
-detecting sample. The compensator is held from the detecting sample, which it
-never takes, until the action ends, and on exit the loop resumes from the held
-state. Taking the detecting sample would leave the step in the history and kick
-the duty at the first sample after the hold.
+The action starts at most 3 edges after ``E0`` of the detecting sample. The
+compensator is held from the detecting sample, which it never takes, to the
+end of the action, the sample that ends it included, and on exit the loop
+resumes from the held state with the next sample. Taking the detecting sample would leave the step in
+the history and kick the duty at the first sample after the hold.
 
 The rules judge a sample in the cycle of its capture, so a load step is acted
 on at the capture of the first sample that meets a rule, with no cycle added
@@ -1224,22 +1219,76 @@ ports:
   as in run. The fault override of the output stage outranks any action it
   starts.
 
-The overlap width is computed all the time, two cycles behind its inputs, so
-the multiply adds nothing to the detection or the hold. An overlap whose
-detecting sample has capture edge ``E0`` takes ``TR_OVL_WIDTH``,
-``CTRL.AUTO_PH`` and the active count as they stand after edge ``E0 - 2``:
-
-- a ``TR_OVL_WIDTH`` or ``CTRL.AUTO_PH`` write that takes effect at edge ``E``
-  applies to a detecting sample captured at ``E + 2`` or later, and an earlier
-  one gets the old width;
-- a count change at the commit edge ``E`` likewise applies from a capture at
-  ``E + 2``. The overlap mask follows the count from ``E``, so a step-up
-  captured at ``E`` or ``E + 1`` drives the new count for ``W`` of the old one.
+An action takes ``TR_OVL_WIDTH``, ``TR_BLANK_WIDTH`` and ``TR_CTRL`` as they
+stand at its detecting capture, so a write that takes effect at edge ``E``
+applies to a detecting sample captured at ``E`` or later, and an action keeps
+them to its end. The overlap mask follows the count from the commit edge ``E``
+in the same way, and an overlap keeps the mask of its detecting capture to its
+end.
 
 The hold reaches the compensator in the cycle of the sample. Its copy of the
 rules looks the sample up in hit masks for the rates and for the levels, which
 are computed a cycle ahead from the next history, limits and levels. An
 assertion keeps both copies equal in every simulation.
+
+Ending rule
+~~~~~~~~~~~
+
+An overlap ends once the phase currents have caught up with the load, which
+shows as the first capture at which the error has stopped growing. A blank ends
+likewise once the output has stopped rising. For an action whose detecting
+sample ``e[d]`` has capture edge ``E0``, the captures ``e[k]`` at edges ``Ek``
+with ``E0 < Ek <= E0 + W`` are judged in order, where ``W`` is ``Wovl`` or
+``Wblank``:
+
+.. code-block:: text
+
+   overlap:  peak[k]   = max(e[d], ..., e[k-1])     ends at e[k] <= peak[k] - 2
+   blank:    trough[k] = min(e[d], ..., e[k-1])     ends at e[k] >= trough[k] + 2
+
+The first capture that meets its line ends the action. The action then lasts
+``Ek - E0`` cycles, and ``W`` cycles when no capture meets it. A capture at
+``E0 + W`` ends the action at its bound either way. The sample at ``Ek`` is held
+as well, and the compensator takes the one after it.
+
+The margin is 2 mV because the error ADC rounds to 1 mV, so a flat error can
+read 1 mV lower at the next capture. A flat run, or an error saturated at
+-128 or +127 mV, therefore never ends an action, and the bound ends it. The rule
+looks only at the values of the captures and not at their spacing, so a
+capture that a count change brings early or late, or a strobe that is skipped,
+is judged like any other, and the bound still counts in cycles.
+
+The rule keeps running whatever the rail does. A fault or a cycle-by-cycle OCP
+during an action leaves its timing unchanged, and the fault override and the
+OCP of a phase outrank the action at the output stage. A ``TR_EN`` clear
+during an action also leaves it to end by its rule or its bound, with no
+re-arm.
+
+An action that ends by its rule, before its bound, leaves its own rule armed
+(see Arming), because the step may still be under way. A full-load step in
+2 us on twelve phases is caught 0.09 us into its ramp, and one capture spacing
+later the overlap has added about 74 A and the output is above its level, so
+the overlap ends with less than a third of the step in the phase currents. The
+rest of the ramp keeps meeting the rate limit, so the rule could not arm again
+by its own count, and the output reached UVP. With the rule left armed a second
+overlap follows two captures later. The re-arm is made once per step:
+
+- it is made in the cycle after ``Ek`` when the action ended at ``Ek`` by its
+  ending rule with ``Ek < E0 + W``, the rules were live (run, no fault, no ramp,
+  as they reach the rules) and ``TR_EN`` was set in the cycle of ``Ek``,
+  ``TR_CTRL.TIMED`` was clear at ``E0``, and the action was not itself started
+  by a re-armed rule;
+- a re-armed rule behaves as an armed rule in every other respect, and it is
+  disarmed by the same conditions;
+- it counts as re-armed until its arming count completes (1 us of samples
+  inside its band), after which it is armed as usual. An action started by a
+  rule that is still re-armed makes no re-arm when it ends.
+
+The other rule stays disarmed and arms by its count.
+
+With ``TR_CTRL.TIMED`` set at the detecting capture the action has no ending
+rule and makes no re-arm, so it lasts its bound, as in release 1.0. The bit
+serves tests that measure the bounds and systems that prefer a fixed charge.
 
 Body braking
 ~~~~~~~~~~~~
@@ -1247,8 +1296,8 @@ Body braking
 With ``TR_CTRL.BRAKE`` set (the reset value), a release turns both switches of
 every phase off for the blank instead of leaving the low sides on. Each phase
 then stays tri-stated until its next scheduled leading edge (see Output stage),
-so the braking lasts ``TR_BLANK_WIDTH`` cycles plus up to one period for each
-phase, and no runt pulse follows. The bit is taken when the release is
+so the braking lasts the blank plus up to one period for each phase, and no
+runt pulse follows. The bit is taken when the release is
 detected, so a ``TR_CTRL`` write during a blank applies from the next one. A
 step-up is not affected by the bit.
 
@@ -1300,7 +1349,8 @@ builds. After an overlap the samples of the step still under way lie inside
 the release band, so an overlap that overshoots can be followed by a blank
 from 1 us after it ends, and the reverse, through a rate limit (a level only
 after the hold-off below). Every sample captured while a rule is disarmed goes
-to the compensator as usual.
+to the compensator as usual. The one exception to the disarming is the re-arm
+of an action that ends by its ending rule, given under Ending rule.
 
 Level hold-off
 ~~~~~~~~~~~~~~
@@ -1388,15 +1438,20 @@ same error waveform on both builds.
        start at ``SS_SLEW`` 100, and 36 mV below OVP. The arming band of 32 mV lies
        well outside the steady-state error of a few mV
    * - ``TR_OVL_WIDTH``
-     - 216 cycles
-     - The overlap lasts 216 cycles on one phase, 108 on four and 62 on
-       twelve. At the reset rates a full-load step in 2 us is caught in its
-       first 0.25 us, and a second overlap can follow about 1.5 us later
+     - 96 cycles
+     - The bound of an overlap. Where the captures lie closer than 96 cycles
+       (six phases and more at 1 MHz) the ending rule ends the overlap first.
+       At fewer phases the bound ends it, after about ``0.18 A * n * 96``,
+       17 A per active phase, which suits the step that one phase carries
    * - ``TR_BLANK_WIDTH``
      - 425 cycles
-     - With braking each phase then loses about 10 A in the blank and more
-       until its next leading edge, and stops at zero. A 10 A per phase
-       release then ends with the phase currents near the new load
+     - The bound of a blank. With braking each phase then loses about 10 A
+       in the blank and more until its next leading edge, and stops at zero.
+       A full-load release in 2 us outruns the braked phases, so its blank
+       lasts the bound, and a shorter release ends it on the error
+   * - ``TR_CTRL.TIMED``
+     - 0
+     - Actions end on the error
 
 The reset values must hold on both builds with the reference compensators.
 There must be no action through a soft start at ``SS_SLEW`` 4 or 100 from
@@ -1407,91 +1462,168 @@ a change between every pair of phase counts at 5 A per phase with at most
 banks. A 60 A step in 200 cycles and its release must each start an action
 at the first or second capture after the load starts to move.
 
+The rules are meant to catch the steps that the loop alone lets past about
+30 mV, at the first or second capture. At one phase and 1 MHz the captures are
+1 us apart, so a rate rule then asks for a rise of 41 mV over one spacing or
+80 mV over two, and the level for 64 mV. The 10 to 30 A step at one phase of
+the large build peaks at 25 mV through its 0.5 mOhm of ESR, and the 5 to 15 A
+step at one phase at 14 mV on the large build and 28 mV on the small build, so
+these steps meet no rule at the reset settings and the loop takes them alone.
+The 10 to 30 A step at one phase of the small build (1.5 mOhm) meets the rate.
+Lower limits would take the settling after a soft start and the drop of the
+phase count for load steps, as given above.
+
 Each phase in an overlap gains about ``(Vin - Vout) / L`` per cycle, 17 A in
 96 cycles, so an overlap of ``W`` cycles on ``n`` phases adds about
-``0.18 A * n * W``. With one width on every active phase, 96 cycles added
-about 65 A on four phases but about 190 A on twelve. In ``resp_detect`` on the
-large build a 60 A step from 10 A then raised the phase current sum to 199 A,
-the output rose 78 mV above its level and the compensator held the duty at zero
-for about 2 us. By the time the output was back at its level the phase
-currents were back at 10 A, so the loop met the whole step a second time with
-its history driven down, and the output dipped 57 mV against 32 mV with the
-responder off.
+``0.18 A * n * W``. One capture spacing at 1 MHz is ``425 / n`` cycles, so an
+overlap that runs from one capture to the next adds about 75 A at every count.
+On twelve phases the first capture after the detecting one already shows the
+error falling, because the added current pulls the output up through the ESR
+at once. The 60 A step of ``resp_detect`` then ends after 33 cycles with the
+phase currents at 72 A against a load of 70 A.
 
-A width in ``1 / n`` adds the same current at every count, which suits a step
-of fixed size such as the 60 A of ``resp_detect``. The full-load step of
-``prot_tr_chatter`` grows with the count (25 A per phase), and it needs a width
-per phase that does not fall with the count. On twelve phases it reached UVP
-with overlaps of 32 and 48 cycles and passed with 56 (lowest error -92 mV) and
-62. On four phases it passed with 96 and 108 cycles and reached OVP with 128.
-In ``1 / n`` no width meets both builds (56 cycles on twelve phases is 168 on
-four), and on one phase of the large build 768 cycles ended the 60 A step of
-``resp_detect`` in a protection fault. So the width falls as ``1 / sqrt(n)``, and the overlap adds
-about 38 A on one phase, 76 A on four and 135 A on twelve.
+We ran the top-level tests with two candidate endings, the first capture at
+which the error has stopped growing (the rule above) and the first capture
+back inside the reference (``e[k] <= 0`` for an overlap, ``e[k] >= 0`` for a
+blank), each with the bound of release 1.0. The two gave the same deviations
+to within 0.3 mV in every case, because both end at the first capture after
+the detecting one wherever the captures lie inside the bound. We chose the
+first, because it needs no level of its own and a saturated error never ends
+an action early. Neither helped on two phases of the small build, where the
+captures lie 212 cycles apart and the bound of release 1.0 (153 cycles) ends
+the overlap first.
 
-We measured the reset width at 1, half and every built phase, with
-``PHASE_CNT`` written once the rail was in run. Each entry gives the output
-deviation with the responder off and on, in mV: the dip of the 60 A step of
-``resp_detect`` and of the 10 A per phase step of ``prot_load_step`` (in
-200 cycles, with ``TR_OVL_WIDTH`` 216), and the overshoot of the 60 A
-release.
+The bound then decides where the captures are sparse, and release 1.0 scaled it
+as ``1 / sqrt(n)``. With the ending rule in place no ``TR_OVL_WIDTH`` in that
+scaling served both builds (deviation with the responder on, in mV, against
+39.1 mV off for the 20 A step):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bound
+     - 10 to 30 A step, two phases of the small build
+     - Full-load step from one phase in auto mode, large build
+     - Same, small build
+   * - 141 / sqrt(n)
+     - 31.2
+     - UVP (41 cycles)
+     - pass (71 cycles)
+   * - 180 / sqrt(n)
+     - 36.2
+     - UVP (52 cycles)
+     - pass (90 cycles)
+   * - 260 / sqrt(n)
+     - 109.9
+     - pass (75 cycles)
+     - pass (130 cycles)
+   * - 333 / sqrt(n)
+     - 176.6
+     - pass (96 cycles)
+     - OVP (167 cycles)
+   * - 96
+     - 31.1
+     - pass
+     - pass
+   * - 120
+     - 31.0
+     - pass
+     - pass
+
+In auto mode the overlap covers every built phase while the captures still
+come at the spacing of the one active phase, so the bound alone sets the
+charge there. A bound in cycles that does not fall with the count gives about
+17 A per phase in the overlap, so the charge follows the number of phases that
+carry the step, and the ending rule cuts it short where the captures are
+dense. We chose 96 cycles over 120 because the 20 to 60 A step on four phases
+of the small build deviated 47.8 mV against 55.9 mV.
+
+We measured the reset settings with ``make test-run`` (``resp_detect``,
+``resp_steps`` at one, half and every built phase). Each entry gives the
+larger of dip and rise in mV, for the step-up and then for its release, with
+the responder off, with release 1.0 (``W(n) = 216 / sqrt(n)``, no ending rule)
+and with the reset settings above. Every step takes 200 cycles.
 
 .. list-table::
    :header-rows: 1
 
    * - Build, phases
-     - ``W(n)``
-     - 60 A step
-     - 60 A release
-     - 10 A per phase step
+     - Step
+     - Off
+     - Release 1.0
+     - Reset settings
    * - large, 12
-     - 62
-     - 32.0, 28.8
-     - 32.9, 31.9
-     - 58.6, 16.5
+     - 60 A from 10 A
+     - 30.5, 30.4
+     - 46.0, 20.3
+     - 20.4, 20.6
+   * - large, 12
+     - 10 to 70 A
+     - 30.0, 30.1
+     - 43.2, 18.1
+     - 20.3, 18.2
+   * - large, 12
+     - 60 to 180 A
+     - 59.3, 63.8
+     - 34.1, 40.3
+     - 13.6, 45.8
    * - large, 6
-     - 88
-     - 39.4, 34.3
-     - 34.1, 26.3
-     - 34.8, 19.1
+     - 10 to 70 A
+     - 34.2, 44.3
+     - 23.0, 22.1
+     - 20.7, 22.2
+   * - large, 6
+     - 30 to 90 A
+     - 34.7, 39.0
+     - 16.2, 25.1
+     - 16.3, 25.2
    * - large, 1
-     - 216
-     - 76.8, 31.6
-     - 165.7, 127.5
-     - 12.0, 13.1 (no action)
+     - 10 to 30 A, 5 to 15 A
+     - no rule
+     - no rule
+     - no rule
    * - small, 4
-     - 108
-     - 100.7, 99.7
-     - 127.9, 98.5
-     - 66.2, 33.1
+     - 60 A from 10 A
+     - 90.8, 116.5
+     - 32.0, 79.8
+     - 29.6, 79.8
+   * - small, 4
+     - 10 to 70 A
+     - 94.4, 113.5
+     - 31.8, 77.0
+     - 31.8, 77.0
+   * - small, 4
+     - 20 to 60 A
+     - 63.5, 64.4
+     - 57.6, 43.7
+     - 47.8, 43.3
    * - small, 2
-     - 153
-     - 108.5, 103.3
-     - 197.4, 110.1
-     - 39.4, 36.2
+     - 10 to 60 A
+     - 92.5, 147.4
+     - 74.1, 84.5
+     - 74.1, 85.4
+   * - small, 2
+     - 10 to 30 A
+     - 39.1, 36.0
+     - 65.2, 28.3
+     - 31.1, 28.0
    * - small, 1
-     - 216
-     - 144.2, UVP
-     - 336.7, not reached
-     - 27.4, 27.2 (no action)
+     - 10 to 30 A
+     - 49.2, 78.1
+     - 46.7, 55.4
+     - 46.7, 42.2
+   * - small, 1
+     - 5 to 15 A
+     - no rule
+     - no rule
+     - no rule
 
-On one and two phases of the small build the 60 A step takes the output past
-the UVP and OVP levels with the responder off as well. It is first caught at
-99 mV on two phases and 125 mV on one, one sample spacing (212 and 425 cycles)
-after the load starts to move, so no width keeps it inside them. A 10 A step on
-one phase meets no rule. On one phase of the large build the 60 A release is
-caught only at the fourth capture.
-
-The table gives the dip alone, which hides the rise that a long overlap leaves
-behind it. Judged by the larger of dip and rise (``resp_detect`` and
-``resp_steps``), the 60 A step on twelve phases deviates 46.0 mV with the
-responder on against 30.5 mV off, and a 20 A step on two phases of the small
-build 65.2 mV against 39.1 mV. In auto mode on the large build the full-load
-step from one phase gets 62 cycles on twelve phases, and the output reaches UVP
-(``prot_auto_step``), where the 96 cycles of a fixed width held it. A width set
-by the count alone therefore cannot serve every step. An overlap that ends at
-the first capture back inside the arming band, with ``W(n)`` as its bound,
-would follow the size of the step, and is not built.
+The full-load step in 2 us of ``prot_tr_chatter`` on twelve phases took one
+overlap of 62 cycles in release 1.0 and reached -87.1 mV. With the ending rule
+and no re-arm its overlap ended after one spacing and the output reached UVP,
+and with the re-arm it takes two overlaps and reaches -84.7 mV. In auto mode
+the full-load step from one phase of ``prot_auto_step`` reached UVP with the
+62 cycles of release 1.0 and passes with 96 on both builds.
 
 Protection
 ----------

@@ -609,10 +609,9 @@ values. The transient-responder blank width resets to the value below. A trim of
      - 1024
      - reset value, enough for the DCR spread at full load
    * - ``TR_OVL_WIDTH``
-     - 216
-     - reset value, 62 cycles on twelve phases and 108 on four. A 10 A per
-       phase step in 200 cycles dipped 16.5 mV on twelve phases and 33.1 mV
-       on four, against 58.6 and 66.2 mV with the responder off
+     - 96
+     - reset value, the bound on every count. The ending rule ends the overlap
+       first wherever the captures lie closer than 96 cycles
    * - ``TR_BLANK_WIDTH``
      - 425
      - with ``TR_CTRL.BRAKE`` set, the reset value. A braked phase loses
@@ -912,24 +911,24 @@ Transient responder
      - ``TR_OVL_WIDTH``
      - 11:0
      - RW
-     - 216
-     - overlap width on one phase, cycles. An overlap on ``n`` phases lasts
-       ``max(1, (TR_OVL_WIDTH * RSQRT[n] + 2^23) >> 24)`` cycles, about
-       ``TR_OVL_WIDTH / sqrt(n)`` (see Transient responder in
-       :doc:`architecture`)
+     - 96
+     - overlap bound, cycles on every phase count (0 acts as 1). The overlap
+       ends earlier by the ending rule (see Ending rule in :doc:`architecture`)
    * - 0x254
      - ``TR_BLANK_WIDTH``
      - 11:0
      - RW
      - 425
-     - blank width, cycles (0 acts as 1)
+     - blank bound, cycles (0 acts as 1). The blank ends earlier by the ending
+       rule
    * - 0x258
      - ``TR_CTRL``
-     - 0
+     - 1:0
      - RW
      - 1
      - bit 0 ``BRAKE``, a release blank turns both switches of every phase
-       off, taken when the release is detected
+       off. Bit 1 ``TIMED``, every action lasts its bound, with no ending rule
+       and no re-arm. Both are taken when the action is detected
 
 Telemetry
 ~~~~~~~~~
@@ -1072,6 +1071,29 @@ Requests that meet
        off until then. After an overlap the schedule resumes at once.
    * - ``IRQ_STATUS``, ``ISAT`` or ``CAL_ERR`` clear against a new event
      - The bit stays set.
+   * - Capture that meets the ending rule in the last cycle of the bound
+     - The action ends once, at its bound, and counts as ended by its bound, so
+       it makes no re-arm.
+   * - Capture that meets the ending rule in the cycle a fault qualifies, or
+       during a fault
+     - The action ends by its rule as in run. The fault override holds every
+       gate from its own timing. A capture in the first cycle of the fault is
+       still judged as in run, so it can re-arm its rule, and the fault
+       disarms both rules from the next cycle.
+   * - Capture that meets the ending rule with OCP active on a phase
+     - The action ends by its rule. The OCP of that phase keeps its high side
+       off cycle by cycle during the overlap and after it.
+   * - Capture that meets the ending rule at a commit that changes the count
+     - The capture is judged by its value alone and the action ends there.
+       The overlap keeps the mask of its detecting capture to its end, and the
+       next action takes the new count.
+   * - ``TR_OVL_WIDTH``, ``TR_BLANK_WIDTH`` or ``TR_CTRL`` written during an
+       action
+     - The action keeps the bound and the bits of its detecting capture. The
+       write applies to the next detection.
+   * - ``CTRL.TR_EN`` cleared during an action
+     - The action ends by its rule or its bound, with no re-arm. The rules
+       arm by their count as usual, whatever ``TR_EN``.
    * - Current sample request in the cycle after the phase's strobe
      - The request gets a strobe of its own, one cycle later than blanking
        alone allows, because a strobe lasts one cycle.

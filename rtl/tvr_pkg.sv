@@ -244,9 +244,10 @@ package tvr_pkg;
     logic [7:0] up_slope;  // mV/us
     logic [6:0] dn_lvl;
     logic [7:0] dn_slope;  // mV/us
-    logic [11:0] ovl_width;  // cycles
-    logic [11:0] blank_width;  // cycles
+    logic [11:0] ovl_width;  // bound, cycles
+    logic [11:0] blank_width;  // bound, cycles
     logic brake;  // both switches off while blanked
+    logic timed;  // every action lasts its bound
   } tr_cfg_t;
 
   typedef struct packed {

@@ -165,6 +165,7 @@ package tvr_reg_pkg;
 
   // TR_CTRL FIELDS
   localparam int unsigned TR_CTRL_BRAKE = 0;
+  localparam int unsigned TR_CTRL_TIMED = 1;
 
   // FAULT_CLR FIELDS
   localparam int unsigned FAULT_CLR_LATCH = 0;
@@ -212,9 +213,9 @@ package tvr_reg_pkg;
   localparam logic [31:0] TR_UP_SLOPE_RESET = 32'd40;  // mV/us
   localparam logic [31:0] TR_DN_LVL_RESET = 32'd64;
   localparam logic [31:0] TR_DN_SLOPE_RESET = 32'd40;  // mV/us
-  localparam logic [31:0] TR_OVL_WIDTH_RESET = 32'd216;
+  localparam logic [31:0] TR_OVL_WIDTH_RESET = 32'd96;
   localparam logic [31:0] TR_BLANK_WIDTH_RESET = 32'd425;
-  localparam logic [31:0] TR_CTRL_RESET = 32'h1;  // braking on
+  localparam logic [31:0] TR_CTRL_RESET = 32'h1;  // braking on, ending rule on
   localparam logic [31:0] TELEM_CFG_RESET = 32'd4;
   localparam logic [31:0] CAL_INTERVAL_RESET = 32'd256;
 

@@ -578,6 +578,7 @@ module tvr_regs
       tr_cfg_r.ovl_width   <= TR_OVL_WIDTH_RESET[11:0];
       tr_cfg_r.blank_width <= TR_BLANK_WIDTH_RESET[11:0];
       tr_cfg_r.brake       <= TR_CTRL_RESET[TR_CTRL_BRAKE];
+      tr_cfg_r.timed       <= TR_CTRL_RESET[TR_CTRL_TIMED];
     end else begin
       if (wr_sel[REG_TR_UP_LVL]) tr_cfg_r.up_lvl <= i_pwdata[6:0];
       if (wr_sel[REG_TR_UP_SLOPE]) tr_cfg_r.up_slope <= i_pwdata[7:0];
@@ -585,7 +586,10 @@ module tvr_regs
       if (wr_sel[REG_TR_DN_SLOPE]) tr_cfg_r.dn_slope <= i_pwdata[7:0];
       if (wr_sel[REG_TR_OVL_WIDTH]) tr_cfg_r.ovl_width <= i_pwdata[11:0];
       if (wr_sel[REG_TR_BLANK_WIDTH]) tr_cfg_r.blank_width <= i_pwdata[11:0];
-      if (wr_sel[REG_TR_CTRL]) tr_cfg_r.brake <= i_pwdata[TR_CTRL_BRAKE];
+      if (wr_sel[REG_TR_CTRL]) begin
+        tr_cfg_r.brake <= i_pwdata[TR_CTRL_BRAKE];
+        tr_cfg_r.timed <= i_pwdata[TR_CTRL_TIMED];
+      end
     end
   end
 

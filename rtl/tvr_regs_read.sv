@@ -217,7 +217,10 @@ module tvr_regs_read
       REG_TR_DN_SLOPE: o_value[7:0] = i_tr_cfg.dn_slope;
       REG_TR_OVL_WIDTH: o_value[11:0] = i_tr_cfg.ovl_width;
       REG_TR_BLANK_WIDTH: o_value[11:0] = i_tr_cfg.blank_width;
-      REG_TR_CTRL: o_value[TR_CTRL_BRAKE] = i_tr_cfg.brake;
+      REG_TR_CTRL: begin
+        o_value[TR_CTRL_BRAKE] = i_tr_cfg.brake;
+        o_value[TR_CTRL_TIMED] = i_tr_cfg.timed;
+      end
 
       REG_TELEM_CFG: o_value[3:0] = i_tel_cfg.window;
       REG_TELEM_IOUT: o_value[ITOT_W-1:0] = i_tel_res.itot_avg;

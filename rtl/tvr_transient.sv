@@ -42,111 +42,85 @@ module tvr_transient
   typedef logic [HOLDOFF_W-1:0] holdoff_t;
   typedef logic [$bits(i_cfg.up_lvl)-1:0] level_t;
 
-  // width times 2^24 / sqrt(n), in two partial products
-  localparam int unsigned RECIP_LOW_W = 13;
-  localparam int unsigned RECIP_HIGH_W = RECIP_W - RECIP_LOW_W;
-  localparam int unsigned PART_LOW_W = WIDTH_W + RECIP_LOW_W;
-  localparam int unsigned PART_HIGH_W = WIDTH_W + RECIP_HIGH_W;
-  localparam int unsigned PRODUCT_W = WIDTH_W + RECIP_SHIFT;  // 4095 * 2^24 fits
-  localparam logic [PRODUCT_W-1:0] PRODUCT_HALF = PRODUCT_W'(1) << (RECIP_SHIFT - 1);
-
-  typedef logic [PART_LOW_W-1:0] part_low_t;
-  typedef logic [PART_HIGH_W-1:0] part_high_t;
-  typedef logic [PRODUCT_W-1:0] product_t;
-
-  // round(2^24 / sqrt(n))
-  function automatic recip_t root_recip_of(input ph_cnt_t n);
-    unique case (n)
-      4'd1: root_recip_of = 25'd16777216;
-      4'd2: root_recip_of = 25'd11863283;
-      4'd3: root_recip_of = 25'd9686330;
-      4'd4: root_recip_of = 25'd8388608;
-      4'd5: root_recip_of = 25'd7502999;
-      4'd6: root_recip_of = 25'd6849270;
-      4'd7: root_recip_of = 25'd6341192;
-      4'd8: root_recip_of = 25'd5931642;
-      4'd9: root_recip_of = 25'd5592405;
-      4'd10: root_recip_of = 25'd5305422;
-      4'd11: root_recip_of = 25'd5058521;
-      4'd12: root_recip_of = 25'd4843165;
-      default: root_recip_of = 25'd0;
-    endcase
-  endfunction
-
   // ERROR HISTORY
-  err_t       err1_r;
-  err_t       err2_r;
+  err_t     err1_r;
+  err_t     err2_r;
 
   // PORT REGISTERS
-  level_t     up_lvl_r;
-  level_t     dn_lvl_r;
-  logic       live_r;  // run, no fault and no ramp in the cycle before
+  level_t   up_lvl_r;
+  level_t   dn_lvl_r;
+  logic     live_r;  // run, no fault and no ramp in the cycle before
 
   // SLOPE LIMITS
-  rate_t      up_rate_r;
-  rate_t      dn_rate_r;
-  limit_t     up_since_r;
-  limit_t     up_window_r;
-  limit_t     dn_since_r;
-  limit_t     dn_window_r;
+  rate_t    up_rate_r;
+  rate_t    dn_rate_r;
+  limit_t   up_since_r;
+  limit_t   up_window_r;
+  limit_t   dn_since_r;
+  limit_t   dn_window_r;
 
   // DETECTION
-  logic       live;
-  logic       up_armed_r;
-  logic       up_armed_nxt;
-  logic       dn_armed_r;
-  logic       dn_armed_nxt;
-  logic       up_inside;
-  logic       dn_inside;
-  settle_t    up_settle_r;
-  settle_t    dn_settle_r;
-  logic       up_settled;
-  logic       dn_settled;
-  logic       acting;
-  logic       detect;
-  compare_t   err_wide;
-  compare_t   rise;
-  compare_t   fall;
-  compare_t   rise_last;
-  compare_t   fall_last;
-  compare_t   up_level;
-  compare_t   up_slope;
-  compare_t   down_level;
-  compare_t   down_slope;
-  compare_t   up_step;
-  compare_t   down_step;
-  logic       up_rate_hit;
-  logic       down_rate_hit;
-  logic       up_hit;
-  logic       down_hit;
-  holdoff_t   holdoff_r;
-  logic       level_on;
-  logic       up_fire;
-  logic       down_fire;
-  logic       step_up;
-  logic       release_hit;
-  ph_mask_t   active_mask;
-
-  // OVERLAP WIDTH
-  ph_cnt_t    ovl_phases;
-  recip_t     ovl_recip;
-  part_low_t  ovl_part_low_r;
-  part_high_t ovl_part_high_r;
-  /* verilator lint_off UNUSEDSIGNAL */  // the fraction below 2^24 only rounds
-  product_t   ovl_product;
-  /* verilator lint_on UNUSEDSIGNAL */
-  width_t     ovl_cycles_r;  // rounded, 0 acts as 1
+  logic     live;
+  logic     up_armed_r;
+  logic     up_armed_nxt;
+  logic     dn_armed_r;
+  logic     dn_armed_nxt;
+  logic     up_inside;
+  logic     dn_inside;
+  settle_t  up_settle_r;
+  settle_t  dn_settle_r;
+  logic     up_settled;
+  logic     dn_settled;
+  logic     acting;
+  logic     detect;
+  compare_t err_wide;
+  compare_t rise;
+  compare_t fall;
+  compare_t rise_last;
+  compare_t fall_last;
+  compare_t up_level;
+  compare_t up_slope;
+  compare_t down_level;
+  compare_t down_slope;
+  compare_t up_step;
+  compare_t down_step;
+  logic     up_rate_hit;
+  logic     down_rate_hit;
+  logic     up_hit;
+  logic     down_hit;
+  holdoff_t holdoff_r;
+  logic     level_on;
+  logic     up_fire;
+  logic     down_fire;
+  logic     step_up;
+  logic     release_hit;
+  ph_mask_t active_mask;
 
   // ACTION
-  width_t     overlap_left;
-  width_t     blank_left;
-  logic       overlap_r;
-  logic       blank_r;
-  logic       brake_r;
-  width_t     left_r;
-  ph_mask_t   mask_r;
-  logic       step_up_evt_r;
-  logic       event_evt_r;
+  width_t   overlap_left;
+  width_t   blank_left;
+  logic     overlap_r;
+  logic     blank_r;
+  logic     brake_r;
+  logic     timed_r;  // no ending rule and no re-arm
+  width_t   left_r;
+  ph_mask_t mask_r;
+  logic     step_up_evt_r;
+  logic     event_evt_r;
+
+  // ENDING RULE
+  err_t     extreme_r;  // peak of an overlap, trough of a blank
+  compare_t extreme;
+  logic     past_peak;
+  logic     past_trough;
+  logic     end_hit;
+  logic     end_early;
+  logic     rearm_ok;
+  logic     up_rearm;
+  logic     dn_rearm;
+  logic     up_rearmed_r;  // armed by an ending, not yet by the count
+  logic     dn_rearmed_r;
+  logic     second_r;  // started by a re-armed rule
 
   // PORT REGISTERS
   // The levels are taken a cycle late, as the slope rates are, so the hold masks can be
@@ -271,10 +245,10 @@ module tvr_transient
   assign dn_settled = (dn_settle_r == settle_t'(SETTLE_CYCLES));
   assign step_up = detect && up_armed_r && up_fire;
   assign release_hit = detect && dn_armed_r && down_fire && !up_hit;
-  assign up_armed_nxt = live && !acting && !step_up && !release_hit
-      && (up_armed_r || (up_settled && !(i_err_valid && !up_inside)));
-  assign dn_armed_nxt = live && !acting && !step_up && !release_hit
-      && (dn_armed_r || (dn_settled && !(i_err_valid && !dn_inside)));
+  assign up_armed_nxt = up_rearm || (live && !acting && !step_up && !release_hit
+      && (up_armed_r || (up_settled && !(i_err_valid && !up_inside))));
+  assign dn_armed_nxt = dn_rearm || (live && !acting && !step_up && !release_hit
+      && (dn_armed_r || (dn_settled && !(i_err_valid && !dn_inside))));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,36 +279,48 @@ module tvr_transient
     end
   end
 
-  // OVERLAP WIDTH
-  // The overlap on n phases runs TR_OVL_WIDTH / sqrt(n) cycles. A width in 1 / n would add the
-  // same current at every count, which suits a load step of fixed size, but a full-load step
-  // grows with the count and then gets too little on twelve phases. The product runs all the
-  // time, two cycles behind the register and the count, and a step-up takes the last result.
-  assign ovl_phases = i_auto ? PH_CNT_W'(NUM_PHASES) : i_active_cnt;
-  assign ovl_recip  = root_recip_of(ovl_phases);
+  // ENDING RULE
+  // An overlap ends at the first capture 2 mV or more below its peak, and a blank 2 mV or more
+  // above its trough, so a flat error that the ADC rounds 1 mV down does not end it.
+  assign extreme = compare_t'(extreme_r);
+  assign past_peak = err_wide <= extreme - compare_t'(2);
+  assign past_trough = err_wide >= extreme + compare_t'(2);
+  assign end_hit = i_err_valid && !timed_r
+      && ((overlap_r && past_peak) || (blank_r && past_trough));
+  assign end_early = end_hit && (left_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) extreme_r <= '0;
+    else if (step_up || release_hit) extreme_r <= i_err;
+    else if (i_err_valid && overlap_r && (i_err > extreme_r)) extreme_r <= i_err;
+    else if (i_err_valid && blank_r && (i_err < extreme_r)) extreme_r <= i_err;
+  end
+
+  // RE-ARM
+  // An action ended by its rule may leave part of the step to come, which would keep the
+  // samples out of the arming band, so it arms its own rule again, once per step.
+  assign rearm_ok = end_early && live && i_en && !second_r;
+  assign up_rearm = rearm_ok && overlap_r;
+  assign dn_rearm = rearm_ok && blank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ovl_part_low_r  <= '0;
-      ovl_part_high_r <= '0;
+      up_rearmed_r <= 1'b0;
+      dn_rearmed_r <= 1'b0;
+      second_r     <= 1'b0;
     end else begin
-      ovl_part_low_r <= PART_LOW_W'(i_cfg.ovl_width) * PART_LOW_W'(ovl_recip[RECIP_LOW_W-1:0]);
-      ovl_part_high_r <= PART_HIGH_W'(i_cfg.ovl_width)
-          * PART_HIGH_W'(ovl_recip[RECIP_W-1:RECIP_LOW_W]);
+      if (up_rearm) up_rearmed_r <= 1'b1;
+      else if (up_settled) up_rearmed_r <= 1'b0;
+      if (dn_rearm) dn_rearmed_r <= 1'b1;
+      else if (dn_settled) dn_rearmed_r <= 1'b0;
+      if (step_up || release_hit)
+        second_r <= (step_up && up_rearmed_r) || (release_hit && dn_rearmed_r);
     end
   end
 
-  assign ovl_product = (PRODUCT_W'(ovl_part_high_r) << RECIP_LOW_W) + PRODUCT_W'(ovl_part_low_r)
-      + PRODUCT_HALF;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ovl_cycles_r <= '0;
-    else ovl_cycles_r <= ovl_product[PRODUCT_W-1:RECIP_SHIFT];
-  end
-
   // ACTION TIMER
-  // A width of 0 runs for one cycle, like a width of 1.
-  assign overlap_left = (ovl_cycles_r == '0) ? '0 : ovl_cycles_r - 1'b1;
+  // A bound of 0 runs for one cycle, like a bound of 1.
+  assign overlap_left = (i_cfg.ovl_width == '0) ? '0 : i_cfg.ovl_width - 1'b1;
   assign blank_left   = (i_cfg.blank_width == '0) ? '0 : i_cfg.blank_width - 1'b1;
 
   always_ff @(posedge i_clk) begin
@@ -342,18 +328,21 @@ module tvr_transient
       overlap_r <= 1'b0;
       blank_r   <= 1'b0;
       brake_r   <= 1'b0;
+      timed_r   <= 1'b0;
       left_r    <= '0;
       mask_r    <= '0;
     end else if (step_up) begin
       overlap_r <= 1'b1;
+      timed_r   <= i_cfg.timed;
       left_r    <= overlap_left;
       mask_r    <= active_mask;
     end else if (release_hit) begin
       blank_r <= 1'b1;
       brake_r <= i_cfg.brake;
+      timed_r <= i_cfg.timed;
       left_r  <= blank_left;
     end else if (acting) begin
-      if (left_r == '0) begin
+      if (left_r == '0 || end_hit) begin
         overlap_r <= 1'b0;
         blank_r   <= 1'b0;
         brake_r   <= 1'b0;
@@ -527,36 +516,6 @@ module tvr_transient
 `ifndef SYNTHESIS
   width_t act_len_r;
   width_t act_width_r;
-  width_t ovl_expect;  // max(1, round(TR_OVL_WIDTH * root_recip_of(n) / 2^24))
-  width_t ovl_expect_d1_r;
-  width_t ovl_expect_d2_r;
-  width_t ovl_target_r;
-  width_t ovl_len_r;
-
-  always_comb begin
-    longint unsigned cycles;
-    cycles = (longint'(i_cfg.ovl_width) * longint'(root_recip_of(ovl_phases)) +
-              (longint'(1) << (RECIP_SHIFT - 1))) >> RECIP_SHIFT;
-    ovl_expect = (cycles == 0) ? width_t'(1) : width_t'(cycles);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ovl_expect_d1_r <= width_t'(1);
-      ovl_expect_d2_r <= width_t'(1);
-      ovl_target_r    <= '0;
-      ovl_len_r       <= '0;
-    end else begin
-      ovl_expect_d1_r <= ovl_expect;
-      ovl_expect_d2_r <= ovl_expect_d1_r;
-      if (step_up) begin
-        ovl_target_r <= ovl_expect_d2_r;
-        ovl_len_r    <= '0;
-      end else if (overlap_r) begin
-        ovl_len_r <= ovl_len_r + 1'b1;
-      end
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -606,13 +565,19 @@ module tvr_transient
       step_up || release_hit |=> !up_armed_r && !dn_armed_r);
 
   a_up_arm_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !up_armed_r && up_armed_nxt |-> up_settled);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !up_armed_r && up_armed_nxt |-> up_settled || up_rearm);
 
   a_dn_arm_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !dn_armed_r && dn_armed_nxt |-> dn_settled);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !dn_armed_r && dn_armed_nxt |-> dn_settled || dn_rearm);
 
   a_no_arm_while_acting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |=> !up_armed_r && !dn_armed_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acting |=> (!up_armed_r || $past(
+      up_rearm
+  )) && (!dn_armed_r || $past(
+      dn_rearm
+  )));
 
   a_held_level_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -639,27 +604,61 @@ module tvr_transient
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (hold_step_up == step_up) && (hold_release == release_hit));
 
-  a_width_exact :
+  a_ovl_width_at_least_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_up |=> overlap_r);
+
+  // ending rule
+  a_overlap_ends_past_peak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      overlap_r && i_err_valid && !timed_r && (err_wide <= extreme - compare_t'(2)) |=> !overlap_r);
+
+  a_blank_ends_past_trough :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      blank_r && i_err_valid && !timed_r && (err_wide >= extreme + compare_t'(2)) |=> !blank_r);
+
+  a_action_runs_to_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      acting && (left_r != '0) && !(i_err_valid && !timed_r
+      && (overlap_r ? (err_wide <= extreme - compare_t'(2)) : (err_wide >= extreme + compare_t'(2))))
+      |=> acting);
+
+  a_ends_by_bound_or_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
       acting
+  ) |-> $past(
+      (act_len_r == act_width_r) || end_hit
+  ));
+
+  a_timed_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+      acting
+  ) && $past(
+      timed_r
   ) |-> $past(
       act_len_r
   ) == $past(
       act_width_r
   ));
 
-  a_ovl_width_pipeline :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n, 2
-  ) |-> overlap_left + 1'b1 == ovl_expect_d2_r);
+  a_peak_covers_samples :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      overlap_r && i_err_valid |=> !overlap_r || (extreme_r >= $past(
+      i_err
+  )));
 
-  a_ovl_width_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
-      overlap_r
-  ) |-> ovl_len_r == ovl_target_r);
+  a_trough_covers_samples :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      blank_r && i_err_valid |=> !blank_r || (extreme_r <= $past(
+      i_err
+  )));
 
-  a_ovl_width_at_least_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_up |=> overlap_r);
+  // re-arm
+  a_rearm_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) up_rearm || dn_rearm |-> !second_r);
+
+  a_rearm_by_rule_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      up_rearm || dn_rearm |-> end_hit && (left_r != '0) && !timed_r);
 `endif
 
 endmodule

@@ -201,6 +201,8 @@
 /* TR_CTRL FIELDS */
 #define TVR_TR_CTRL_BRAKE_POS          0u
 #define TVR_TR_CTRL_BRAKE_MSK          (1u << TVR_TR_CTRL_BRAKE_POS)
+#define TVR_TR_CTRL_TIMED_POS          1u
+#define TVR_TR_CTRL_TIMED_MSK          (1u << TVR_TR_CTRL_TIMED_POS)
 
 /* FAULT_CLR FIELDS */
 #define TVR_FAULT_CLR_LATCH_POS        0u
@@ -250,9 +252,9 @@
 #define TVR_TR_UP_SLOPE_RESET          40u  /* mV/us */
 #define TVR_TR_DN_LVL_RESET            64u
 #define TVR_TR_DN_SLOPE_RESET          40u  /* mV/us */
-#define TVR_TR_OVL_WIDTH_RESET         216u
+#define TVR_TR_OVL_WIDTH_RESET         96u
 #define TVR_TR_BLANK_WIDTH_RESET       425u
-#define TVR_TR_CTRL_RESET              1u  /* braking on */
+#define TVR_TR_CTRL_RESET              1u  /* braking on, ending rule on */
 #define TVR_TELEM_CFG_RESET            4u
 #define TVR_CAL_INTERVAL_RESET         256u
 

@@ -355,7 +355,7 @@ module tvr_gls_tb;
     read_expect(ADDR_OTP_CFG, 32'h02_14C8, '1);
     read_expect(ADDR_HICCUP_CFG, 32'h03_019F, '1);
     read_expect(ADDR_FAULT_LOG, 0, '1);
-    read_expect(ADDR_TR_OVL_WIDTH, 216, '1);
+    read_expect(ADDR_TR_OVL_WIDTH, 96, '1);
     read_expect(ADDR_TELEM_CFG, 4, '1);
     read_expect(ADDR_ENERGY_LO, 0, '1);
     read_expect(ADDR_CAL_INTERVAL, 256, '1);

@@ -907,6 +907,7 @@ task automatic test_resp_brake_slow();
     coef[i] = longint'(signed'(data[23:0]));
   end
   rd("TR_BLANK_WIDTH", width);
+  wr("TR_CTRL", (1 << TR_CTRL_BRAKE) | (1 << TR_CTRL_TIMED));
   wait_us(100.0);
   v_before = vout;
 
@@ -1222,6 +1223,7 @@ task automatic resp_ovl_case(input int count, input bit auto_mode, input int wid
     return;
   end
   if (width >= 0) wr("TR_OVL_WIDTH", width);
+  wr("TR_CTRL", (1 << TR_CTRL_BRAKE) | (1 << TR_CTRL_TIMED));
   rd("TR_OVL_WIDTH", data);
   width = int'(data[11:0]);
   if (auto_mode)

@@ -487,8 +487,8 @@ section run in every simulation.
    * - ``resp_ovl_width``
      - a forced step-up sample on one phase, half and every phase, and in
        auto mode with one phase left, at the reset ``TR_OVL_WIDTH`` and at
-       100. The overlap at the gates must last the width of the reference
-       model
+       100, with ``TR_CTRL.TIMED`` set. The overlap at the gates must last the
+       bound of the reference model
      - 22
 
 Mutation testing
@@ -920,7 +920,10 @@ Sign-off status
 
 The table gives what stands on the present RTL. The README gives one figure
 per target, and Measured figures below gives every figure with the make target
-that measured it.
+that measured it. The responder ending rule changed ``tvr_transient``,
+``tvr_regs`` and ``tvr_regs_read`` after the synthesis, layout, gate-level,
+mutation and proof runs below, so those figures come from the RTL before it.
+Only the responder rows of Measured figures were taken again.
 
 .. list-table::
    :header-rows: 1
@@ -1438,8 +1441,8 @@ stay X whenever they are not valid. The test then:
   every phase over four periods of soft start, with both enables of a phase
   never high together.
 
-On the netlist of the present RTL (95,175 cells), ``make gls BUILD=small``
-passes with ``TR_OVL_WIDTH`` expected at its reset value of 216. Every output
+On the netlist of the RTL before the ending rule (95,175 cells), ``make gls BUILD=small``
+passed with ``TR_OVL_WIDTH`` expected at its reset value of that time, 216. Every output
 is low in reset and known from the first cycle after it, the register checks
 pass, the rail reaches soft start 320 cycles after the enable, and every phase
 turns its high side on 4 times in 4 periods. In an earlier run, a copy of the
@@ -1672,17 +1675,17 @@ limit.
    * - Load step of 60 A and its release
      - acted on within two error samples
      - in 200 cycles at the reset settings, the larger of dip and rise: step
-       30.5 mV with the responder off and 46.0 mV on, release 30.4 and 20.3 mV,
-       both acted on at the second capture (large build, known issue); step
-       90.8 and 32.0 mV, release 116.5 and 79.8 mV, both at the first capture
-       (small build)
+       30.5 mV with the responder off and 20.4 mV on, release 30.4 and 20.6 mV
+       (large build); step 90.8 and 29.6 mV, release 116.5 and 79.8 mV (small
+       build)
      - ``make test`` (``resp_detect``)
    * - Responder overlap width and handback
      - bounded pulse width, no integrator bump at handback
-     - longest all-phase overlap 56 cycles against ``W(12)`` of 62 (large
-       build) and 102 against ``W(4)`` of 108 (small build) at
-       ``TR_OVL_WIDTH`` 216, and ``resp_ovl_width`` measures ``W(n)`` at the
-       gates at every tested count; after a braked blank the first duty equals the filter run from
+     - longest all-phase overlap 29 cycles, ended by the rule (large build),
+       and 90 against the bound of 96 (small build) at the reset
+       ``TR_OVL_WIDTH`` of 96; ``resp_ovl_width`` measures the bound at the
+       gates with ``TR_CTRL.TIMED`` set, and is a known issue until the
+       reference model drops the ``1 / sqrt(n)`` scaling; after a braked blank the first duty equals the filter run from
        the held state (0 and 0, both clamped, test limit 3 LSB) on both builds;
        not measured at 250 kHz, see limits of the verification
      - ``make test`` (``prot_load_step``, ``resp_brake``)
@@ -1938,26 +1941,23 @@ dips 27 to 45 mV about 12 us later. The cause is the end of the charging
 current, which acts as a load release on the test compensators (Start-up state
 in :doc:`architecture`). No RTL signal departs from the specification.
 
-Responder overlap width. ``TR_OVL_WIDTH`` is the width on one phase, and an
-overlap on ``n`` phases lasts about ``TR_OVL_WIDTH / sqrt(n)`` cycles (reset
-216, so 108 cycles on four phases and 62 on twelve). The first rule tried,
-``1 / n``, failed ``prot_tr_chatter`` on one build at every reset value, and
-the second cannot serve both the 60 A step and the full-load step on twelve
-phases (Reset settings in :doc:`architecture`). The rows that show it:
+Responder overlap bound. Overlaps and blanks now end at the first capture
+past the error peak, with ``TR_OVL_WIDTH`` (reset 96, the same on every count)
+and ``TR_BLANK_WIDTH`` as bounds (Ending rule and Reset settings in
+:doc:`architecture`). ``resp_detect``, ``resp_steps_all`` and
+``prot_auto_step`` on the large build and ``resp_steps_half`` on the small
+build pass with it. Two rows fail against the reference model, whose
+``ovl_cycles`` still scales the bound as ``1 / sqrt(n)``:
 
-- ``resp_detect`` (large): the 60 A step rises 46.0 mV with the responder on
-  against a 30.5 mV dip off;
-- ``resp_steps_all`` (large): the 10 to 70 A step, 43.2 mV on against 30.0 mV
-  off;
-- ``resp_steps_half`` (small): the 10 to 30 A step on two phases, 65.2 mV on
-  against 39.1 mV off;
-- ``prot_auto_step`` (large): the full-load step from one phase in auto mode
-  gets 62 cycles on twelve phases, where 96 passed before, and reaches UVP;
-- ``resp_steps_one`` (both builds): at one phase the smaller steps meet no
-  rule, so the responder takes no action and on equals off.
+- ``resp_ovl_width`` (both builds): the overlap at the gates lasts 96 cycles
+  on every count, where the model gives 39 on six of twelve phases and 68 on
+  two of four;
+- ``prot_load_step`` (small): the overlap runs to its bound (90 cycles at the
+  gates) against the model's 48.
 
-An overlap that ends at the first capture back inside the arming band, with the
-width as its bound, would follow the size of the step. It is not built.
+``resp_steps_one`` (both builds) stays a known issue. At one phase the smaller
+steps meet no rule of the reset settings, as Reset settings gives, so the
+responder takes no action, and the test asks every step for one.
 
 Compensator products. The history product (24 by 13 bits) and ``b0*x`` (24 by
 8 bits) each take one stage, wider than the 16 by 16 budget. Each product is

@@ -8,9 +8,10 @@ parameter set.
 
 This is release 1.0. Every feature of the requirements is built and every test
 target is met on both builds, with the exceptions under Known issues: the
-small build's `tvr_adc_fe` misses fast-corner hold by 0.8 ps in layout, and
-the transient responder's reset overlap makes some load steps worse than no
-responder on one build or the other.
+small build's `tvr_adc_fe` misses fast-corner hold by 0.8 ps in layout. Since
+the release the responder's overlaps and blanks end on the error, and the
+sign-off runs (synthesis, layout, gate-level simulation, mutation check,
+proofs) have not been repeated on that RTL.
 
 ```
             APB4            DVFS valid/ack
@@ -125,8 +126,8 @@ gate-level simulation run on the small build.
 | Gate-level simulation from X | passes one top-level test, every control output known from X out of reset | pass | not run | `make gls BUILD=small` |
 | Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 15 of 16 units pass, `tvr_adc_fe` misses hold by 0.8 ps | 9 of 9 units pass | `make pnr` |
 | Regulation at 800 and 900 mV | none in the requirements | 799.42 to 806.02, 899.14 to 906.11 mV | 799.10 to 799.74, 899.21 to 899.69 mV | `make test` (`main_bringup`) |
-| Transient responder, 60 A step at the reset settings, deviation off and on | none in the requirements | 90.8 and 32.0 mV | 30.5 and 46.0 mV, known issue | `make test` (`resp_detect`) |
-| Transient responder, full-load release, overshoot off, on and braked | none in the requirements | 211.1, 175.5 and 84.0 mV | 207.7, 174.9 and 82.9 mV | `make test` (`prot_load_step`) |
+| Transient responder, 60 A step at the reset settings, deviation off and on | none in the requirements | 90.8 and 29.6 mV | 30.5 and 20.4 mV | `make test` (`resp_detect`) |
+| Transient responder, full-load release, overshoot off, on and braked | none in the requirements | 210.8, 175.5 and 83.9 mV | 207.7, 175.0 and 82.9 mV | `make test` (`prot_load_step`) |
 | Current-ADC blanking at 250 kHz, 1 MHz and 2 MHz, `IADC_BLANK` 0, 16 and 255 | every strobe as the blanking rule gives | 4,112 strobes, 526 joined requests | 12,461 strobes, 1,433 joined requests | `make test` (`adc_blank_*`) |
 | Current-ADC saturation | `ISAT` of that phase alone, corrected current by the formula | pass at codes 0 and 1023 | pass at codes 0 and 1023 | `make test` (`adc_sat_*`) |
 | Soft start, output from `RAMP_DONE` at 3 A per phase | none in the requirements (test limit +/-10 mV) | -29.8 to +13.9 mV, missed | -40.7 to +3.2 mV, missed | `make test` (`sag_softstart`) |
@@ -178,8 +179,8 @@ are in ps, and cells include the buffers the flow adds.
 The detail of each is in Sign-off flow in `doc/verification.rst`.
 
 - Layout of `tvr_adc_fe` on the small build misses fast-corner hold on its `o_err` port paths after two attempts (-0.8 ps with the standard repair margin, -10.1 ps with 15 ps more), because routing takes back the hold that the repair adds on those register-to-port paths. Every other unit of both builds passes.
-- Responder overlap: a width set by the active count alone (`1/n`, then `1/sqrt(n)` of `TR_OVL_WIDTH`, reset 216) cannot serve both a 60 A step and the full-load step of `prot_tr_chatter` on twelve phases, which needs at least 56 cycles where the 60 A step needs about 30. So `resp_detect` and `resp_steps_all` (large) and `resp_steps_half` (small) rise further with the responder on than off, and `prot_auto_step` (large) reaches UVP with 62 cycles on twelve phases where 96 passed. An overlap ended by the error, with the width as its bound, is the fix and is not built.
-- `resp_steps_one`: at one phase the smaller steps meet no rule of the reset settings, so the responder takes no action and on equals off.
+- Responder bound: `resp_ovl_width` (both builds) and `prot_load_step` (small) fail because the reference model still scales the overlap bound as `1/sqrt(n)`, where the specification now gives `TR_OVL_WIDTH` on every count. The design meets the specification in both.
+- `resp_steps_one`: at one phase the smaller steps meet no rule of the reset settings, as the specification gives, so the responder takes no action, and the test asks every step for one.
 - `sag_softstart`: the output lags the ramp by 30 mV (small) and 40 mV (large) at `RAMP_DONE` and dips 27 to 45 mV about 12 us later, because the end of the charging current acts as a load release on the test compensators.
 - The compensator's history product (24 by 13 bits) and `b0*x` (24 by 8 bits) each take one stage, wider than the 16 by 16 budget, and why no second stage was added was not traced (both meet timing in `make synth`).
 - The one-pulse-per-period proof is bounded and the dead time at tap level under dual-edge dither is checked in simulation only, because abc pdr gave no result (14 and 25 minutes).

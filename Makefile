@@ -255,7 +255,7 @@ PNR_THREADS ?= 2
 PNR_SCALED := tvr_sync tvr_dl_cal tvr_balance tvr_phase_mgr tvr_protect tvr_telemetry \
 	tvr_adc_fe tvr_regs tvr_transient
 PNR_DPWM := tvr_dpwm_ontime tvr_dpwm_timebase tvr_dpwm_terms tvr_dpwm_edge tvr_dpwm_phase
-PNR_UNITS := $(PNR_SCALED) $(if $(filter small,$(BUILD)),tvr_setpoint tvr_comp $(PNR_DPWM))
+PNR_UNITS := $(PNR_SCALED) $(if $(filter small,$(BUILD)),tvr_setpoint tvr_comp tvr_tune $(PNR_DPWM))
 comma := ,
 PNR_RUN := $(if $(ONLY),$(subst $(comma), ,$(ONLY)),$(PNR_UNITS))
 

@@ -403,7 +403,6 @@ failing seeds of finding 18 and take its severity.
      - ``tune_ctl_coef_sel`` (writes in mid-run in both modes, then to both
        banks), ``tune_ctl_coef_sel_knob`` (writes from 2 edges before to 2
        edges after the knob update)
-     - ``tune_ctl_coef_sel`` pass. ``tune_ctl_coef_sel_knob`` known: a write
-       one edge after the new copy completes meets a partial-sum start, the
-       compensator takes the copy at the abort edge and
-       ``a_take_when_offered`` of ``tvr_tune_ctrl`` fails
+     - pass. The knob-update test found a take at the abort edge for a
+       write one edge after the copy completed, which the controller now
+       prevents by withdrawing the pending copy in the cycle of an abort

@@ -28,7 +28,10 @@ export PLACE_DENSITY = 0.60
 # Timing is repaired on estimated parasitics, before the detailed router and extraction
 # move the figures. Registered unit outputs came out of routing up to 25 ps short of their
 # hold budget at the fast corner after a repair with 5 ps of margin, so the port paths are
-# repaired with 25 ps more (syn/hold_repair.tcl).
+# repaired with 25 ps more (syn/hold_repair.tcl). The hold repair inserts a buffer only
+# where the setup slack exceeds the hold shortfall with its margin, and the setup repair of
+# the next step takes back whatever goes past the setup margin. A larger margin therefore
+# leaves a port with little setup slack less hold, not more, so no unit takes more.
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 5
 export PORT_HOLD_MARGIN = 25
@@ -38,11 +41,6 @@ export PRE_GLOBAL_ROUTE_TCL = $(REPO)/syn/hold_repair.tcl
 # UNIT OVERRIDES
 # The comparator synchronizer is built as wide as the top builds it. Its few flops would
 # give a core narrower than one pitch of the M5 and M6 power straps, so its core is fixed.
-# The error sample leaves the ADC front end straight from its register, and routing took
-# back up to 26 ps of the repaired hold of those ports, so they get 15 ps more.
-ifeq ($(UNIT),tvr_adc_fe)
-export PORT_HOLD_MARGIN = 40
-endif
 ifeq ($(UNIT),tvr_sync)
 export VERILOG_TOP_PARAMS = WIDTH $(NUM_PHASES)
 export DIE_AREA = 0 0 16.2 16.2

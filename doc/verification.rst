@@ -959,11 +959,11 @@ that measured it.
        cells, +355.1 ps, at the slow corner, on the present RTL
      - none
    * - Layout (``make pnr``)
-     - small build: every unit and the five DPWM sub-units but
-       ``tvr_adc_fe`` pass at both corners; large build: every unit whose
-       size depends on the phase count passes at both corners
-     - ``tvr_adc_fe`` on the small build misses fast-corner hold by 0.8 ps
-       after two runs (see Known issues)
+     - small build: every unit and the five DPWM sub-units pass at both
+       corners; large build: every unit whose size depends on the phase count
+       passes at both corners
+     - ``tvr_adc_fe`` of the large build has not been routed again with the
+       standard port margin, and its figures are from the 40 ps margin
    * - Gate-level simulation (``make gls BUILD=small``)
      - passes on the netlist of the present RTL
      - the large build's netlist
@@ -1097,6 +1097,102 @@ and muxes the start operands of the shared multiplier in last. Behaviour is
 unchanged (``comp_unit``, ``ref_latency``, ``ref_sample_replace``,
 ``prot_load_step``, ``prot_coef_transient`` and ``main_reg_hold`` pass on the
 small build), and the path has 281.3 ps.
+
+Error ports of the front end
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The error sample leaves ``tvr_adc_fe`` straight from its register, and the
+logic behind ``o_err`` and ``o_err_valid`` in ``tvr_transient`` and
+``tvr_comp`` gives these ports the latest output budgets of the unit. At the
+slow corner they must be done about 260 ps after the clock at the unit's
+registers, and at the fast corner they must hold for 100 ps. The register and
+every buffer are about 2.2 times slower at the slow corner than at the fast
+one, so the hold buffers that bring a port to 100 ps at the fast corner take
+it to about 220 ps at the slow one. ``o_err_valid`` has the least room. Three
+hold buffers leave it a few ps short of hold, and four leave it 20 to 30 ps of
+setup slack, close to the 20 ps setup margin of the repair.
+
+The resizer inserts a hold buffer only where the setup slack, less the setup
+margin, is larger than both the hold shortfall with its margin and the delay
+of the buffer. The ordinary hold repair therefore cannot add the fourth buffer
+of ``o_err_valid``, which would need over 50 ps of setup slack (the margin and
+about 30 ps for the buffer at the slow corner). Only the port pass
+of ``syn/hold_repair.tcl``, which runs with no setup margin, adds it, and only
+where the setup slack is larger than the shortfall plus the extra port margin.
+Whatever the port pass adds past the setup margin, the setup repair of the
+global-route step takes back by upsizing hold buffers, and after that no hold
+repair of the step inserts a buffer on these ports.
+
+We timed the error ports of the small build after the clock-tree step (after
+its legalization, on placement parasitics), after global routing (on its
+parasitics) and on the extracted routed unit. The table gives the fast-corner
+hold slack in ps of the five ports with the least, for the 40 ps port margin
+that this unit took before and for the standard 25 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Port
+     - 40 ps, clock tree
+     - 40 ps, global route
+     - 40 ps, routed
+     - 25 ps, clock tree
+     - 25 ps, global route
+     - 25 ps, routed
+   * - ``o_err_valid``
+     - 12.2
+     - 5.9
+     - 11.3
+     - 9.6
+     - 7.0
+     - 8.6
+   * - ``o_err[0]``
+     - 20.4
+     - 14.8
+     - 15.1
+     - 23.0
+     - 15.5
+     - 16.3
+   * - ``o_err[4]``
+     - 20.6
+     - 16.3
+     - 16.5
+     - 20.1
+     - 15.8
+     - 14.5
+   * - ``o_err[5]``
+     - 22.7
+     - 18.6
+     - 17.3
+     - 22.5
+     - 19.8
+     - 16.3
+   * - ``o_err[1]``
+     - 28.3
+     - 26.0
+     - 24.4
+     - 24.5
+     - 23.8
+     - 23.1
+
+With 40 ps the clock-tree repair left ``o_err[7]`` at -2.6 ps of setup after
+legalization. The global-route setup repair found nine error ports under its
+margin (the worst at -10.1 ps) and upsized 43 cells on them, which took 2 to 8
+ps of fast-corner hold from the ports, and the port pass of that step inserted
+no buffer on them. Routing then moved their hold by -1.6 to +5.4 ps, so the
+hold is lost in the repair after global routing, not in routing. With 25 ps
+the same setup repair found five ports under its margin (the worst at
+-0.1 ps) and upsized 20 cells, and the unit has 386 fewer cells. The unit now takes the standard margin,
+like every other unit.
+
+Two earlier runs on the present RTL missed fast-corner hold on the error
+ports, by 0.8 ps with 25 ps and by 10.1 ps with 40 ps. With 40 ps the flow
+of this revision passed the unit (5,848 cells, +19.9 ps of setup and +5.4 ps
+of hold), and a second run at two threads gave the same figures, so those
+misses were not reproduced and what made them differ is not known. The error
+ports keep a window of about one hold buffer at the fast corner, so a change
+that moves their register or output buffer can still take them out of it.
 
 Unit results
 ^^^^^^^^^^^^
@@ -1283,24 +1379,14 @@ setup by 0.4 ps on the path from the error port to ``o_comp_hold``.
      - pass
    * - ``tvr_adc_fe``
      - small
-     - 5,460
-     - 1,159.6
+     - 5,462
+     - 1,166.6
      - 57%
-     - 21.4 (1006.5)
-     - 55.2 (55.2)
-     - 137.5 (1679.0)
-     - -0.8 (5.4)
-     - fail
-   * - ``tvr_adc_fe`` (second run)
-     - small
-     - 5,822
-     - 1,166.1
-     - 59%
-     - 19.0 (1001.6)
-     - 56.0 (56.0)
-     - 146.3 (1672.8)
-     - -10.1 (5.5)
-     - fail
+     - 20.6 (1011.6)
+     - 62.2 (62.2)
+     - 148.2 (1685.9)
+     - 5.1 (5.1)
+     - pass
    * - ``tvr_transient``
      - small
      - 5,878
@@ -1923,14 +2009,6 @@ Known issues
 
 Where an item names a test, that test shows the issue and runs in ``make test``
 without failing it. The README gives each item in one line.
-
-Layout of ``tvr_adc_fe``, small build. The unit misses fast-corner hold on
-its ``o_err`` port paths, which leave the error register through hold buffers
-alone. The first run, with the flow's port repair margin of 25 ps, ended at
--0.8 ps. The second, with 40 ps for this unit (``syn/config.mk``), ended at
--10.1 ps, because routing took back more of the added delay. The same setting
-passes the unit on the large build (+5.3 ps). Every other unit of both builds
-passes at both corners.
 
 ``sag_softstart``. Right after soft start at ``SS_SLEW`` 100 the output lags
 the ramp by 30 mV (small build) and 40 mV (large build) at ``RAMP_DONE`` and

@@ -8,8 +8,7 @@ parameter set.
 
 This is release 1.0. Every feature of the requirements is built and every test
 target is met on both builds, with the exceptions under Known issues: the
-small build's `tvr_adc_fe` misses fast-corner hold by 0.8 ps in layout, and
-the transient responder's reset overlap makes some load steps worse than no
+transient responder's reset overlap makes some load steps worse than no
 responder on one build or the other.
 
 ```
@@ -123,7 +122,7 @@ gate-level simulation run on the small build.
 | Tests in that run | every test passes | 143 passed, 3 known, 0 failed | 139 passed, 5 known, 0 failed | `make check` |
 | Synthesis, slow corner, 425 MHz | no negative slack | 95,175 cells, WNS +355.1 ps, TNS 0 | 195,308 cells, WNS +434.2 ps, TNS 0 | `make synth` |
 | Gate-level simulation from X | passes one top-level test, every control output known from X out of reset | pass | not run | `make gls BUILD=small` |
-| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 15 of 16 units pass, `tvr_adc_fe` misses hold by 0.8 ps | 9 of 9 units pass | `make pnr` |
+| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 16 of 16 units pass | 9 of 9 units pass | `make pnr` |
 | Regulation at 800 and 900 mV | none in the requirements | 799.42 to 806.02, 899.14 to 906.11 mV | 799.10 to 799.74, 899.21 to 899.69 mV | `make test` (`main_bringup`) |
 | Transient responder, 60 A step at the reset settings, deviation off and on | none in the requirements | 90.8 and 32.0 mV | 30.5 and 46.0 mV, known issue | `make test` (`resp_detect`) |
 | Transient responder, full-load release, overshoot off, on and braked | none in the requirements | 211.1, 175.5 and 84.0 mV | 207.7, 174.9 and 82.9 mV | `make test` (`prot_load_step`) |
@@ -148,7 +147,7 @@ are in ps, and cells include the buffers the flow adds.
 | **Small build** | | | | | |
 | `tvr_regs` | 16,204 | 71% | +12.1 | +12.0 | pass |
 | `tvr_setpoint` | 5,333 | 48% | +111.7 | +4.5 | pass |
-| `tvr_adc_fe` | 5,460 | 57% | +21.4 | -0.8 | fail, hold of `o_err` |
+| `tvr_adc_fe` | 5,462 | 57% | +20.6 | +5.1 | pass |
 | `tvr_comp` | 9,371 | 48% | +65.4 | +3.9 | pass |
 | `tvr_transient` | 5,878 | 46% | +13.6 | +6.2 | pass |
 | `tvr_balance` | 6,391 | 48% | +15.7 | +4.9 | pass |
@@ -177,7 +176,6 @@ are in ps, and cells include the buffers the flow adds.
 
 The detail of each is in Sign-off flow in `doc/verification.rst`.
 
-- Layout of `tvr_adc_fe` on the small build misses fast-corner hold on its `o_err` port paths after two attempts (-0.8 ps with the standard repair margin, -10.1 ps with 15 ps more), because routing takes back the hold that the repair adds on those register-to-port paths. Every other unit of both builds passes.
 - Responder overlap: a width set by the active count alone (`1/n`, then `1/sqrt(n)` of `TR_OVL_WIDTH`, reset 216) cannot serve both a 60 A step and the full-load step of `prot_tr_chatter` on twelve phases, which needs at least 56 cycles where the 60 A step needs about 30. So `resp_detect` and `resp_steps_all` (large) and `resp_steps_half` (small) rise further with the responder on than off, and `prot_auto_step` (large) reaches UVP with 62 cycles on twelve phases where 96 passed. An overlap ended by the error, with the width as its bound, is the fix and is not built.
 - `resp_steps_one`: at one phase the smaller steps meet no rule of the reset settings, so the responder takes no action and on equals off.
 - `sag_softstart`: the output lags the ramp by 30 mV (small) and 40 mV (large) at `RAMP_DONE` and dips 27 to 45 mV about 12 us later, because the end of the charging current acts as a load release on the test compensators.

@@ -1021,8 +1021,9 @@ its ramp code equals its target, ``CTRL.OPEN_LOOP`` is clear and the
 responder holds no action (``REFUSE_RAIL``), ``TUNE_FREQ`` lies in 1 to 32767
 (``REFUSE_FREQ``), and in phase mode ``a1..a3`` are equal in the two banks
 (``REFUSE_DENOM``). The first failing check in that order gives the cause. A
-refused start ends at once with ``DONE`` and its cause, and it changes
-neither the knobs nor the set in use.
+refused start ends at once with ``DONE`` and its cause. It clears
+``CONVERGED`` and changes neither ``ITER``, the knobs, the result registers nor
+the set in use.
 
 An accepted start sets ``BUSY`` and clears ``DONE``, ``CONVERGED``, the cause
 and ``ITER``. The engine computes the first tuned set and the set is selected.
@@ -1056,7 +1057,8 @@ Each window result then goes through these steps:
    when the compensator takes it.
 
 A busy run aborts, in this order of priority when several causes meet in one
-cycle, on a fault (``ABORT_FAULT``), ``CTRL.EN`` cleared (``ABORT_EN``), the
+cycle, on a fault (``ABORT_FAULT``), ``CTRL.EN`` cleared or ``CTRL.OPEN_LOOP``
+set (``ABORT_EN``), the
 rail leaving run or a ramp, whether a soft start, a DVFS request or a
 ``VID_TARGET`` write (``ABORT_RAMP``), a responder action (``ABORT_TRANSIENT``),
 an active count or period other than at the start (``ABORT_COMMIT``), a
@@ -1065,7 +1067,11 @@ an active count or period other than at the start (``ABORT_COMMIT``), a
 (``ABORT_TIMEOUT``) and an output inside a window whose ``u`` was saturated or
 whose ``d`` was clamped (``ABORT_CLAMP``). ``ABORT_LIMIT`` and ``ABORT_ITER``
 come from a window result, after every other cause, and any abort wins over a
-convergence in the same cycle.
+convergence in the same cycle. A ``TUNE_TIMEOUT`` of 0 aborts a run in its
+first cycle. A ``VID_TARGET`` write or a DVFS request equal to the present
+target starts no ramp and so aborts nothing. Window results that come while a
+new set is computed or waits to be taken are dropped and not shown, because
+they belong to the set before the step.
 
 An abort clears ``BUSY``, sets ``DONE`` and the cause, and raises
 ``IRQ_STATUS.TUNE_ABORT``. From that edge the injection is off, a pending copy

@@ -834,7 +834,7 @@ Angles are signed 16-bit values with ``2^16`` per turn (one LSB is
      - fault
    * - 6
      - ``ABORT_EN``
-     - ``CTRL.EN`` cleared
+     - ``CTRL.EN`` cleared or ``CTRL.OPEN_LOOP`` set
    * - 7
      - ``ABORT_RAMP``
      - rail left run, or a soft start or setpoint ramp began
@@ -865,8 +865,9 @@ Angles are signed 16-bit values with ``2^16`` per turn (one LSB is
 
 While ``TUNE_STATUS.BUSY`` is set, a write to any register from ``TUNE_FREQ``
 to ``TUNE_TIMEOUT`` is refused, and so is a ``TUNE_CTRL`` write without
-``ABORT``. An accepted ``ABORT`` write in a run leaves ``MODE`` and ``MIX``
-unchanged. A ``TUNE_CTRL`` write with ``START`` and ``ABORT`` both set aborts a
+``ABORT``. A ``TUNE_CTRL`` write with ``MIX`` above 256 and a ``TUNE_MAX_ITER``
+write of 0 are refused at any time. A ``TUNE_CTRL`` write with ``ABORT`` set
+never changes ``MODE`` or ``MIX``. A ``TUNE_CTRL`` write with ``START`` and ``ABORT`` both set aborts a
 busy run and otherwise does nothing. ``START`` while not busy begins a run or a
 refusal, and the write itself completes without an error in both cases.
 

@@ -194,7 +194,7 @@ module tvr_tune_ctrl
     abort = busy;
     if (i_fault) begin
       abort_cause = TUNE_ABORT_FAULT;
-    end else if (!i_en) begin
+    end else if (!i_en || i_open_loop) begin
       abort_cause = TUNE_ABORT_EN;
     end else if ((i_rail_state != RAIL_RUN) || i_ramping || (i_ramp_code != i_vid_target)) begin
       abort_cause = TUNE_ABORT_RAMP;

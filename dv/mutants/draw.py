@@ -19,6 +19,7 @@ UNIT_TESTS = {
     "phase_mgr": "sys_auto_ph+sys_add_drop_low+phase_mgr_unit", "protect": "prot_uvp_timing+prot_ocp_count",
     "regs": "main_reg_access+main_reg_hold", "setpoint": "ref_ramp+main_dvfs_race",
     "sync": "prot_ocp_cycle", "telemetry": "sys_telem", "transient": "prot_tr_detect+prot_coef_transient",
+    "tune": "tune_meas_unit+tune_engine_unit+tune_ctl_abort_window+tune_ctl_coef_sel",
 }
 
 # OPERATORS, in the order each class tries them
@@ -249,6 +250,17 @@ def pick(order, count):
     return chosen + [c for c in order if c not in chosen][:count - len(chosen)]
 
 
+def changed_lines(name, revision):
+    """Line numbers of the file that differ from the revision."""
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", revision, "--", name],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for found in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(found[1]), int(found[2] or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", required=True, help="a seed not drawn before")
@@ -256,6 +268,8 @@ def main():
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--table", type=pathlib.Path, default=TABLE)
     parser.add_argument("--dry-run", action="store_true", help="print the draw, leave the table")
+    parser.add_argument("--unit", action="append", default=[], help="draw from this unit only")
+    parser.add_argument("--changed-since", help="draw only lines changed since this revision")
     args = parser.parse_args()
     rows, text = read_table(args.table), args.table.read_text()
     if f"seed {args.seed}," in text and not args.dry_run:
@@ -265,10 +279,13 @@ def main():
     taken = {(r["file"], r["old"]) for r in rows} | {(r["file"], r["line"]) for r in rows}
     pool = {"control": [], "datapath": []}
     for path in sorted((ROOT / "rtl").glob("tvr_*.sv")):
-        name, unit = path.relative_to(ROOT).as_posix(), re.sub(r"^(dpwm|regs)_.*", r"\1", path.stem[4:])
-        if path.name.endswith("_pkg.sv") or path.name == "tvr_top.sv":
+        name, unit = path.relative_to(ROOT).as_posix(), re.sub(r"^(dpwm|regs|tune)_.*", r"\1", path.stem[4:])
+        if path.name.endswith("_pkg.sv") or path.name == "tvr_top.sv" or (args.unit and unit not in args.unit):
             continue
+        changed = changed_lines(name, args.changed_since) if args.changed_since else None
         for number, old, kind, operator, new in candidates(path.read_text()):
+            if changed is not None and number not in changed:
+                continue
             if (name, old) not in taken and (name, str(number)) not in taken:
                 pool[kind].append({"unit": unit, "file": name, "line": number, "class": kind,
                                    "operator": operator, "old": old, "new": new})
@@ -296,7 +313,9 @@ def main():
                        for k in COLUMNS) for n, c in enumerate(drawn)]
     revision = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short", "HEAD"],
                               capture_output=True, text=True).stdout.strip() or "unknown"
-    note = f"# draw: seed {args.seed}, {args.control} control and {args.datapath} datapath lines, RTL at {revision}"
+    scope = "".join(f", unit {u}" for u in args.unit) + (
+        f", lines changed since {args.changed_since}" if args.changed_since else "")
+    note = f"# draw: seed {args.seed}, {args.control} control and {args.datapath} datapath lines{scope}, RTL at {revision}"
     if args.dry_run:
         print("\n".join([note] + lines))
     else:

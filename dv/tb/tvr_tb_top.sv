@@ -364,13 +364,14 @@ module tvr_tb_top;
   `include "tests_sag.svh"
   `include "tests_mode.svh"
   `include "tests_adc.svh"
+  `include "tests_tune.svh"
   `include "ref_hook.svh"
 
   // DISPATCH
   // Each test family runs from its own process, and the main, prot and sys families from two,
   // because Verilator inlines every task a process calls, and one process holding many tests
   // compiles for many minutes.
-  localparam int unsigned NUM_FAMILIES = 15;
+  localparam int unsigned NUM_FAMILIES = 16;
 
   event tests_start;
   bit [NUM_FAMILIES-1:0] family_missed;
@@ -513,6 +514,15 @@ module tvr_tb_top;
     run_adc_test(test_name, found);
 `endif
     family_done(14, found);
+  end
+
+  initial begin : dispatch_tune
+    bit found;
+    @(tests_start);
+`ifndef TVR_TB_SKIP_TUNE
+    run_tune_test(test_name, found);
+`endif
+    family_done(15, found);
   end
 
   initial begin : dispatch

@@ -114,6 +114,8 @@ task automatic tune_case(input string file);
       default: ;
     endcase
     tune_wr(name, value);
+    // the compensator moves to the new bank between two samples
+    if (name == "COEF_SEL") wait_cycles(64);
   end
   $fclose(fd);
 endtask

@@ -106,22 +106,24 @@ def write_case(built, name):
         banks = [design(plant, f_inj, margin) for margin in PHASE_BANKS]
         if banks[0][0] != banks[1][0]:
             sys.exit("phase banks must share the denominator")
-        for bank, (a_int, b_int) in enumerate(banks):
-            lines += bank_lines(bank, a_int, b_int,
-                                f"{PHASE_BANKS[bank]:.0f} degrees at {f_inj / 1e3:.2f} kHz, "
-                                + summary(plant, a_int, b_int))
+        writes = [bank_lines(bank, a_int, b_int,
+                             f"{PHASE_BANKS[bank]:.0f} degrees at {f_inj / 1e3:.2f} kHz, "
+                             + summary(plant, a_int, b_int))
+                  for bank, (a_int, b_int) in enumerate(banks)]
         amp = min(2047, round(ERROR_MV / error_per_lsb(plant, f_inj, *banks[0])))
         errors = [amp * error_per_lsb(plant, f_inj, *bank) for bank in banks]
     else:
         a_int, b_int = design(plant, f_inj, GAIN_MARGIN)
         lines.append(f"# Crossover design: {GAIN_MARGIN:.0f} degrees at {f_inj / 1e3:.2f} kHz, "
                      + summary(plant, a_int, b_int))
-        for bank, factor in enumerate((0.5, 2.0)):
-            b_bank = scale(b_int, factor)
-            lines += bank_lines(bank, a_int, b_bank, f"{factor:g} times the crossover design, "
-                                + summary(plant, a_int, b_bank))
+        writes = [bank_lines(bank, a_int, scale(b_int, factor),
+                             f"{factor:g} times the crossover design, "
+                             + summary(plant, a_int, scale(b_int, factor)))
+                  for bank, factor in enumerate((0.5, 2.0))]
         amp = min(2047, round(ERROR_MV / error_per_lsb(plant, f_inj, a_int, b_int)))
         errors = [amp * error_per_lsb(plant, f_inj, a_int, scale(b_int, f)) for f in (0.5, 2.0)]
+    # The selected bank takes no writes, so bank 1 goes first and then bank 0 under COEF_SEL 1.
+    lines += writes[1] + ["wr COEF_SEL 1"] + writes[0]
     lines += [
         f"wr PERIOD {period}",
         f"wr PHASE_CNT {active}",

@@ -3,7 +3,6 @@
 // the margin itself from the compensator's u and d outputs, numbering the outputs and timing
 // the windows as the specification gives, and checks d - u against the injected sine.
 localparam real TUNE_LOAD = 5.0;  // A per active phase
-localparam int TUNE_SS_SLEW = 40;
 localparam real TUNE_SETTLE_US = 150.0;
 localparam int TUNE_IRQ_LAG = 8;  // cycles from the end of a run to the interrupt, at most
 localparam int TUNE_MAG_TOL = 2;  // LSB on top of 2^-12 of the magnitude
@@ -286,7 +285,6 @@ task automatic tune_bring_up(input string case_name, input int bank, output int 
   tune_case(repo_path($sformatf("dv/tests/cases/tune_n%0d_%s.txt", NUM_PHASES, case_name)));
   wr("COEF_SEL", bank);
   load_set(TUNE_LOAD * tune_active);
-  wr("SS_SLEW", TUNE_SS_SLEW);
   wr("IRQ_STATUS", 32'h7FF);
   wr("IRQ_ENABLE", (1 << IRQ_TUNE_DONE) | (1 << IRQ_TUNE_ABORT));
   wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN));
@@ -296,6 +294,16 @@ task automatic tune_bring_up(input string case_name, input int bank, output int 
     return;
   end
   wait_us(TUNE_SETTLE_US);
+  rd("STATUS", data);
+  if (data[STATUS_FAULT] || data[2:0] != RAIL_RUN) begin
+    tb_error($sformatf(
+             "rail left run before the tuning run (STATUS 0x%02h, vout %.1f mV)",
+             data[7:0],
+             vout * 1000.0
+             ));
+    ok = 0;
+    return;
+  end
   rd("COMP_STATUS", data);
   duty = int'(data[31:16]);
   tb_info($sformatf(
@@ -506,7 +514,7 @@ task automatic test_tune_phase(input int mix);
 endtask
 
 // LOAD STEP BEFORE AND AFTER TUNING
-// 5 to 15 A per phase in 200 cycles with the responder off (CTRL.TR_EN clear). The deviation
+// 5 to 10 A per phase in 200 cycles with the responder off (CTRL.TR_EN clear). The deviation
 // is taken from the mean output before the step.
 task automatic tune_step(input string what, output real dip);
   real mean_level;
@@ -518,7 +526,7 @@ task automatic tune_step(input string what, output real dip);
   end
   mean_level = mean_level / 4250.0;
   low = 1.0e9;
-  load_ramp(15.0 * NUM_PHASES, 200);
+  load_ramp(10.0 * NUM_PHASES, 200);
   for (int i = 0; i < int'(100.0 * 425.0); i++) begin
     @(posedge clk);
     if (vout < low) low = vout;

@@ -8,61 +8,9 @@ localparam int TUNE_IRQ_LAG = 8;  // cycles from the end of a run to the interru
 localparam int TUNE_MAG_TOL = 2;  // LSB on top of 2^-12 of the magnitude
 localparam int TUNE_ANGLE_TOL = 9;  // angle LSB
 
-// REGISTER NAMES
-function automatic bit tune_addr(input string name, output addr_t addr);
-  bit ok;
-  ok = 1;
-  case (name)
-    "TUNE_CTRL": addr = ADDR_TUNE_CTRL;
-    "TUNE_FREQ": addr = ADDR_TUNE_FREQ;
-    "TUNE_AMP": addr = ADDR_TUNE_AMP;
-    "TUNE_AVG": addr = ADDR_TUNE_AVG;
-    "TUNE_SETTLE": addr = ADDR_TUNE_SETTLE;
-    "TUNE_PM_TARGET": addr = ADDR_TUNE_PM_TARGET;
-    "TUNE_GTOL": addr = ADDR_TUNE_GTOL;
-    "TUNE_PTOL": addr = ADDR_TUNE_PTOL;
-    "TUNE_MAX_ITER": addr = ADDR_TUNE_MAX_ITER;
-    "TUNE_TIMEOUT": addr = ADDR_TUNE_TIMEOUT;
-    "TUNE_STATUS": addr = ADDR_TUNE_STATUS;
-    "TUNE_K": addr = ADDR_TUNE_K;
-    "TUNE_MIX": addr = ADDR_TUNE_MIX;
-    "TUNE_MAG_U": addr = ADDR_TUNE_MAG_U;
-    "TUNE_MAG_D": addr = ADDR_TUNE_MAG_D;
-    "TUNE_MARGIN": addr = ADDR_TUNE_MARGIN;
-    "TUNE_B0": addr = ADDR_TUNE_B_BASE;
-    "TUNE_B1": addr = ADDR_TUNE_B_BASE + 12'h4;
-    "TUNE_B2": addr = ADDR_TUNE_B_BASE + 12'h8;
-    "TUNE_B3": addr = ADDR_TUNE_B_BASE + 12'hC;
-    default: ok = 0;
-  endcase
-  return ok;
-endfunction
-
-task automatic tune_wr(input string name, input logic [31:0] data);
-  addr_t addr;
-  bit err;
-  if (!tune_addr(name, addr)) begin
-    wr(name, data);
-    return;
-  end
-  u_apb.write(addr, data, err);
-  if (err) tb_error($sformatf("write of 0x%0h to %s refused", data, name));
-endtask
-
-task automatic tune_rd(input string name, output logic [31:0] data);
-  addr_t addr;
-  bit err;
-  if (!tune_addr(name, addr)) begin
-    rd(name, data);
-    return;
-  end
-  u_apb.read(addr, data, err);
-  if (err) tb_error($sformatf("read of %s refused", name));
-endtask
-
 // CASE FILES
-// As run_case, with the tuner's names as well. The coefficients written are kept, so the
-// expected numerator comes from the file and not from a read-back.
+// As run_case, and the coefficients written are kept, so the expected numerator comes from the
+// file and not from a read-back.
 longint tune_coef[16];
 int tune_period;
 int tune_active;
@@ -112,7 +60,7 @@ task automatic tune_case(input string file);
       "TUNE_AMP": tune_amp = int'(value);
       default: ;
     endcase
-    tune_wr(name, value);
+    wr(name, value);
     // the compensator moves to the new bank between two samples
     if (name == "COEF_SEL") wait_cycles(64);
   end
@@ -345,41 +293,40 @@ task automatic tune_run(input bit phase_mode, input int mix, input int duty, out
   tune_window_t window;
 
   converged = 0;
-  tune_rd("TUNE_SETTLE", data);
+  rd("TUNE_SETTLE", data);
   settle = int'(data[7:0]);
-  tune_rd("TUNE_AVG", data);
+  rd("TUNE_AVG", data);
   avg = int'(data[2:0]);
-  tune_rd("TUNE_PM_TARGET", data);
+  rd("TUNE_PM_TARGET", data);
   target = int'(signed'(data[15:0]));
-  tune_rd("TUNE_GTOL", data);
+  rd("TUNE_GTOL", data);
   gtol = int'(data[3:0]);
-  tune_rd("TUNE_PTOL", data);
+  rd("TUNE_PTOL", data);
   ptol = int'(data[15:0]);
   rd("COEF_SEL", data);
   bank = int'(data[0]);
   tune_monitor_clear(settle, avg);
   tm_on = 1;
   start_cycle = int'(cycle);
-  tune_wr(
-      "TUNE_CTRL",
-      (1 << TUNE_CTRL_START) | (int'(phase_mode) << TUNE_CTRL_MODE) | (mix << TUNE_CTRL_MIX_LSB));
+  wr("TUNE_CTRL",
+     (1 << TUNE_CTRL_START) | (int'(phase_mode) << TUNE_CTRL_MODE) | (mix << TUNE_CTRL_MIX_LSB));
   while (irq !== 1'b1 && int'(cycle) - start_cycle < 8_000_000) @(posedge clk);
   done_cycle = int'(cycle);
   tm_on = 0;
-  tune_rd("TUNE_STATUS", status);
+  rd("TUNE_STATUS", status);
 
-  tune_rd("TUNE_K", data);
+  rd("TUNE_K", data);
   k = int'(data[15:0]);
-  tune_rd("TUNE_MIX", data);
+  rd("TUNE_MIX", data);
   mix_read = int'(data[8:0]);
-  tune_rd("TUNE_MAG_U", data);
+  rd("TUNE_MAG_U", data);
   mag_u = longint'(data);
-  tune_rd("TUNE_MAG_D", data);
+  rd("TUNE_MAG_D", data);
   mag_d = longint'(data);
-  tune_rd("TUNE_MARGIN", data);
+  rd("TUNE_MARGIN", data);
   margin = int'(signed'(data[15:0]));
   for (int i = 0; i < 4; i++) begin
-    tune_rd($sformatf("TUNE_B%0d", i), data);
+    rd($sformatf("TUNE_B[%0d]", i), data);
     tuned_b[i] = longint'(signed'(data));
   end
   tb_info($sformatf(

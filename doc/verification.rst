@@ -491,6 +491,56 @@ section run in every simulation.
        model
      - 22
 
+Tuner convergence tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``tune_*`` tests bring the rail up on a case of
+``dv/tests/cases/tune_n<N>_<case>.txt``, with the balancer and the responder
+off, and run the tuner to convergence.
+``tune_coef.py`` writes the cases with the loop model ``dv/tune/loop_model.py``,
+which follows the specification and the testbench plant:
+
+- the active phases (150 nH and 0.5 mOhm each) drive the output bank of the
+  build (250 uF and 6 mOhm of ESR per built phase),
+- an error sample is taken at every phase start, in mV, reference minus output,
+- each compensator output moves one high-side turn-off by ``duty * P / 65536``,
+  the first whose commit lies ``ONTIME_LAT`` or more after the duty latch, so
+  the modulator gives an impulse of ``Vin`` times that change into the switch
+  node,
+- the compensator is ``lfilter(b / 2^16, [1, a / 2^20])``.
+
+Bank 0 of a gain case holds half and bank 1 twice the numerator that crosses
+over at the injection frequency with 55 degrees of margin. The phase case holds
+designs with 40 and 80 degrees there over one denominator. The injection is at
+50 kHz at 1 MHz, 25 kHz on one phase, 100 kHz at 2 MHz and 40 kHz at 250 kHz.
+At 250 kHz the reset ``TUNE_FREQ`` would give 12.5 kHz on four phases, below
+the output filter's resonance at 26 kHz, where ``|T|`` crosses unity more than
+once. ``TUNE_AMP`` gives an error of 8 mV at crossover. The load is at least
+5 A per phase and keeps the inductor current at every switching edge 2 A or
+more from zero while the injection runs, or below zero where the ripple alone
+takes the valley there. Otherwise the dead times add a duty that follows the
+injection. On one phase of the large build at 5 A, where the injected swing of
+4 A took the valley through zero, the testbench measured a margin of 64 degrees
+against 55 by the model.
+
+After a converged run the test checks the status and interrupt bits, that the
+tuned set is in use, and that ``TUNE_B0..B3`` equal the formula of Knobs and the
+tuned set for the reported ``K`` and mix, with the banks taken from the case
+file. The testbench numbers the outputs of ``u_comp`` and times the windows as
+Measurement gives, and two checks follow from that:
+
+- ``o_duty - o_duty_u`` equals the injected term of the specification on
+  every output that is not clamped, which checks the numbering,
+- ``TUNE_MAG_U`` and ``TUNE_MAG_D`` agree with the testbench's sums of the last
+  window within ``2^-12`` of the magnitude plus 2 LSB, and ``TUNE_MARGIN``
+  within 9 LSB. These are the CORDIC's figures, with 1 LSB for the floor of the
+  shift by ``TUNE_AVG`` and two angles of 4 LSB plus 1 for the difference.
+
+``dv/tune/tune_check.py`` runs the simulation and then checks with the model
+that ``|T|`` at the injection frequency lies within 1 dB of unity, that the
+margin there lies within 5 degrees of ``TUNE_PM_TARGET`` in phase mode, and that
+the tuned loop is stable.
+
 Mutation testing
 ----------------
 

@@ -2,7 +2,7 @@
 // A run starts from a settled rail and goes until DONE. The testbench measures |U|, |D| and
 // the margin itself from the compensator's u and d outputs, numbering the outputs and timing
 // the windows as the specification gives, and checks d - u against the injected sine.
-localparam real TUNE_LOAD = 5.0;  // A per active phase
+localparam real TUNE_STEP = 5.0;  // A per phase
 localparam real TUNE_SETTLE_US = 150.0;
 localparam int TUNE_IRQ_LAG = 8;  // cycles from the end of a run to the interrupt, at most
 localparam int TUNE_MAG_TOL = 2;  // LSB on top of 2^-12 of the magnitude
@@ -16,6 +16,7 @@ int tune_period;
 int tune_active;
 int tune_freq;
 int tune_amp;
+real tune_load;
 
 task automatic tune_case(input string file);
   int fd;
@@ -42,6 +43,11 @@ task automatic tune_case(input string file);
     verb   = "";
     fields = $sscanf(line, "%s %s %s", verb, name, value_text);
     if (fields <= 0 || verb == "") continue;
+    // load per active phase, A
+    if (verb == "load" && fields == 2) begin
+      tune_load = name.atoreal();
+      continue;
+    end
     if (verb != "wr" || fields != 3) begin
       tb_error($sformatf("%s: cannot parse '%s'", file, line));
       continue;
@@ -230,9 +236,10 @@ task automatic tune_bring_up(input string case_name, input int bank, output int 
                              output bit ok);
   logic [31:0] data;
   tune_table_build();
+  tune_load = 5.0;
   tune_case(repo_path($sformatf("dv/tests/cases/tune_n%0d_%s.txt", NUM_PHASES, case_name)));
   wr("COEF_SEL", bank);
-  load_set(TUNE_LOAD * tune_active);
+  load_set(tune_load * tune_active);
   wr("IRQ_STATUS", 32'h7FF);
   wr("IRQ_ENABLE", (1 << IRQ_TUNE_DONE) | (1 << IRQ_TUNE_ABORT));
   wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN));
@@ -461,8 +468,8 @@ task automatic test_tune_phase(input int mix);
 endtask
 
 // LOAD STEP BEFORE AND AFTER TUNING
-// 5 to 10 A per phase in 200 cycles with the responder off (CTRL.TR_EN clear). The deviation
-// is taken from the mean output before the step.
+// A step of TUNE_STEP per phase in 200 cycles with the responder off (CTRL.TR_EN clear). The
+// deviation is taken from the mean output before the step.
 task automatic tune_step(input string what, output real dip);
   real mean_level;
   real low;
@@ -473,14 +480,14 @@ task automatic tune_step(input string what, output real dip);
   end
   mean_level = mean_level / 4250.0;
   low = 1.0e9;
-  load_ramp(10.0 * NUM_PHASES, 200);
+  load_ramp((tune_load + TUNE_STEP) * NUM_PHASES, 200);
   for (int i = 0; i < int'(100.0 * 425.0); i++) begin
     @(posedge clk);
     if (vout < low) low = vout;
   end
   dip = (mean_level - low) * 1000.0;
   tb_info($sformatf("load step %s: %.2f mV below %.2f mV", what, dip, mean_level * 1000.0));
-  load_ramp(TUNE_LOAD * NUM_PHASES, 200);
+  load_ramp(tune_load * NUM_PHASES, 200);
   wait_us(TUNE_SETTLE_US);
 endtask
 

@@ -101,6 +101,12 @@ class Plant:
         c = np.array([esr, 1.0])
         return a, b, c
 
+    def ripple(self):
+        """Peak-to-peak inductor current of one phase, A."""
+        ontime = self.duty / DUTY_FULL * self.period / FINE / CLOCK
+        vout = self.duty / DUTY_FULL * self.vin
+        return (self.vin - vout) * ontime / self.l_phase
+
     def discrete(self):
         """Per-phase discrete models from duty LSB at output n to output volts at sample n.
 
@@ -117,10 +123,13 @@ class Plant:
             inputs.append((scipy.linalg.expm(a * (ts - rest)) @ b * area, whole))
         return phi, inputs, c
 
-    def response(self, freq):
-        """Output mV per duty LSB at the samples, the mean over the phases' edge delays."""
+    def response(self, freq, current=False):
+        """Output mV per duty LSB at the samples, the mean over the phases' edge delays, or
+        with current set the total inductor current in A per duty LSB."""
         freq = np.atleast_1d(np.asarray(freq, dtype=float))
         phi, inputs, c = self.discrete()
+        if current:
+            c = np.array([1.0e-3, 0.0])
         z = np.exp(2j * np.pi * freq * self.sample_time)
         total = np.zeros_like(z)
         for gamma, whole in inputs:

@@ -13,6 +13,8 @@ import loop_model as lm  # noqa: E402
 
 DUTY = 4560  # 800 mV from 12 V with the losses at 5 A per phase
 ERROR_MV = 8.0  # injected error amplitude at crossover
+LOAD_MIN = 5.0  # A per active phase
+LOAD_MARGIN = 2.0  # A between the current at a switching edge and zero
 BANK_BASE = (0, 8)  # COEF index of A1 in bank 0 and bank 1
 
 # CASES
@@ -79,6 +81,23 @@ def error_per_lsb(plant, freq, a_int, b_int):
     return abs(plant.response(freq)[0] / (1.0 + gain))
 
 
+def phase_swing(plant, freq, a_int, b_int, amp):
+    """Inductor current swing of one phase at freq for an injection of amp LSB, A."""
+    gain = lm.loop_gain(plant, freq, a_int, b_int)[0]
+    total = abs(plant.response(freq, current=True)[0] / (1.0 + gain)) * amp
+    return total / plant.active
+
+
+def load_for(plant, swing):
+    """Load per phase that keeps the current at every switching edge on one side of zero while
+    the injection runs, so the dead times add no duty that follows the injection. Where the
+    ripple alone takes the valley below zero, the valley is kept below zero instead."""
+    half = plant.ripple() / 2.0
+    if half > swing + LOAD_MARGIN:
+        return LOAD_MIN
+    return max(LOAD_MIN, math.ceil(2.0 * (half + swing + LOAD_MARGIN)) / 2.0)
+
+
 def bank_lines(bank, a_int, b_int, what):
     lines = [f"# bank {bank}: {what}"]
     names = ("A1", "A2", "A3", "B0", "B1", "B2", "B3")
@@ -112,6 +131,7 @@ def write_case(built, name):
                   for bank, (a_int, b_int) in enumerate(banks)]
         amp = min(2047, round(ERROR_MV / error_per_lsb(plant, f_inj, *banks[0])))
         errors = [amp * error_per_lsb(plant, f_inj, *bank) for bank in banks]
+        swing = max(phase_swing(plant, f_inj, *bank, amp) for bank in banks)
     else:
         a_int, b_int = design(plant, f_inj, GAIN_MARGIN)
         lines.append(f"# Crossover design: {GAIN_MARGIN:.0f} degrees at {f_inj / 1e3:.2f} kHz, "
@@ -122,6 +142,7 @@ def write_case(built, name):
                   for bank, factor in enumerate((0.5, 2.0))]
         amp = min(2047, round(ERROR_MV / error_per_lsb(plant, f_inj, a_int, b_int)))
         errors = [amp * error_per_lsb(plant, f_inj, a_int, scale(b_int, f)) for f in (0.5, 2.0)]
+        swing = max(phase_swing(plant, f_inj, a_int, scale(b_int, f), amp) for f in (0.5, 1, 2))
     # The selected bank takes no writes, so bank 1 goes first and then bank 0 under COEF_SEL 1.
     lines += writes[1] + ["wr COEF_SEL 1"] + writes[0]
     lines += [
@@ -130,6 +151,8 @@ def write_case(built, name):
         f"wr TUNE_FREQ {tune_freq}",
         f"{f'wr TUNE_AMP {amp}':<28}# error {ERROR_MV:g} mV at crossover, "
         f"{errors[0]:.1f} and {errors[1]:.1f} mV from bank 0 and bank 1",
+        f"{f'load {load_for(plant, swing):g}':<28}# A per phase, ripple "
+        f"{plant.ripple():.1f} A, injected swing {swing:.1f} A at most",
     ]
     out = HERE / f"tune_n{built}_{name}.txt"
     out.write_text("\n".join(lines) + "\n")

@@ -43,9 +43,9 @@ task automatic tune_case(input string file);
     verb   = "";
     fields = $sscanf(line, "%s %s %s", verb, name, value_text);
     if (fields <= 0 || verb == "") continue;
-    // load per active phase, A
-    if (verb == "load" && fields == 2) begin
-      tune_load = name.atoreal();
+    // testbench settings: "set LOAD <A per active phase>"
+    if (verb == "set" && fields == 3 && name == "LOAD") begin
+      tune_load = value_text.atoreal();
       continue;
     end
     if (verb != "wr" || fields != 3) begin
@@ -262,10 +262,11 @@ task automatic tune_bring_up(input string case_name, input int bank, output int 
   rd("COMP_STATUS", data);
   duty = int'(data[31:16]);
   tb_info($sformatf(
-          "%s: PERIOD %0d, %0d phases, bank %0d, duty %0d, output %.2f mV",
+          "%s: PERIOD %0d, %0d phases at %.1f A each, bank %0d, duty %0d, output %.2f mV",
           case_name,
           tune_period,
           tune_active,
+          tune_load,
           bank,
           duty,
           vout * 1000.0

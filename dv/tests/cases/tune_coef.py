@@ -151,7 +151,7 @@ def write_case(built, name):
         f"wr TUNE_FREQ {tune_freq}",
         f"{f'wr TUNE_AMP {amp}':<28}# error {ERROR_MV:g} mV at crossover, "
         f"{errors[0]:.1f} and {errors[1]:.1f} mV from bank 0 and bank 1",
-        f"{f'load {load_for(plant, swing):g}':<28}# A per phase, ripple "
+        f"{f'set LOAD {load_for(plant, swing):g}':<28}# A per phase, ripple "
         f"{plant.ripple():.1f} A, injected swing {swing:.1f} A at most",
     ]
     out = HERE / f"tune_n{built}_{name}.txt"

@@ -141,6 +141,15 @@ lists them all). "All" means every test that brings the rail up.
    * - ``c_bank_switch_transient``
      - ``COEF_SEL`` changes in the sample that enters a transient
      - ``prot_coef_transient``
+   * - ``c_coef_lock_selected``
+     - a coefficient write to the bank of ``COEF_SEL`` is refused
+     - ``main_reg_pslverr``
+   * - ``c_coef_lock_tuned``
+     - a coefficient write is refused only because the tuned set was built from that bank
+     - a phase-mode tuning run
+   * - ``c_coef_write_beside_tuned``
+     - a coefficient write is accepted while the tuned set is in use
+     - a gain-mode tuning run
    * - ``c_rail_off``
      - the rail returns to off
      - ``main_reg_irq``, ``prot_fault_log``
@@ -234,9 +243,11 @@ tests added for the mutation check are described further in Mutation testing.
    * - compensator
      - ``comp_unit``
      - the unit against SciPy ``lfilter`` over 100,000 random samples per run
-       with the PID, slow-pole, close-pole and Type III sets, clamped runs
-       exact to the anti-windup rule, clears and bank switches in flight, and
-       the latency from capture to duty latch
+       with the PID, slow-pole, close-pole and Type III sets, with and without
+       an injected term, clamped runs exact to the anti-windup rule, runs that
+       switch between the banks and tuned copies exact to the reference model,
+       clears and switches in flight, and the latency from capture to duty
+       latch
    * - loop and open-loop handover
      - ``main_loop_release``
      - reference steps down at the fastest slew that clamp the duty at
@@ -487,8 +498,8 @@ section run in every simulation.
    * - ``resp_ovl_width``
      - a forced step-up sample on one phase, half and every phase, and in
        auto mode with one phase left, at the reset ``TR_OVL_WIDTH`` and at
-       100. The overlap at the gates must last the width of the reference
-       model
+       100, with ``TR_CTRL.TIMED`` set. The overlap at the gates must last the
+       bound of the reference model
      - 22
 
 Tuner convergence tests
@@ -970,7 +981,10 @@ Sign-off status
 
 The table gives what stands on the present RTL. The README gives one figure
 per target, and Measured figures below gives every figure with the make target
-that measured it.
+that measured it. The responder ending rule changed ``tvr_transient``,
+``tvr_regs`` and ``tvr_regs_read`` after the synthesis, layout, gate-level,
+mutation and proof runs below, so those figures come from the RTL before it.
+Only the responder rows of Measured figures were taken again.
 
 .. list-table::
    :header-rows: 1
@@ -1488,8 +1502,8 @@ stay X whenever they are not valid. The test then:
   every phase over four periods of soft start, with both enables of a phase
   never high together.
 
-On the netlist of the present RTL (95,175 cells), ``make gls BUILD=small``
-passes with ``TR_OVL_WIDTH`` expected at its reset value of 216. Every output
+On the netlist of the RTL before the ending rule (95,175 cells), ``make gls BUILD=small``
+passed with ``TR_OVL_WIDTH`` expected at its reset value of that time, 216. Every output
 is low in reset and known from the first cycle after it, the register checks
 pass, the rail reaches soft start 320 cycles after the enable, and every phase
 turns its high side on 4 times in 4 periods. In an earlier run, a copy of the
@@ -1601,15 +1615,15 @@ limit.
    * - Compensator against SciPy ``lfilter``, 100,000 samples per run, PID,
        slow pole, close poles, Type III with an integrator at z = 1
      - at most 2 LSB
-     - worst 0.531 LSB (Type III 0.504), clamped runs exact to the anti-windup
-       rule, the same on both builds
+     - worst 0.532 LSB (Type III 0.504), also for ``d`` with an injected term,
+       clamped runs exact to the anti-windup rule, the same on both builds
      - ``make test`` (``comp_unit``)
    * - Compensator in its unit testbench, samples as close as one cycle apart,
        clamps and clears
      - 24-bit state with saturation and anti-windup, one sample every 17 cycles
-     - all 986,646 outputs bit-exact with the testbench's model, 435 samples
-       dropped as the model drops them, 65,698 clamped samples back-calculated,
-       the same on both builds
+     - all 1,789,723 outputs (``u``, ``d`` and the clamp flag) bit-exact with
+       the testbench's model, 1,286 samples dropped as the model drops them,
+       67,967 clamped samples back-calculated, the same on both builds
      - ``make test`` (``comp_unit``)
    * - Coefficient bank switch
      - between two samples, never inside one
@@ -1617,6 +1631,12 @@ limit.
        inside a partial sum, and 128 at a transient hold, every output
        bit-exact with the model, which takes the bank at the start of each
        sample; the same on both builds
+   * - Tuned set, switches between banks and tuned copies
+     - one copy of one set for every term of a sample
+     - 1,885 copies taken and 199,119 outputs on the tuned set, in runs exact
+       to the reference model, which applies the set of the last partial sum
+       start before each sample, and in random switches against samples and
+       partial sums in flight; the same on both builds
      - ``make test`` (``comp_unit``)
    * - Error-ADC valid to duty latch, every used sample
      - at most 16 cycles
@@ -1722,17 +1742,17 @@ limit.
    * - Load step of 60 A and its release
      - acted on within two error samples
      - in 200 cycles at the reset settings, the larger of dip and rise: step
-       30.5 mV with the responder off and 46.0 mV on, release 30.4 and 20.3 mV,
-       both acted on at the second capture (large build, known issue); step
-       90.8 and 32.0 mV, release 116.5 and 79.8 mV, both at the first capture
-       (small build)
+       30.5 mV with the responder off and 20.4 mV on, release 30.4 and 20.6 mV
+       (large build); step 90.8 and 29.6 mV, release 116.5 and 79.8 mV (small
+       build)
      - ``make test`` (``resp_detect``)
    * - Responder overlap width and handback
      - bounded pulse width, no integrator bump at handback
-     - longest all-phase overlap 56 cycles against ``W(12)`` of 62 (large
-       build) and 102 against ``W(4)`` of 108 (small build) at
-       ``TR_OVL_WIDTH`` 216, and ``resp_ovl_width`` measures ``W(n)`` at the
-       gates at every tested count; after a braked blank the first duty equals the filter run from
+     - longest all-phase overlap 29 cycles, ended by the rule (large build),
+       and 90 against the bound of 96 (small build) at the reset
+       ``TR_OVL_WIDTH`` of 96; ``resp_ovl_width`` measures the bound at the
+       gates with ``TR_CTRL.TIMED`` set, and is a known issue until the
+       reference model drops the ``1 / sqrt(n)`` scaling; after a braked blank the first duty equals the filter run from
        the held state (0 and 0, both clamped, test limit 3 LSB) on both builds;
        not measured at 250 kHz, see limits of the verification
      - ``make test`` (``prot_load_step``, ``resp_brake``)
@@ -1988,32 +2008,30 @@ dips 27 to 45 mV about 12 us later. The cause is the end of the charging
 current, which acts as a load release on the test compensators (Start-up state
 in :doc:`architecture`). No RTL signal departs from the specification.
 
-Responder overlap width. ``TR_OVL_WIDTH`` is the width on one phase, and an
-overlap on ``n`` phases lasts about ``TR_OVL_WIDTH / sqrt(n)`` cycles (reset
-216, so 108 cycles on four phases and 62 on twelve). The first rule tried,
-``1 / n``, failed ``prot_tr_chatter`` on one build at every reset value, and
-the second cannot serve both the 60 A step and the full-load step on twelve
-phases (Reset settings in :doc:`architecture`). The rows that show it:
+Responder overlap bound. Overlaps and blanks now end at the first capture
+past the error peak, with ``TR_OVL_WIDTH`` (reset 96, the same on every count)
+and ``TR_BLANK_WIDTH`` as bounds (Ending rule and Reset settings in
+:doc:`architecture`). ``resp_detect``, ``resp_steps_all`` and
+``prot_auto_step`` on the large build and ``resp_steps_half`` on the small
+build pass with it. Two rows fail against the reference model, whose
+``ovl_cycles`` still scales the bound as ``1 / sqrt(n)``:
 
-- ``resp_detect`` (large): the 60 A step rises 46.0 mV with the responder on
-  against a 30.5 mV dip off;
-- ``resp_steps_all`` (large): the 10 to 70 A step, 43.2 mV on against 30.0 mV
-  off;
-- ``resp_steps_half`` (small): the 10 to 30 A step on two phases, 65.2 mV on
-  against 39.1 mV off;
-- ``prot_auto_step`` (large): the full-load step from one phase in auto mode
-  gets 62 cycles on twelve phases, where 96 passed before, and reaches UVP;
-- ``resp_steps_one`` (both builds): at one phase the smaller steps meet no
-  rule, so the responder takes no action and on equals off.
+- ``resp_ovl_width`` (both builds): the overlap at the gates lasts 96 cycles
+  on every count, where the model gives 39 on six of twelve phases and 68 on
+  two of four;
+- ``prot_load_step`` (small): the overlap runs to its bound (90 cycles at the
+  gates) against the model's 48.
 
-An overlap that ends at the first capture back inside the arming band, with the
-width as its bound, would follow the size of the step. It is not built.
+``resp_steps_one`` (both builds) stays a known issue. At one phase the smaller
+steps meet no rule of the reset settings, as Reset settings gives, so the
+responder takes no action, and the test asks every step for one.
 
-Compensator products. The history product (24 by 13 bits) and ``b0*x`` (24 by
+Compensator products. The history product (32 by 13 bits) and ``b0*x`` (32 by
 8 bits) each take one stage, wider than the 16 by 16 budget. Each product is
 built as a single stage, and why no second stage was added was not traced.
-They meet timing at the slow corner in ``make synth BUILD=small`` on the
-present RTL.
+``tvr_comp`` synthesized alone meets its register-to-register paths at the
+slow corner with 574 ps of slack. Its paths from the ports are not yet timed
+against budgets of the whole block, which needs the top with the tuning ports.
 
 Proof depth. The one-pulse-per-period proof in ``make formal`` is bounded at
 two periods of a quarter-size period and one count change. The three-period

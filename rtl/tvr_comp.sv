@@ -138,6 +138,8 @@ module tvr_comp
   logic                           drop_r;
 
   // INJECTION
+  logic signed [        DP_W-1:0] duty_min_s;
+  logic signed [        DP_W-1:0] duty_max_s;
   logic signed [        DP_W-1:0] inj_lo;
   logic signed [        DP_W-1:0] inj_hi;
   logic                           top_in;
@@ -203,6 +205,7 @@ module tvr_comp
   logic                           start;
   logic                           start_held;  // start without the set restart
   logic                           restart;
+  logic                           start_mul;  // start as the operand select sees it
   coef_bank_t                     set_cur;
   coef_a_t                        next_a1;  // coefficients of the set a start takes
   coef_b_t                        next_b0;
@@ -253,6 +256,11 @@ module tvr_comp
   assign start_held = out_valid_r || warm_start;
   assign start = start_held || restart;
   assign take = start && take_ready && !i_clear;
+
+  // A product issued during a clear is dropped, so the operand select takes the start
+  // without the clear input.
+  assign start_mul = out_valid_r || clear_d_r ||
+      (!in_progress && !(i_err_valid && !i_hold) && ((set_sel != set_r) || take_ready));
 
   always_comb begin
     unique case (set_r)
@@ -312,8 +320,9 @@ module tvr_comp
 
   // The head is loaded only when a sample is accepted or waiting, and a set restart needs
   // neither, so b0 is chosen without the restart. This keeps the hold input, which is logic
-  // of the error sample in the responder, out of the b0*x multiply.
-  assign head_b0 = start_held ? next_b0 : set_cur.b0;
+  // of the error sample in the responder, out of the b0*x multiply. A head loaded during a
+  // clear is discarded, so the clear input is left out of the select as well.
+  assign head_b0 = (out_valid_r || clear_d_r) ? next_b0 : set_cur.b0;
   assign head_prod_nxt = B0_PROD_W'(head_b0) * B0_PROD_W'(head_x_nxt);
   assign sum_load = head_valid_r && psum_valid_r;
 
@@ -415,34 +424,29 @@ module tvr_comp
   // INJECTED DUTY
   // u + p for the three cases of u, each clamped to the limits in parallel. A u held at the
   // upper limit by the rounding takes the upper candidate, as a saturated one does.
-  function automatic duty_t duty_clip(input logic signed [DP_W-1:0] value, input duty_t lo,
-                                      input duty_t hi);
-    if (value < $signed({2'b00, lo})) begin
-      return (lo > hi) ? hi : lo;
-    end else if (value > $signed({2'b00, hi})) begin
-      return hi;
+  function automatic duty_t duty_clip(input logic signed [DP_W-1:0] value,
+                                      input logic signed [DP_W-1:0] lo,
+                                      input logic signed [DP_W-1:0] hi);
+    if (value < lo) begin
+      return (lo > hi) ? hi[DUTY_W-1:0] : lo[DUTY_W-1:0];
+    end else if (value > hi) begin
+      return hi[DUTY_W-1:0];
     end else begin
       return value[DUTY_W-1:0];
     end
   endfunction
 
-  assign inj_lo = $signed({2'b00, i_cfg.duty_min}) + DP_W'(inj_r);
-  assign inj_hi = $signed({2'b00, i_cfg.duty_max}) + DP_W'(inj_r);
+  assign duty_min_s = $signed({2'b00, i_cfg.duty_min});
+  assign duty_max_s = $signed({2'b00, i_cfg.duty_max});
+  assign inj_lo = duty_min_s + DP_W'(inj_r);
+  assign inj_hi = duty_max_s + DP_W'(inj_r);
   assign top_in = (sum_r[SUM_FRAC+:DUTY_W] == i_cfg.duty_max);
 
-  assign duty_lo_inj = duty_clip(inj_lo, i_cfg.duty_min, i_cfg.duty_max);
-  assign duty_hi_inj = duty_clip(inj_hi, i_cfg.duty_min, i_cfg.duty_max);
-  assign duty_in_inj = duty_clip(sum_inj_r, i_cfg.duty_min, i_cfg.duty_max);
-  assign clip_hi_inj = (inj_hi < $signed(
-      {2'b00, i_cfg.duty_min}
-  )) || (inj_hi > $signed(
-      {2'b00, i_cfg.duty_max}
-  ));
-  assign clip_in_inj = (sum_inj_r < $signed(
-      {2'b00, i_cfg.duty_min}
-  )) || (sum_inj_r > $signed(
-      {2'b00, i_cfg.duty_max}
-  ));
+  assign duty_lo_inj = duty_clip(inj_lo, duty_min_s, duty_max_s);
+  assign duty_hi_inj = duty_clip(inj_hi, duty_min_s, duty_max_s);
+  assign duty_in_inj = duty_clip(sum_inj_r, duty_min_s, duty_max_s);
+  assign clip_hi_inj = (inj_hi < duty_min_s) || (inj_hi > duty_max_s);
+  assign clip_in_inj = (sum_inj_r < duty_min_s) || (sum_inj_r > duty_max_s);
 
   always_comb begin
     if (sat_lo) begin
@@ -669,7 +673,7 @@ module tvr_comp
       end
     endcase
 
-    if (start) begin
+    if (start_mul) begin
       mul_coef = COEF_B_W'(next_a1);
       mul_operand = {1'b0, y1_r[HALF_W-1:0]};
       mul_term = TERM_A_LO;
@@ -864,7 +868,10 @@ module tvr_comp
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     bc_done_r |-> !sum_valid_r && !(bc_load_r || bc_norm_r || bc_run_r));
 
-  a_backcalc_bank :
+  a_start_mul :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |-> start_mul == start);
+
+  a_no_start_in_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) sum_valid_r |-> !start);
 
   a_remainder_below_divisor :

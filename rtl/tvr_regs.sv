@@ -200,8 +200,8 @@ module tvr_regs
 
   // BANK LOCKS
   // COEF_SEL locks its bank even while the tuned set is selected. The selection is then the
-  // start bank, which the tuner locks anyway, and a COEF_SEL write stays locked through the
-  // cycles in which the tuner lets go of the tuned set.
+  // start bank, which the tuner locks anyway, and the bank a COEF_SEL write selects is locked
+  // at once, also in the cycles in which the tuner still holds the tuned set selected.
   assign tune_busy = i_tune_status.busy;
 
   always_comb begin
@@ -623,6 +623,7 @@ module tvr_regs
       tr_cfg_r.ovl_width   <= TR_OVL_WIDTH_RESET[11:0];
       tr_cfg_r.blank_width <= TR_BLANK_WIDTH_RESET[11:0];
       tr_cfg_r.brake       <= TR_CTRL_RESET[TR_CTRL_BRAKE];
+      tr_cfg_r.timed       <= TR_CTRL_RESET[TR_CTRL_TIMED];
     end else begin
       if (wr_sel[REG_TR_UP_LVL]) tr_cfg_r.up_lvl <= i_pwdata[6:0];
       if (wr_sel[REG_TR_UP_SLOPE]) tr_cfg_r.up_slope <= i_pwdata[7:0];
@@ -630,7 +631,10 @@ module tvr_regs
       if (wr_sel[REG_TR_DN_SLOPE]) tr_cfg_r.dn_slope <= i_pwdata[7:0];
       if (wr_sel[REG_TR_OVL_WIDTH]) tr_cfg_r.ovl_width <= i_pwdata[11:0];
       if (wr_sel[REG_TR_BLANK_WIDTH]) tr_cfg_r.blank_width <= i_pwdata[11:0];
-      if (wr_sel[REG_TR_CTRL]) tr_cfg_r.brake <= i_pwdata[TR_CTRL_BRAKE];
+      if (wr_sel[REG_TR_CTRL]) begin
+        tr_cfg_r.brake <= i_pwdata[TR_CTRL_BRAKE];
+        tr_cfg_r.timed <= i_pwdata[TR_CTRL_TIMED];
+      end
     end
   end
 

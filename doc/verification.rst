@@ -552,6 +552,187 @@ that ``|T|`` at the injection frequency lies within 1 dB of unity, that the
 margin there lies within 5 degrees of ``TUNE_PM_TARGET`` in phase mode, and that
 the tuned loop is stable.
 
+The table gives one run of each test on each build (``make test-run``). The
+model's ``|T|`` and margin for the tuned set lie within 0.26 dB and 0.97
+degrees of the testbench's measurement on every run. The wall clock was taken
+on the shared 8-core machine at a load average of 16 to 25. The 250 kHz runs
+take 0.57 to 0.67 million cycles and at most 96 s, so they stay in
+``dv/tests.list`` with the others. The longest runs are one phase of the large
+build at 1 MHz, 1.07 million cycles and 162 s, because four periods of the
+25 kHz injection make each window 160 us long.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 20 20 14 14
+
+   * - Test
+     - Build
+     - ``|T|`` model, measured (dB)
+     - margin model, ``TUNE_MARGIN`` (degrees)
+     - K, mix, ITER
+     - cycles, wall (s)
+   * - ``tune_gain_half``
+     - small
+     - +0.118, +0.145
+     - 55.01, 54.94
+     - 8303, 0, 6
+     - 535,700, 23
+   * -
+     - large
+     - +0.119, +0.163
+     - 55.06, 55.26
+     - 8303, 0, 6
+     - 535,718, 110
+   * - ``tune_gain_twice``
+     - small
+     - +0.223, +0.272
+     - 55.02, 55.50
+     - 2101, 256, 5
+     - 459,200, 23
+   * -
+     - large
+     - +0.220, +0.292
+     - 55.01, 55.28
+     - 2101, 256, 5
+     - 459,218, 100
+   * - ``tune_gain_half_one``
+     - small
+     - +0.118, +0.032
+     - 55.02, 55.01
+     - 8303, 0, 6
+     - 1,071,413, 39
+   * -
+     - large
+     - +0.118, +0.379
+     - 55.02, 55.99
+     - 8303, 0, 6
+     - 1,071,427, 162
+   * - ``tune_gain_twice_one``
+     - small
+     - +0.222, +0.267
+     - 55.01, 54.07
+     - 2101, 256, 5
+     - 918,413, 33
+   * -
+     - large
+     - +0.221, +0.298
+     - 54.99, 55.74
+     - 2101, 256, 5
+     - 918,427, 136
+   * - ``tune_gain_half_half``
+     - small
+     - +0.118, +0.114
+     - 55.02, 54.74
+     - 8303, 0, 6
+     - 535,700, 22
+   * -
+     - large
+     - +0.119, +0.203
+     - 55.02, 54.99
+     - 8303, 0, 6
+     - 535,691, 89
+   * - ``tune_gain_twice_half``
+     - small
+     - +0.223, +0.319
+     - 55.02, 54.11
+     - 2101, 256, 5
+     - 459,200, 19
+   * -
+     - large
+     - +0.223, +0.259
+     - 55.02, 55.28
+     - 2101, 256, 5
+     - 459,191, 88
+   * - ``tune_gain_half_2m``
+     - small
+     - +0.117, +0.002
+     - 59.50, 59.56
+     - 8303, 0, 6
+     - 267,907, 14
+   * -
+     - large
+     - +0.117, +0.174
+     - 56.51, 56.56
+     - 8303, 0, 6
+     - 267,897, 67
+   * - ``tune_gain_twice_2m``
+     - small
+     - +0.222, +0.078
+     - 59.50, 60.10
+     - 2101, 256, 5
+     - 229,657, 14
+   * -
+     - large
+     - +0.221, +0.238
+     - 56.50, 56.64
+     - 2101, 256, 5
+     - 229,647, 58
+   * - ``tune_gain_half_250k``
+     - small
+     - +0.126, +0.117
+     - 55.26, 55.54
+     - 8303, 0, 6
+     - 669,788, 40
+   * -
+     - large
+     - +0.125, +0.204
+     - 55.32, 54.77
+     - 8303, 0, 6
+     - 669,219, 96
+   * - ``tune_gain_twice_250k``
+     - small
+     - +0.228, +0.343
+     - 55.19, 54.38
+     - 2101, 256, 5
+     - 574,163, 25
+   * -
+     - large
+     - +0.228, +0.316
+     - 55.24, 55.38
+     - 2101, 256, 5
+     - 573,736, 79
+   * - ``tune_phase_mix0``
+     - small
+     - -0.540, -0.543
+     - 60.02, 60.08
+     - 4096, 128, 8
+     - 518,700, 23
+   * -
+     - large
+     - -0.541, -0.508
+     - 60.01, 60.25
+     - 4096, 128, 8
+     - 518,718, 76
+   * - ``tune_phase_mix256``
+     - small
+     - -0.540, -0.522
+     - 60.02, 60.19
+     - 4096, 128, 8
+     - 518,700, 25
+   * -
+     - large
+     - +0.485, +0.302
+     - 60.03, 60.12
+     - 4608, 128, 8
+     - 561,218, 66
+   * - ``tune_load_step``
+     - small
+     - +0.118, +0.146
+     - 55.01, 54.92
+     - 8303, 0, 6
+     - 535,700, 27
+   * -
+     - large
+     - +0.119, +0.168
+     - 55.06, 55.30
+     - 8303, 0, 6
+     - 535,718, 70
+
+``tune_load_step`` starts from half the crossover gain and applies a step of
+5 A per phase in 200 cycles at 1 MHz on every phase with the responder off,
+before the run and again after it. The output dips 63.8 mV before and 48.5 mV
+after tuning on the small build, and 60.8 and 45.3 mV on the large build.
+
 Mutation testing
 ----------------
 

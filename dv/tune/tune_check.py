@@ -48,7 +48,7 @@ def check(fields):
           f"{model_margin:.2f} degrees by the model, {measured_db:+.3f} dB and "
           f"{measured_margin:.2f} degrees measured by the testbench; highest crossover "
           f"{f_cross / 1e3:.2f} kHz at {cross_margin:.2f} degrees, pole radius {radius:.4f}; "
-          f"K {int(fields['k'])}, MIX {int(fields['mix'])}, {int(fields['iter'])} windows, "
+          f"K {int(fields['k'])}, MIX {int(fields['mix'])}, ITER {int(fields['iter'])}, "
           f"{int(fields['cycles'])} cycles, latency {plant.duty_latency}, duty {plant.duty:.0f}")
     failures = []
     if abs(model_db) > GAIN_TOL_DB:

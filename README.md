@@ -128,6 +128,8 @@ gate-level simulation run on the small build.
 | Regulation at 800 and 900 mV | none in the requirements | 799.42 to 806.02, 899.14 to 906.11 mV | 799.10 to 799.74, 899.21 to 899.69 mV | `make test` (`main_bringup`) |
 | Transient responder, 60 A step at the reset settings, deviation off and on | none in the requirements | 90.8 and 29.6 mV | 30.5 and 20.4 mV | `make test` (`resp_detect`) |
 | Transient responder, full-load release, overshoot off, on and braked | none in the requirements | 210.8, 175.5 and 83.9 mV | 207.7, 175.0 and 82.9 mV | `make test` (`prot_load_step`) |
+| Compensator tuning from half and twice the crossover gain (1 MHz on one, half and every phase, 2 MHz, 250 kHz) and in phase mode from both banks | `|T|` within 1 dB of unity at the injection frequency by the loop model, margin within 5 degrees of `TUNE_PM_TARGET` | 12 of 12 converge, `|T|` -0.54 to +0.23 dB, margin 60.0 degrees | 12 of 12 converge, `|T|` -0.54 to +0.49 dB, margin 60.0 degrees | `make test` (`tune_gain_*`, `tune_phase_*`) |
+| Load step of 5 A per phase in 200 cycles at 1 MHz, responder off, before and after tuning from half the crossover gain | none in the requirements | 63.8 and 48.5 mV | 60.8 and 45.3 mV | `make test` (`tune_load_step`) |
 | Current-ADC blanking at 250 kHz, 1 MHz and 2 MHz, `IADC_BLANK` 0, 16 and 255 | every strobe as the blanking rule gives | 4,112 strobes, 526 joined requests | 12,461 strobes, 1,433 joined requests | `make test` (`adc_blank_*`) |
 | Current-ADC saturation | `ISAT` of that phase alone, corrected current by the formula | pass at codes 0 and 1023 | pass at codes 0 and 1023 | `make test` (`adc_sat_*`) |
 | Soft start, output from `RAMP_DONE` at 3 A per phase | none in the requirements (test limit +/-10 mV) | -29.8 to +13.9 mV, missed | -40.7 to +3.2 mV, missed | `make test` (`sag_softstart`) |

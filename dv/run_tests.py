@@ -85,7 +85,8 @@ def main():
 
     def run(test):
         name, status, command = test
-        covered = args.coverage and command.startswith(f"{{bdir}}/{args.coverage_tb}/sim ")
+        # A checker that wraps the simulation passes the options after its own on to it.
+        covered = args.coverage and f"{{bdir}}/{args.coverage_tb}/sim " in command
         command = command.format(build=args.build, bdir=args.bdir)
         if covered:
             # Only passing tests of status pass count, so a known issue writes its data aside.

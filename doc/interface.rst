@@ -671,7 +671,7 @@ Compensator
 
 A write to bank ``b`` is refused while any of these holds:
 
-- ``COEF_SEL = b`` and the tuned set is not selected;
+- ``COEF_SEL = b``;
 - ``COMP_STATUS[1:0] = b``;
 - ``b`` is a bank the tuned set was built from, and a tuning run is busy or
   the tuned set is selected or in use (``COMP_STATUS[1:0] = 2``). A gain-mode

@@ -962,8 +962,7 @@ that measured it.
      - small build: every unit and the five DPWM sub-units pass at both
        corners; large build: every unit whose size depends on the phase count
        passes at both corners
-     - ``tvr_adc_fe`` of the large build has not been routed again with the
-       standard port margin, and its figures are from the 40 ps margin
+     - none
    * - Gate-level simulation (``make gls BUILD=small``)
      - passes on the netlist of the present RTL
      - the large build's netlist
@@ -1184,7 +1183,8 @@ no buffer on them. Routing then moved their hold by -1.6 to +5.4 ps, so the
 hold is lost in the repair after global routing, not in routing. With 25 ps
 the same setup repair found five ports under its margin (the worst at
 -0.1 ps) and upsized 20 cells, and the unit has 386 fewer cells. The unit now takes the standard margin,
-like every other unit.
+like every other unit, and the large build's front end passes with it as
+well (table below).
 
 Two earlier runs on the present RTL missed fast-corner hold on the error
 ports, by 0.8 ps with 25 ps and by 10.1 ps with 40 ps. With 40 ps the flow
@@ -1469,13 +1469,13 @@ setup by 0.4 ps on the path from the error port to ``o_comp_hold``.
      - pass
    * - ``tvr_adc_fe``
      - large
-     - 12,520
-     - 2,459.0
-     - 61%
-     - 6.1 (805.7)
-     - 60.6 (60.6)
-     - 155.5 (1578.2)
-     - 5.3 (5.3)
+     - 12,056
+     - 2,470.8
+     - 59%
+     - 21.7 (689.8)
+     - 60.5 (60.5)
+     - 168.7 (1538.9)
+     - 5.5 (5.5)
      - pass
    * - ``tvr_transient``
      - large

@@ -169,7 +169,7 @@ are in ps, and cells include the buffers the flow adds.
 | `tvr_balance` | 9,599 | 52% | +28.1 | +4.6 | pass |
 | `tvr_telemetry` | 17,062 | 56% | +583.6 | +3.7 | pass |
 | `tvr_regs` | 20,808 | 55% | +21.0 | +12.3 | pass |
-| `tvr_adc_fe` | 12,520 | 61% | +6.1 | +5.3 | pass |
+| `tvr_adc_fe` | 12,056 | 59% | +21.7 | +5.5 | pass |
 | `tvr_transient` | 5,886 | 47% | +28.9 | +10.0 | pass |
 
 ## Known issues

@@ -350,3 +350,21 @@ failing seeds of finding 18 and take its severity.
      - ``sys_random_faults_any_s6``, ``_any_s13`` (small build only)
      - pass on the small build since the start from above of finding 26, not
        traced further. The large build has no row for this finding
+   * - 28
+     - A width set by the count alone cannot serve both a 60 A step and the
+       full-load step. At the ``1/sqrt(n)`` width of release 1.0 the 60 A
+       step on twelve phases rises 46.0 mV with the responder on against
+       30.5 mV off, and the full-load step from one phase in auto mode
+       reaches UVP.
+     - high
+     - The overlap and blank end on the error with the width as bound. Each
+       action ends at the first capture past the error peak (2 mV margin) or
+       at ``TR_OVL_WIDTH`` or ``TR_BLANK_WIDTH``, an action ended by the rule
+       re-arms its own rule once, and ``TR_CTRL.TIMED`` keeps the fixed
+       lengths (Ending rule and Reset settings in :doc:`architecture`). The
+       reference model runs the rule edge by edge.
+     - ``resp_end_forced``, ``resp_end_fault``, ``resp_end_ocp``,
+       ``resp_end_commit``, ``resp_end_ramp``, and the model check in
+       ``resp_detect``, ``resp_steps_*``, ``resp_ovl_width``, ``resp_brake``,
+       ``resp_brake_slow`` and ``prot_load_step``
+     - open

@@ -480,16 +480,60 @@ section run in every simulation.
    * - ``resp_steps_one``, ``resp_steps_half``, ``resp_steps_all``
      - the step of ``resp_detect``, held to 30 A per active phase, and the 5
        to 15 A per phase step of ``prot_load_step`` on one phase, half the
-       built phases and every phase. At the reset settings the responder must
-       act on each step and release, and the output must deviate less than
-       with the responder off
-     - 22
+       built phases and every phase. The responder must act on a step and
+       its release exactly where the reference model detects, and the model
+       must agree with the steps that Reset settings in :doc:`architecture`
+       has the reset rules catch (every step but the 5 to 15 A step at one
+       phase and, on the large build, the 10 to 30 A step at one phase). On
+       every step it acts on, the output must deviate less than with the
+       responder off
+     - 22, 28
    * - ``resp_ovl_width``
      - a forced step-up sample on one phase, half and every phase, and in
-       auto mode with one phase left, at the reset ``TR_OVL_WIDTH`` and at
-       100. The overlap at the gates must last the width of the reference
-       model
-     - 22
+       auto mode with one phase left. With ``TR_CTRL.TIMED`` set the overlap
+       must last ``max(1, TR_OVL_WIDTH)`` cycles at the reset value and at
+       100, and without it the length that the reference model gives
+     - 22, 28
+   * - ``resp_detect``, ``resp_steps_*``, ``resp_ovl_width``, ``resp_brake``,
+       ``resp_brake_slow``, ``prot_load_step``
+     - every action after a load step or a forced sample against the
+       reference model: its kind and detecting capture, its length at the
+       unit's overlap or blank output, its length at the gates for an
+       overlap, every capture from the detecting one to the ending one held
+       at the compensator and the capture after it taken
+     - 28
+   * - ``resp_end_forced``
+     - forced error sequences on every built phase. Overlaps that end on the
+       first capture after the detecting one, at the reset bound and at a
+       bound of two spacings, and that reach the bound on a growing, a flat
+       (1 mV steps) and a saturated error and with ``TR_CTRL.TIMED``. A
+       capture that meets the rule in the last cycle of the bound ends the
+       overlap there with no re-arm. Blanks that end on the next capture,
+       with braking and without, and that reach ``TR_BLANK_WIDTH`` on a
+       falling and a saturated error. The re-armed rule starts a second
+       action at the third capture and no third one, and a ``TR_EN`` clear
+       during an overlap leaves no re-arm
+     - 28
+   * - ``resp_end_fault``, ``resp_end_ocp``
+     - an average OCP fault that qualifies inside a long overlap ended by the
+       rule three captures later, with every gate off from the fault and no
+       re-arm, and the cycle-by-cycle OCP of one phase held across the end
+       of an overlap, whose high side stays off while the other phases end
+       as the model gives
+     - 28
+   * - ``resp_end_commit``
+     - a ``PHASE_CNT`` commit to half the built phases between the detecting
+       capture and the ending one. The overlap keeps its detecting mask to
+       its end, and the next overlap covers the new count with the dropped
+       phases parked
+     - 28
+   * - ``resp_end_ramp``
+     - a full-load step and release in 2 us at the reset settings, and a
+       full-load step and release in 4 us with an overlap bound of two
+       capture spacings. Every action against the reference model, and the
+       slow step must show an overlap ended by the rule whose re-armed rule
+       starts the next overlap
+     - 28
 
 Mutation testing
 ----------------

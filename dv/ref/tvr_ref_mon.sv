@@ -14,7 +14,9 @@ module tvr_ref_mon
     input vid_t        dvfs_code,
     input logic        dvfs_ack,
     input logic        eadc_valid,
-    input err_t        eadc_data
+    input err_t        eadc_data,
+    input logic        rail_run,
+    input logic        fault
 );
 
   initial begin
@@ -36,6 +38,8 @@ module tvr_ref_mon
       sample.dvfs_code = dvfs_code;
       sample.eadc_valid = eadc_valid;
       sample.eadc_data = eadc_data;
+      sample.rail_run = rail_run;
+      sample.fault = fault;
       tvr_ref_pkg::model.step(sample);
       tvr_ref_pkg::ref_cycle = tvr_ref_pkg::model.n;
     end

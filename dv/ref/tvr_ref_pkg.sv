@@ -12,6 +12,7 @@ package tvr_ref_pkg;
   localparam longint LAT = longint'(ONTIME_LAT);
   localparam longint TABLE_TIME = longint'(NUM_PHASES) + 6;
   localparam int SLEW_STEP = int'(SLEW_DEN);
+  localparam int unsigned REF_TR_CTRL_TIMED = 1;  // TR_CTRL.TIMED
 
   // IDEAL GATE EVENTS
   typedef struct {
@@ -46,7 +47,27 @@ package tvr_ref_pkg;
     logic [11:0] dvfs_code;
     bit eadc_valid;
     logic signed [7:0] eadc_data;
+    bit rail_run;  // rail in run, after the edge before
+    bit fault;  // fault output, after the edge before
   } ref_sample_t;
+
+  // One responder action, from its detecting capture to its end
+  typedef struct {
+    bit up;
+    longint detect;  // capture edge E0
+    int value;  // detecting sample
+    longint bound;  // E0 + W
+    bit timed;
+    bit brake;
+    bit from_rearm;  // started by a rule that was still re-armed
+    bit auto_mode;
+    int count;  // active count at E0
+    longint stop;  // edge Ek of the end, -1 while the action runs
+    bit by_rule;  // ended by the ending rule before its bound
+    bit rearm;
+    int captures;  // captures after E0 judged, the ending one included
+    int extreme;  // peak or trough at the end
+  } ref_action_t;
 
   typedef struct {
     longint period;
@@ -129,13 +150,9 @@ package tvr_ref_pkg;
     return longint'(recip_of(ph_cnt_t'(n)));
   endfunction
 
-  // Overlap of one step-up in cycles. TR_OVL_WIDTH is the width on one phase, and n phases
-  // take it times round(2^24 / sqrt(n)) / 2^24, rounded, and at least one cycle. The factor is
-  // worked out here in floating point rather than taken from a table.
-  function automatic int ovl_cycles(int width, int count);
-    longint factor = longint'(16777216.0 / $sqrt(real'(count)));
-    longint cycles = (longint'(width) * factor + (64'sd1 <<< 23)) >>> 24;
-    return (cycles < 1) ? 1 : int'(cycles);
+  // Bound of an action in cycles, the same on every phase count
+  function automatic int tr_bound(int width);
+    return (width < 1) ? 1 : width;
   endfunction
 
   // Offset of phase k in 1/16 fs.
@@ -168,15 +185,37 @@ package tvr_ref_pkg;
     int tr_up_slope;
     int tr_dn_lvl;
     int tr_dn_slope;
-    int tr_ovl_width;  // register, the width on one phase
+    int tr_ovl_width;  // register, the overlap bound
     int tr_blank_width;
     bit brake;
+    bit timed;
     bit tr_en;
     longint tr_en_off;  // edge of the newest TR_EN clear
     longint tr_hits[$];  // samples that meet a rule, enabled or not
     int tr_values[$];
     longint tr_edges[$];
     longint tr_marks[$];  // capture edges of samples that meet a rule
+
+    // RESPONDER
+    // Rules, arming, level hold-off and the ending rule, edge by edge as the unit runs them.
+    // The rail state comes with the sample. STATUS.RAMPING is not modelled, so a target write
+    // or an accepted DVFS request is counted in rs_ramp_events, and a test that compares
+    // actions against the model makes none in run.
+    longint rs_acc[2][2];  // [release][spacings - 1], rate sums in 154 * mV/us per cycle
+    int rs_last;  // e[n-1]
+    int rs_older;  // e[n-2]
+    int rs_up_slope_q;  // rates and levels before the write of this edge
+    int rs_dn_slope_q;
+    bit rs_live_q;  // run and no fault as they reach the rules
+    bit rs_armed[2];  // [release]
+    bit rs_rearmed[2];
+    int rs_count[2];  // arming count, cycles
+    bit rs_active;
+    ref_action_t rs_now;  // the action under way
+    longint rs_last_stop;  // edge of the newest end, for the level hold-off
+    ref_action_t tr_actions[$];  // every action since reset, newest last
+    int rs_ramp_events;
+    longint rs_rule_edges[2][$];  // captures that meet each rule, levels included
 
     // TIME BASE
     longint n;
@@ -281,12 +320,14 @@ package tvr_ref_pkg;
       tr_ovl_width = int'(TR_OVL_WIDTH_RESET);
       tr_blank_width = int'(TR_BLANK_WIDTH_RESET);
       brake = TR_CTRL_RESET[TR_CTRL_BRAKE];
+      timed = TR_CTRL_RESET[REF_TR_CTRL_TIMED];
       tr_en = CTRL_RESET[CTRL_TR_EN];
       tr_en_off = -1000;
       tr_hits.delete();
       tr_values.delete();
       tr_edges.delete();
       tr_marks.delete();
+      rs_reset();
       n = -1;
       index = 0;
       table_write = -1000;
@@ -914,7 +955,10 @@ package tvr_ref_pkg;
         ADDR_TR_DN_SLOPE: tr_dn_slope = int'(data[7:0]);
         ADDR_TR_OVL_WIDTH: tr_ovl_width = int'(data[11:0]);
         ADDR_TR_BLANK_WIDTH: tr_blank_width = int'(data[11:0]);
-        ADDR_TR_CTRL: brake = data[TR_CTRL_BRAKE];
+        ADDR_TR_CTRL: begin
+          brake = data[TR_CTRL_BRAKE];
+          timed = data[REF_TR_CTRL_TIMED];
+        end
         default: ;
       endcase
     endfunction
@@ -979,9 +1023,9 @@ package tvr_ref_pkg;
     endfunction
 
     // TRANSIENT RULES
-    // Overlap width in force, on the active count, or on every built phase in auto mode
+    // Overlap bound in force
     function int tr_overlap_cycles();
-      return ovl_cycles(tr_ovl_width, auto_ph ? int'(NUM_PHASES) : active.phase_cnt);
+      return tr_bound(tr_ovl_width);
     endfunction
 
     function longint tr_limit(int rate, longint span);
@@ -1023,8 +1067,178 @@ package tvr_ref_pkg;
       while (tr_marks.size() > 0 && tr_marks[0] < c - 20000) void'(tr_marks.pop_front());
     endfunction
 
+
+    // RESPONDER RULES AND ENDING
+    function void rs_reset();
+      foreach (rs_acc[i, j]) rs_acc[i][j] = 64'sd1 <<< 24;
+      rs_last = 0;
+      rs_older = 0;
+      rs_up_slope_q = int'(TR_UP_SLOPE_RESET);
+      rs_dn_slope_q = int'(TR_DN_SLOPE_RESET);
+      rs_live_q = 0;
+      rs_armed = '{0, 0};
+      rs_rearmed = '{0, 0};
+      rs_count = '{0, 0};
+      rs_active = 0;
+      rs_last_stop = -100_000;
+      tr_actions.delete();
+      rs_ramp_events = 0;
+      rs_rule_edges[0].delete();
+      rs_rule_edges[1].delete();
+    endfunction
+
+    function longint rs_limit(longint acc);
+      return (acc + (64'sd1 <<< 16) - 1) >>> 16;
+    endfunction
+
+    // Ends the action under way at edge c.
+    function void rs_end(longint c, bit by_rule, bit live, bit enabled);
+      int rule = rs_now.up ? 0 : 1;
+      rs_now.stop = c;
+      rs_now.by_rule = by_rule;
+      rs_now.rearm = by_rule && live && enabled && !rs_now.timed && !rs_now.from_rearm;
+      tr_actions[$] = rs_now;
+      rs_active = 0;
+      rs_last_stop = c;
+      if (rs_now.rearm) begin
+        rs_armed[rule]   = 1;
+        rs_rearmed[rule] = 1;
+      end
+    endfunction
+
+    // Edge c with the levels and TR_EN in force before its write, and the widths and the
+    // control bits after it.
+    function void rs_step(longint c, ref_sample_t s, int up_lvl, int dn_lvl, bit enabled);
+      bit capture = s.eadc_valid;
+      int e = int'(s.eadc_data);
+      bit live = rs_live_q;
+      bit ended = 0;
+      bit rule_met[2];
+      bit rate_met[2];
+      bit level_met[2];
+      bit in_band[2];
+
+      // rate sums from one and two captures back
+      foreach (rs_acc[i, j]) begin
+        rs_acc[i][j] += 154 * longint'(i == 0 ? rs_up_slope_q : rs_dn_slope_q);
+        if (rs_acc[i][j] > (64'sd1 <<< 24)) rs_acc[i][j] = 64'sd1 <<< 24;
+      end
+
+      // rules of this capture
+      rule_met  = '{0, 0};
+      rate_met  = '{0, 0};
+      level_met = '{0, 0};
+      in_band   = '{1, 1};
+      if (capture) begin
+        int rise1 = e - (rs_last > 0 ? rs_last : 0);
+        int rise2 = e - (rs_older > 0 ? rs_older : 0);
+        int fall1 = (rs_last < 0 ? rs_last : 0) - e;
+        int fall2 = (rs_older < 0 ? rs_older : 0) - e;
+        rate_met[0] = longint'(rise1) >= rs_limit(rs_acc[0][0]) + 1 ||
+            longint'(rise2) >= rs_limit(rs_acc[0][1]);
+        rate_met[1] = longint'(fall1) >= rs_limit(rs_acc[1][0]) + 1 ||
+            longint'(fall2) >= rs_limit(rs_acc[1][1]);
+        level_met[0] = e >= up_lvl;
+        level_met[1] = e <= -dn_lvl;
+        rule_met[0] = rate_met[0] || level_met[0];
+        rule_met[1] = (rate_met[1] || level_met[1]) && !rule_met[0];
+        in_band[0] = 2 * e < up_lvl && !rule_met[0];
+        in_band[1] = 2 * e > -dn_lvl && !(rate_met[1] || level_met[1]);
+        for (int i = 0; i < 2; i++) begin
+          if (rule_met[i]) rs_rule_edges[i].push_back(c);
+          while (rs_rule_edges[i].size() > 256) void'(rs_rule_edges[i].pop_front());
+        end
+      end
+
+      // ending rule and bound of the action under way
+      if (rs_active && capture && c <= rs_now.bound) begin
+        bit meets;
+        rs_now.captures++;
+        meets = rs_now.up ? e <= rs_now.extreme - 2 : e >= rs_now.extreme + 2;
+        if (rs_now.up && e > rs_now.extreme) rs_now.extreme = e;
+        if (!rs_now.up && e < rs_now.extreme) rs_now.extreme = e;
+        tr_actions[$] = rs_now;
+        if (meets && !rs_now.timed) begin
+          rs_end(c, c < rs_now.bound, live, enabled);
+          ended = 1;
+        end
+      end
+      if (rs_active && c == rs_now.bound) begin
+        rs_end(c, 0, live, enabled);
+        ended = 1;
+      end
+
+      // start, levels held off for 8500 cycles after the end of every action
+      if (!rs_active && !ended && capture && live && enabled) begin
+        bit holdoff = c - rs_last_stop <= 8500;
+        bit go[2];
+        for (int i = 0; i < 2; i++)
+        go[i] = rs_armed[i] && rule_met[i] && (rate_met[i] || (level_met[i] && !holdoff));
+        if (go[1] && rule_met[0]) go[1] = 0;
+        if (go[0] || go[1]) begin
+          int rule = go[0] ? 0 : 1;
+          rs_now.up = go[0];
+          rs_now.detect = c;
+          rs_now.value = e;
+          rs_now.bound = c + longint'(tr_bound(go[0] ? tr_ovl_width : tr_blank_width));
+          rs_now.timed = timed;
+          rs_now.brake = brake;
+          rs_now.from_rearm = rs_rearmed[rule];
+          rs_now.auto_mode = auto_ph;
+          rs_now.count = active.phase_cnt;
+          rs_now.stop = -1;
+          rs_now.by_rule = 0;
+          rs_now.rearm = 0;
+          rs_now.captures = 0;
+          rs_now.extreme = e;
+          tr_actions.push_back(rs_now);
+          rs_active = 1;
+        end
+      end
+
+      // arming, the re-arm of an action that ended here excepted
+      for (int i = 0; i < 2; i++) begin
+        if (!live || rs_active || (ended && !(rs_rearmed[i] && tr_actions[$].rearm))) begin
+          rs_armed[i]   = 0;
+          rs_rearmed[i] = 0;
+          rs_count[i]   = 0;
+        end else if (ended) begin
+          rs_count[i] = 0;
+        end else if (capture && !in_band[i]) begin
+          rs_count[i] = 0;
+        end else if (rs_count[i] < 425) begin
+          rs_count[i]++;
+          if (rs_count[i] == 425) begin
+            rs_armed[i]   = 1;
+            rs_rearmed[i] = 0;
+          end
+        end
+      end
+      while (tr_actions.size() > 64) void'(tr_actions.pop_front());
+
+      // history and rate sums
+      if (capture) begin
+        rs_older = rs_last;
+        rs_last  = e;
+        for (int i = 0; i < 2; i++) begin
+          rs_acc[i][1] = rs_acc[i][0];
+          rs_acc[i][0] = 0;
+        end
+      end
+      rs_live_q = s.rail_run && !s.fault;
+    endfunction
+
+    // Newest action detected at capture edge e0, -1 if none.
+    function int tr_action_at(longint e0);
+      for (int i = tr_actions.size() - 1; i >= 0; i--) if (tr_actions[i].detect == e0) return i;
+      return -1;
+    endfunction
+
     // ONE CLOCK EDGE
     function void step(ref_sample_t s);
+      int up_lvl = tr_up_lvl;
+      int dn_lvl = tr_dn_lvl;
+      bit enabled = tr_en;
       n++;
       if (n == 0) start();
 
@@ -1040,7 +1254,12 @@ package tvr_ref_pkg;
       // setpoint uses the slews of the previous edge
       sp_step(n, s);
 
+      if (s.apb_write && s.addr == ADDR_VID_TARGET) rs_ramp_events++;
+      if (s.dvfs_accept) rs_ramp_events++;
       if (s.apb_write) write(n, s.addr, s.wdata);
+      rs_step(n, s, up_lvl, dn_lvl, enabled);
+      rs_up_slope_q = tr_up_slope;
+      rs_dn_slope_q = tr_dn_slope;
       if (s.eadc_valid) begin
         tr_step(n, int'(s.eadc_data));
         capture_edges.push_back(n);

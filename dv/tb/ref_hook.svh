@@ -14,7 +14,9 @@ tvr_ref_mon u_ref_mon (
     .dvfs_code (dvfs_code),
     .dvfs_ack  (dvfs_ack),
     .eadc_valid(eadc_valid),
-    .eadc_data (eadc_data)
+    .eadc_data (eadc_data),
+    .rail_run  (dut.rail_state == RAIL_RUN),
+    .fault     (fault)
 );
 
 tvr_edge_checker u_edge_checker (

@@ -360,6 +360,7 @@ module tvr_tb_top;
   `include "tests_dither.svh"
   `include "tests_gate.svh"
   `include "tests_resp.svh"
+  `include "tests_resp_end.svh"
   `include "tests_uvp.svh"
   `include "tests_sag.svh"
   `include "tests_mode.svh"
@@ -370,7 +371,7 @@ module tvr_tb_top;
   // Each test family runs from its own process, and the main, prot and sys families from two,
   // because Verilator inlines every task a process calls, and one process holding many tests
   // compiles for many minutes.
-  localparam int unsigned NUM_FAMILIES = 15;
+  localparam int unsigned NUM_FAMILIES = 16;
 
   event tests_start;
   bit [NUM_FAMILIES-1:0] family_missed;
@@ -477,6 +478,15 @@ module tvr_tb_top;
     run_resp_test(test_name, found);
 `endif
     family_done(10, found);
+  end
+
+  initial begin : dispatch_resp_end
+    bit found;
+    @(tests_start);
+`ifndef TVR_TB_SKIP_RESP_END
+    run_resp_end_test(test_name, found);
+`endif
+    family_done(15, found);
   end
 
   initial begin : dispatch_uvp

@@ -103,7 +103,7 @@ function automatic void reg_table_build();
   reg_add("TR_DN_SLOPE", TR_DN_SLOPE_RESET, 32'hFF, ACC_RW);
   reg_add("TR_OVL_WIDTH", TR_OVL_WIDTH_RESET, 32'hFFF, ACC_RW);
   reg_add("TR_BLANK_WIDTH", TR_BLANK_WIDTH_RESET, 32'hFFF, ACC_RW);
-  reg_add("TR_CTRL", TR_CTRL_RESET, 32'h1, ACC_RW);
+  reg_add("TR_CTRL", TR_CTRL_RESET, 32'h3, ACC_RW);
   reg_add("TELEM_CFG", TELEM_CFG_RESET, 32'hF, ACC_RW);
   reg_add("CAL_INTERVAL", CAL_INTERVAL_RESET, 32'hFFFF, ACC_RW);
 endfunction

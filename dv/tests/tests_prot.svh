@@ -266,11 +266,6 @@ task automatic prot_state(output int state, output logic [31:0] status);
   state = int'(status[2:0]);
 endtask
 
-// TR_OVL_WIDTH whose overlap on n phases lasts about w cycles
-function automatic int prot_ovl_reg(input int w, input int n);
-  return int'(real'(w) * $sqrt(real'(n)));
-endfunction
-
 task automatic prot_bring_up(input logic [31:0] ctrl_extra, input int ss_slew, input real amps,
                              input int max_wait, output bit ok);
   int state;
@@ -1093,6 +1088,8 @@ task automatic test_prot_fault_overlap();
   prot_bring_up(1 << CTRL_TR_EN, 100, 3.0, 300_000, ok);
   if (!ok) return;
   wr("TR_OVL_WIDTH", width);
+  // the overlap lasts its bound, which the next real capture would otherwise cut short
+  wr("TR_CTRL", TR_CTRL_RESET | (1 << tvr_ref_pkg::REF_TR_CTRL_TIMED));
   wr("TR_UP_SLOPE", 255);
   wr("TR_DN_SLOPE", 255);
   wr("TR_DN_LVL", 127);
@@ -1299,6 +1296,12 @@ task automatic prot_full_release(input bit tr_on, input bit brake, input int bla
   end
   rise_mv = (v_max - v_before) * 1000.0;
   recovery_us = real'(last_out - step_edge) / 425.0;
+  if (tr_on) begin
+    int compared;
+    int rearms;
+    resp_end_check(step_edge, '0, $sformatf("full-load release, braking %0b", brake), compared,
+                   rearms);
+  end
   tb_info($sformatf(
           "prot: full-load release %.0f to %.0f A in 2 us, responder %s, braking %s: overshoot %.1f mV, lowest error sample %0d mV, back within 10 mV after %.2f us, %0d actions",
           30.0 * NUM_PHASES,
@@ -1354,16 +1357,15 @@ task automatic test_prot_load_step();
   int overlap_longest;
   int release_count;
   int ovl_width;
-  int ovl_cycles;
   int blank_width;
-  bit retriggered;
   int actions_before;
+  int step_from;
+  int compared;
+  int rearms;
   real full_rise[3];
   real full_back[3];
-  // The width recommended for the plant is the reset value.
-  retriggered = 0;
+  // The bound recommended for the plant is the reset value.
   ovl_width   = int'(TR_OVL_WIDTH_RESET);
-  ovl_cycles  = tvr_ref_pkg::ovl_cycles(ovl_width, NUM_PHASES);
   blank_width = 425;
   prot_bring_up(0, 100, 5.0, 300_000, ok);
   if (!ok) return;
@@ -1384,7 +1386,7 @@ task automatic test_prot_load_step();
     prot_settle(20.0);
   end
 
-  // responder on, at the reset levels and rates with the widths recommended for the plant
+  // responder on, at the reset levels and rates with the bounds recommended for the plant
   wr("TR_OVL_WIDTH", ovl_width);
   wr("TR_BLANK_WIDTH", blank_width);
   wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_BAL_EN) | (1 << CTRL_TR_EN));
@@ -1393,32 +1395,23 @@ task automatic test_prot_load_step();
   prot_mon_clear();
   prot_release_edge.delete();
   prot_stepup_edge.delete();
-  prot_act_mask  = prot_mask(NUM_PHASES);
+  prot_act_mask = prot_mask(NUM_PHASES);
   actions_before = prot_action_edge.size();
+  step_from = int'(cycle);
   prot_load_step(1, 5.0, 15.0, 200, dip_on, rise_on);
   overlap_longest = prot_all_hs_longest;
   release_count   = prot_release_edge.size();
   prot_act_mask   = '0;
   tb_info($sformatf(
-          "prot: longest all-phase HS overlap %0d cycles (TR_OVL_WIDTH %0d, %0d cycles on %0d phases), %0d step-up and %0d release captures, %0d actions",
+          "prot: longest all-phase HS overlap %0d cycles (TR_OVL_WIDTH %0d), %0d step-up and %0d release captures, %0d actions",
           overlap_longest,
           ovl_width,
-          ovl_cycles,
-          NUM_PHASES,
           prot_stepup_edge.size(),
           release_count,
           prot_action_edge.size() - actions_before
           ));
-  for (int i = 1; i < prot_stepup_edge.size(); i++)
-    if (prot_stepup_edge[i] - prot_stepup_edge[i-1] <= ovl_cycles + 3) retriggered = 1;
   if (overlap_longest == 0) tb_error("load step: no overlap with the transient responder on");
-  else if ((overlap_longest > ovl_cycles + 1 && !retriggered) || overlap_longest < ovl_cycles - 136 / 32 - 3)
-    tb_error($sformatf(
-             "load step: overlap held every HS on for %0d cycles, %0d expected from TR_OVL_WIDTH %0d",
-             overlap_longest,
-             ovl_cycles,
-             ovl_width
-             ));
+  resp_end_check(step_from, '0, "load step", compared, rearms);
   if (prot_runts(1) != 0) tb_error("load step, responder on: HS pulse shorter than TON_MIN");
   expect_reg("IRQ_STATUS", 1 << IRQ_TRANSIENT, 1 << IRQ_TRANSIENT);
   if (fault !== 1'b0) begin
@@ -1578,7 +1571,7 @@ task automatic test_prot_tr_detect();
   width = 16;
   prot_bring_up(1 << CTRL_TR_EN, 100, 3.0, 300_000, ok);
   if (!ok) return;
-  wr("TR_OVL_WIDTH", prot_ovl_reg(width, NUM_PHASES));
+  wr("TR_OVL_WIDTH", width);
   wr("TR_BLANK_WIDTH", width);
   prot_mon_clear();
   prot_stepup_edge.delete();
@@ -2027,7 +2020,9 @@ task automatic test_prot_coef_transient();
   wr("TR_DN_SLOPE", 255);
   spacing = int'(PERIOD_RESET) / 32 / NUM_PHASES;
   width   = (5 * spacing) / 2;
-  wr("TR_OVL_WIDTH", prot_ovl_reg(width, NUM_PHASES));
+  wr("TR_OVL_WIDTH", width);
+  // the hold must last the bound, which the ending rule would cut at the first 20 mV sample
+  wr("TR_CTRL", TR_CTRL_RESET | (1 << tvr_ref_pkg::REF_TR_CTRL_TIMED));
   prot_seq_value <= 8'sd6;
   force eadc_data = prot_seq_value;
   wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_TR_EN));

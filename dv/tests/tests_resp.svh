@@ -540,6 +540,11 @@ task automatic resp_step(input real amps, input real v_ref, output real dip_mv, 
   samples = -1;
   latency = -1;
   action  = -1;
+  begin
+    int compared;
+    int rearms;
+    resp_end_check(load_edge, '0, $sformatf("%.0f A load step", amps), compared, rearms);
+  end
   if (prot_action_edge.size() > mark) begin
     action = mark;
     first  = resp_cap_after(load_edge);
@@ -797,10 +802,19 @@ task automatic resp_release(input bit brake, input real v_ref, input longint coe
     tb_error($sformatf("%s: fault (FAULT_LOG 0x%05h)", what, data));
   end
 
-  // every blank at the gates and at the compensator
+  // every action against the reference model, and every blank at the gates and at the
+  // compensator
   if (prot_action_edge.size() == mark) tb_error($sformatf("%s: no blank", what));
+  begin
+    int actions;
+    int rearms;
+    resp_end_check(load_edge, '0, what, actions, rearms);
+  end
   for (int i = mark; i < prot_action_edge.size(); i++) begin
     int detect;
+    int at;
+    int length;
+    int hold_end;
     detect = resp_cap_at(prot_action_edge[i]);
     tb_info($sformatf(
             "resp:   %s at %.2f us, sample %0d mV",
@@ -809,12 +823,17 @@ task automatic resp_release(input bit brake, input real v_ref, input longint coe
             prot_action_err[i]
             ));
     if (prot_action_up[i] || detect < 0) continue;
-    resp_blank_gates(resp_cap_edge[detect], int'(width), brake, what);
-    if (i + 1 < prot_action_edge.size() && prot_action_edge[i+1] - prot_action_edge[i] < int'(width) + 200)
+    at = tvr_ref_pkg::model.tr_action_at(resp_cap_edge[detect]);
+    if (at < 0) continue;
+    length = int'(tvr_ref_pkg::model.tr_actions[at].stop - tvr_ref_pkg::model.tr_actions[at].detect);
+    if (length < 0) continue;
+    hold_end = prot_action_edge[i] + length;
+    resp_blank_gates(resp_cap_edge[detect], length, brake, what);
+    if (i + 1 < prot_action_edge.size() && prot_action_edge[i+1] - prot_action_edge[i] < length + 200)
       tb_info($sformatf("resp:   next action within the following samples, no duty check"));
     else if (i > mark && prot_action_edge[i] - prot_action_edge[i-1] < int'(width) + 200)
       tb_info($sformatf("resp:   previous action within the history, no duty check"));
-    else resp_bump_check(detect, prot_action_edge[i] + int'(width), coef, what);
+    else resp_bump_check(detect, hold_end, coef, what);
   end
 
   // pulses after the blanks, overlaps left out
@@ -893,6 +912,8 @@ task automatic test_resp_brake_slow();
   int duty_peak_edge;
   int held;
   int first_on[NUM_PHASES];
+  int at;
+  int length;
   real v_before;
   real v_min;
   string what;
@@ -919,9 +940,23 @@ task automatic test_resp_brake_slow();
     tb_error($sformatf("%s: no single blank", what));
     return;
   end
-  hold_end = prot_action_edge[mark] + int'(width);
-  for (int k = 0; k < NUM_PHASES; k++) first_on[k] = -1;
   v_min = vout;
+  while (tvr_ref_pkg::model.tr_action_at(
+      e0
+  ) >= 0 && tvr_ref_pkg::model.tr_actions[tvr_ref_pkg::model.tr_action_at(
+      e0
+  )].stop < 0) begin
+    @(negedge clk);
+    if (vout < v_min) v_min = vout;
+  end
+  at = tvr_ref_pkg::model.tr_action_at(e0);
+  if (at < 0) begin
+    tb_error($sformatf("%s: no blank in the reference model at edge %0d", what, e0));
+    return;
+  end
+  length   = int'(tvr_ref_pkg::model.tr_actions[at].stop - e0);
+  hold_end = prot_action_edge[mark] + length;
+  for (int k = 0; k < NUM_PHASES; k++) first_on[k] = -1;
   while (int'(cycle) < hold_end + 2 * period_edges + 20 * 425) begin
     @(negedge clk);
     if (int'(cycle) > hold_end + period_edges) resp_port_trace_on = 0;
@@ -936,14 +971,19 @@ task automatic test_resp_brake_slow();
     if (first_on[k] < 0) tb_error($sformatf("%s: phase %0d never switched again", what, k));
     else if (first_on[k] > tail_end) tail_end = first_on[k];
   end
-  if (tail_end - prot_action_edge[mark] > int'(width) + period_edges + 8)
+  if (tail_end - prot_action_edge[mark] > length + period_edges + 8)
     tb_error($sformatf(
              "%s: last phase back %0d edges after the release, blank %0d plus a period %0d",
              what,
              tail_end - prot_action_edge[mark],
-             width,
+             length,
              period_edges
              ));
+  begin
+    int actions;
+    int rearms;
+    resp_end_check(e0, '0, what, actions, rearms);
+  end
 
   // duty from the hold to the end of the tail
   detect = resp_cap_at(prot_action_edge[mark]);
@@ -1024,10 +1064,11 @@ real resp_dev[2][2][2];  // step, responder, release
 real resp_il_peak[2][2];  // step, responder
 int resp_actions[2][2];  // step, responder
 int resp_on_actions[2][2];  // step, release
+int resp_model_actions[2][2];  // step, release, responder on
 
 task automatic resp_swing(input real amps, input int ramp_cycles, input real v_ref,
-                          output real dip_mv, output real rise_mv, output int actions,
-                          output real il_peak);
+                          input string what, output real dip_mv, output real rise_mv,
+                          output int actions, output int model_actions, output real il_peak);
   int  load_edge;
   int  mark;
   real v_min;
@@ -1046,9 +1087,17 @@ task automatic resp_swing(input real amps, input int ramp_cycles, input real v_r
     if (vout > v_max) v_max = vout;
     for (int k = 0; k < NUM_PHASES; k++) if (il[k] > il_peak) il_peak = il[k];
   end
-  dip_mv  = (v_ref - v_min) * 1000.0;
+  dip_mv = (v_ref - v_min) * 1000.0;
   rise_mv = (v_max - v_ref) * 1000.0;
   actions = prot_action_edge.size() - mark;
+  model_actions = 0;
+  foreach (tvr_ref_pkg::model.tr_actions[j])
+    if (tvr_ref_pkg::model.tr_actions[j].detect >= load_edge) model_actions++;
+  if (actions > 0 || model_actions > 0) begin
+    int compared;
+    int rearms;
+    resp_end_check(load_edge, '0, what, compared, rearms);
+  end
 endtask
 
 // One step and its release with the responder off, then on at its reset settings. OVP and UVP
@@ -1070,11 +1119,15 @@ task automatic resp_step_pair(input int step, input real low, input real high,
     resp_il_peak[step][on] = 0.0;
     resp_actions[step][on] = 0;
     for (int down = 0; down < 2; down++) begin
-      resp_swing(down ? low : high, ramp_cycles, v_ref, dip, rise, actions, peak);
+      int model_actions;
+      resp_swing(down ? low : high, ramp_cycles, v_ref, $sformatf(
+                 "%s %s", what, resp_pick(down, "release", "step-up")), dip, rise, actions,
+                 model_actions, peak);
       resp_dev[step][on][down] = resp_larger(dip, rise);
       if (peak > resp_il_peak[step][on]) resp_il_peak[step][on] = peak;
       resp_actions[step][on] += actions;
       if (on) resp_on_actions[step][down] = actions;
+      if (on) resp_model_actions[step][down] = model_actions;
       tb_info($sformatf(
               "resp: %s %s, responder %s: dip %.1f mV, rise %.1f mV, %0d actions, largest phase current %.1f A",
               what,
@@ -1163,33 +1216,48 @@ task automatic test_resp_steps();
             resp_il_peak[step][0],
             resp_il_peak[step][1]
             ));
-    // With no action the two runs differ only by the state of the loop.
-    for (int down = 0; down < 2; down++)
-    if (resp_on_actions[step][down] == 0)
-      tb_error($sformatf(
-               "%s %s: no action with the responder on",
-               names[step],
-               resp_pick(
-                   down, "release", "step-up"
-               )
-               ));
-    else if (resp_dev[step][1][down] >= resp_dev[step][0][down])
-      tb_error($sformatf(
-               "%s %s: deviation %.1f mV with the responder on, %.1f mV off",
-               names[step],
-               resp_pick(
-                   down, "release", "step-up"
-               ),
-               resp_dev[step][1][down],
-               resp_dev[step][0][down]
-               ));
+    // Steps the reset rules are meant to catch, from Reset settings in the architecture:
+    // at one phase the 5 to 15 A step meets no rule on either build and the 10 to 30 A step
+    // none on the large build, and every other step of the test meets a rule. The responder
+    // must act exactly where the reference model detects, and the model must agree with
+    // that list. With no action the two runs differ only by the state of the loop, so their
+    // deviations are not compared.
+    for (int down = 0; down < 2; down++) begin
+      bit caught;
+      string name;
+      caught = !(count == 1 && (step == 1 || NUM_PHASES > 4));
+      name   = $sformatf("%s %s", names[step], resp_pick(down, "release", "step-up"));
+      if ((resp_model_actions[step][down] > 0) != caught)
+        tb_error($sformatf(
+                 "%s: the reference model detects %0d actions, the specification %s",
+                 name,
+                 resp_model_actions[step][down],
+                 resp_pick(
+                     caught, "catches the step", "lets the loop take it"
+                 )
+                 ));
+      if (resp_on_actions[step][down] == 0 && caught)
+        tb_error($sformatf("%s: no action with the responder on", name));
+      else if (resp_on_actions[step][down] > 0 && !caught)
+        tb_error($sformatf(
+                 "%s: %0d actions on a step that meets no rule", name, resp_on_actions[step][down]
+                 ));
+      else if (caught && resp_dev[step][1][down] >= resp_dev[step][0][down])
+        tb_error($sformatf(
+                 "%s: deviation %.1f mV with the responder on, %.1f mV off",
+                 name,
+                 resp_dev[step][1][down],
+                 resp_dev[step][0][down]
+                 ));
+    end
   end
 endtask
 
-// OVERLAP WIDTH
-// A forced step-up sample, and the overlap seen at the gates against the reference model. The
-// overlap starts at the first override edge (a low side off, or the high side of a tri-stated
-// phase on) and ends at the first high-side turn-off of a phase it covers.
+// OVERLAP BOUND
+// A forced step-up sample, and the overlap at the gates, at the unit port and at the
+// compensator against the reference model. With TR_CTRL.TIMED set it lasts its bound on
+// every count, and without it the first capture after the detecting one ends it, or the bound
+// when that comes first.
 function automatic bit resp_idle(input int k, input int from, input int to);
   for (int c = from; c <= to; c++)
   if (resp_hs_ring[c%RESP_RING][k] || resp_ls_ring[c%RESP_RING][k]) return 0;
@@ -1198,17 +1266,15 @@ endfunction
 
 // On one phase the strobe falls on the phase's own leading edge, so the capture is delayed by
 // 100 cycles, past the pulse, or the start would not show at the gates.
-task automatic resp_ovl_case(input int count, input bit auto_mode, input int width);
+task automatic resp_ovl_case(input int count, input bit auto_mode, input int width,
+                             input bit timed);
   bit ok;
   int e0;
-  int start;
-  int stop;
-  int expect_cycles;
-  int model_cycles;
+  int at;
   int saved_latency;
-  int bad;
+  int actions;
+  int rearms;
   string what;
-  ph_mask_t mask;
   logic [31:0] data;
   apply_reset(10);
   plant_precharge(0.0);
@@ -1224,83 +1290,347 @@ task automatic resp_ovl_case(input int count, input bit auto_mode, input int wid
   if (width >= 0) wr("TR_OVL_WIDTH", width);
   rd("TR_OVL_WIDTH", data);
   width = int'(data[11:0]);
+  if (timed) wr("TR_CTRL", TR_CTRL_RESET | (1 << tvr_ref_pkg::REF_TR_CTRL_TIMED));
   if (auto_mode)
     what = $sformatf(
-        "overlap in auto mode from one of %0d phases, TR_OVL_WIDTH %0d", NUM_PHASES, width
+        "overlap in auto mode from one of %0d phases, TR_OVL_WIDTH %0d%s",
+        NUM_PHASES,
+        width,
+        resp_pick(
+            timed, ", timed", ""
+        )
     );
-  else what = $sformatf("overlap on %0d of %0d phases, TR_OVL_WIDTH %0d", count, NUM_PHASES, width);
+  else
+    what = $sformatf(
+        "overlap on %0d of %0d phases, TR_OVL_WIDTH %0d%s",
+        count,
+        NUM_PHASES,
+        width,
+        resp_pick(
+            timed, ", timed", ""
+        )
+    );
   saved_latency = eadc_latency;
   if (count == 1 && !auto_mode) eadc_latency = 100;
   wait_us(20.0);
   wr("PROT_EN", PROT_EN_RESET & ~((32'h1 << PROT_OVP) | (32'h1 << PROT_UVP)));
-  mask = auto_mode ? prot_mask(NUM_PHASES) : prot_mask(count);
   prot_inject(prot_tr_up_lvl, 1, e0);
-  model_cycles  = tvr_ref_pkg::model.tr_overlap_cycles();
-  expect_cycles = tvr_ref_pkg::ovl_cycles(width, auto_mode ? NUM_PHASES : count);
-  while (int'(cycle) < e0 + width + 100) @(negedge clk);
+  while (int'(cycle) < e0 + tvr_ref_pkg::tr_bound(width) + 100) @(negedge clk);
   eadc_latency = saved_latency;
-
-  // start and end at the gates
-  start = -1;
-  for (int c = e0; c <= e0 + 8; c++) begin
-    for (int k = 0; k < NUM_PHASES; k++)
-    if (mask[k] && start < 0) begin
-      if (resp_ls_ring[(c-1)%RESP_RING][k] && !resp_ls_ring[c%RESP_RING][k]) start = c;
-      if (!resp_hs_ring[(c-1)%RESP_RING][k] && resp_hs_ring[c%RESP_RING][k] && resp_idle(
-              k, c - 8, c - 1
-          ))
-        start = c;
-    end
-    if (start >= 0) break;
-  end
-  if (start < 0) begin
-    tb_error($sformatf(
-             "%s: no override at the gates within 8 edges of the capture at edge %0d", what, e0));
-    return;
-  end
-  stop = -1;
-  for (int c = start + 1; c <= start + width + 80; c++) begin
-    for (int k = 0; k < NUM_PHASES; k++)
-    if (mask[k] && resp_hs_ring[(c-1)%RESP_RING][k] && !resp_hs_ring[c%RESP_RING][k]) stop = c;
-    if (stop >= 0) break;
-  end
-  bad = 0;
-  for (int c = start + RESP_LEAD_EDGES; c < stop; c++)
-    if ((resp_hs_ring[c%RESP_RING] & mask) != mask && bad++ == 0)
+  resp_end_check(e0, '0, what, actions, rearms);
+  at = tvr_ref_pkg::model.tr_action_at(e0);
+  if (at < 0) begin
+    tb_error($sformatf("%s: no action in the reference model at edge %0d", what, e0));
+  end else if (timed) begin
+    tvr_ref_pkg::ref_action_t a;
+    a = tvr_ref_pkg::model.tr_actions[at];
+    if (a.stop - a.detect != tvr_ref_pkg::tr_bound(width) || a.by_rule || a.rearm)
       tb_error($sformatf(
-               "%s: HS %h at edge %0d inside the overlap", what, resp_hs_ring[c%RESP_RING], c));
-  tb_info($sformatf(
-          "resp: %s: capture at edge %0d, overlap from edge %0d to %0d, %0d cycles, rule %0d, reference model %0d",
-          what,
-          e0,
-          start,
-          stop,
-          stop - start,
-          expect_cycles,
-          model_cycles
-          ));
-  if (model_cycles != expect_cycles)
-    tb_error($sformatf(
-             "%s: reference model gives %0d cycles, the rule %0d", what, model_cycles, expect_cycles
-             ));
-  if (start - e0 > 3)
-    tb_error($sformatf("%s: overlap starts %0d edges after the capture", what, start - e0));
-  if (stop < 0) tb_error($sformatf("%s: no HS turn-off within %0d edges", what, width + 80));
-  else if (stop - start != expect_cycles)
-    tb_error($sformatf("%s: %0d cycles, expected %0d", what, stop - start, expect_cycles));
+               "%s: reference model gives %0d cycles, the bound is %0d",
+               what,
+               a.stop - a.detect,
+               tvr_ref_pkg::tr_bound(
+                   width
+               )
+               ));
+  end
+  if (actions != 1) tb_error($sformatf("%s: %0d actions, one expected", what, actions));
   if (fault !== 1'b0) tb_error($sformatf("%s: fault", what));
 endtask
 
-// The reset width and 100, which between them round the width up and down.
+// The reset bound and 100 with TR_CTRL.TIMED set, and the reset bound without it, on one,
+// half and every built phase, and in auto mode.
 task automatic test_resp_ovl_width();
   int counts[3];
   counts = '{1, NUM_PHASES / 2, NUM_PHASES};
   foreach (counts[i]) begin
-    resp_ovl_case(counts[i], 0, -1);
-    resp_ovl_case(counts[i], 0, 100);
+    resp_ovl_case(counts[i], 0, -1, 1);
+    resp_ovl_case(counts[i], 0, 100, 1);
+    resp_ovl_case(counts[i], 0, -1, 0);
   end
-  resp_ovl_case(1, 1, -1);
-  resp_ovl_case(1, 1, 100);
+  resp_ovl_case(1, 1, -1, 1);
+  resp_ovl_case(1, 1, -1, 0);
+endtask
+
+// ACTION ENDS AGAINST THE REFERENCE MODEL
+// Rises and falls of the unit's overlap and blank outputs, and the captures that the
+// compensator port saw held and taken. The port sees a capture one edge after it.
+int resp_port_rise[2][$];  // [blank]
+int resp_port_fall[2][$];
+bit resp_port_q[2];
+int resp_held_edge[$];
+int resp_taken_edge[$];
+
+int resp_action_base;  // first action and capture of the present reset epoch
+int resp_cap_base;
+int resp_fault_rise[$];  // fault edges of the present reset epoch
+int resp_gate_offset = -1;  // first override edge at the gates less the rise at the unit port
+bit resp_fault_q;
+
+always @(posedge clk) begin
+  if (!started) begin
+    resp_port_q = '{0, 0};
+    resp_action_base = prot_action_edge.size();
+    resp_cap_base = resp_cap_edge.size();
+    for (int i = 0; i < 2; i++) begin
+      resp_port_rise[i].delete();
+      resp_port_fall[i].delete();
+    end
+    resp_held_edge.delete();
+    resp_taken_edge.delete();
+    resp_fault_rise.delete();
+    resp_fault_q = 0;
+  end else begin
+    bit now[2];
+    if (fault === 1'b1 && !resp_fault_q) resp_fault_rise.push_back(int'(cycle));
+    resp_fault_q = (fault === 1'b1);
+    now[0] = dut.u_transient.o_overlap_mask != '0;
+    now[1] = dut.u_transient.o_blank === 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      if (now[i] && !resp_port_q[i]) resp_port_rise[i].push_back(int'(cycle));
+      if (!now[i] && resp_port_q[i]) resp_port_fall[i].push_back(int'(cycle));
+      resp_port_q[i] = now[i];
+      while (resp_port_rise[i].size() > 256) void'(resp_port_rise[i].pop_front());
+      while (resp_port_fall[i].size() > 256) void'(resp_port_fall[i].pop_front());
+    end
+    if (dut.u_comp.i_err_valid === 1'b1) begin
+      if (dut.u_comp.i_hold === 1'b1) resp_held_edge.push_back(int'(cycle) - 1);
+      else resp_taken_edge.push_back(int'(cycle) - 1);
+      while (resp_held_edge.size() > 1024) void'(resp_held_edge.pop_front());
+      while (resp_taken_edge.size() > 1024) void'(resp_taken_edge.pop_front());
+    end
+  end
+end
+
+function automatic bit resp_in(input int edges[$], input int edge_index);
+  foreach (edges[i]) if (edges[i] == edge_index) return 1;
+  return 0;
+endfunction
+
+// Overlap at the gates from the first override edge after the capture e0 to the first
+// high-side turn-off of a phase it covers, phases in skip left out of the end.
+task automatic resp_gate_overlap(input int e0, input ph_mask_t mask, input ph_mask_t skip,
+                                 input int longest, output int start, output int stop);
+  start = -1;
+  stop  = -1;
+  for (int c = e0; c <= e0 + 8 && start < 0; c++)
+    for (int k = 0; k < NUM_PHASES; k++)
+      if (mask[k] && start < 0) begin
+        if (resp_ls_ring[(c-1)%RESP_RING][k] && !resp_ls_ring[c%RESP_RING][k]) start = c;
+        if (!resp_hs_ring[(c-1)%RESP_RING][k] && resp_hs_ring[c%RESP_RING][k] && resp_idle(
+                k, c - 8, c - 1
+            ))
+          start = c;
+      end
+  // A phase already in its own pulse shows no start, and its end is searched from the capture.
+  if (start < 0) start = -2;
+  for (int c = (start < 0) ? e0 + 1 : start + 1; c <= e0 + longest + 88 && stop < 0; c++)
+    for (int k = 0; k < NUM_PHASES; k++)
+      if (mask[k] && !skip[k] && resp_hs_ring[(c-1)%RESP_RING][k] && !resp_hs_ring[c%RESP_RING][k])
+        stop = c;
+endtask
+
+// Every action detected at a capture from edge `from` on, against the model: kind, detecting
+// capture and length at the unit port, the hold at the compensator, and for an overlap clear
+// of a fault its length at the gates and every covered high side on inside it. Phases in
+// skip are left out of the gate check, as is every gate from the first fault edge.
+task automatic resp_end_check(input int from, input ph_mask_t skip, input string what,
+                              output int actions, output int rearms);
+  int dut_detect [$];
+  int dut_index  [$];
+  int ref_index  [$];
+  int fault_edge;
+  actions = 0;
+  rearms = 0;
+  fault_edge = -1;
+  foreach (resp_fault_rise[f])
+    if (fault_edge < 0 && resp_fault_rise[f] >= from) fault_edge = resp_fault_rise[f];
+  for (int i = resp_action_base; i < prot_action_edge.size(); i++) begin
+    int at;
+    at = resp_cap_at(prot_action_edge[i]);
+    if (at >= resp_cap_base && resp_cap_edge[at] >= from) begin
+      dut_detect.push_back(resp_cap_edge[at]);
+      dut_index.push_back(i);
+    end
+  end
+  foreach (tvr_ref_pkg::model.tr_actions[j])
+    if (tvr_ref_pkg::model.tr_actions[j].detect >= from) ref_index.push_back(j);
+  if (dut_detect.size() != ref_index.size())
+    tb_error(
+        $sformatf(
+        "%s: %0d actions detected, reference model %0d", what, dut_detect.size(), ref_index.size()
+        ));
+  for (int i = 0; i < dut_detect.size() || i < ref_index.size(); i++) begin
+    tvr_ref_pkg::ref_action_t a;
+    int kind;
+    int rise;
+    int fall;
+    int length;
+    int start;
+    int stop;
+    string name;
+    if (i >= ref_index.size()) begin
+      tb_error($sformatf(
+               "%s: %s at capture edge %0d, none in the reference model",
+               what,
+               prot_action_up[dut_index[i]] ? "overlap" : "blank",
+               dut_detect[i]
+               ));
+      continue;
+    end
+    a = tvr_ref_pkg::model.tr_actions[ref_index[i]];
+    name = a.up ? "overlap" : "blank";
+    if (a.stop < 0) begin
+      tb_error($sformatf("%s: %s from capture edge %0d still under way", what, name, a.detect));
+      continue;
+    end
+    actions++;
+    if (a.rearm) rearms++;
+    length = int'(a.stop - a.detect);
+    kind   = a.up ? 0 : 1;
+
+    // unit port
+    rise   = -1;
+    fall   = -1;
+    foreach (resp_port_rise[kind][r])
+    if (rise < 0 && resp_port_rise[kind][r] >= a.detect && resp_port_rise[kind][r] <= a.detect + 4)
+      rise = resp_port_rise[kind][r];
+    if (rise >= 0)
+      foreach (resp_port_fall[kind][f])
+      if (fall < 0 && resp_port_fall[kind][f] > rise) fall = resp_port_fall[kind][f];
+
+    // gates
+    start = -1;
+    stop  = -1;
+    if (a.up && (fault_edge < 0 || fault_edge > a.stop + 4)) begin
+      ph_mask_t mask;
+      mask = a.auto_mode ? prot_mask(NUM_PHASES) : prot_mask(a.count);
+      resp_gate_overlap(int'(a.detect), mask, skip, length, start, stop);
+      if (start >= 0 && stop > start) begin
+        int bad;
+        bad = 0;
+        for (int c = start + RESP_LEAD_EDGES; c < stop; c++)
+        if ((resp_hs_ring[c%RESP_RING] & mask & ~skip) != (mask & ~skip) && bad++ == 0)
+          tb_error($sformatf(
+                   "%s: HS %h at edge %0d inside the overlap from capture edge %0d",
+                   what,
+                   resp_hs_ring[c%RESP_RING],
+                   c,
+                   a.detect
+                   ));
+      end
+    end
+    tb_info($sformatf(
+            "resp: %s: %s at capture edge %0d (sample %0d mV, bound %0d%s%s), model ends at %0d by its %s after %0d captures (%0d cycles, %s), unit port %0d cycles, gates %0d cycles",
+            what,
+            name,
+            a.detect,
+            a.value,
+            a.bound - a.detect,
+            resp_pick(
+                a.timed, ", timed", ""
+            ),
+            resp_pick(
+                a.from_rearm, ", re-armed rule", ""
+            ),
+            a.stop,
+            resp_pick(
+                a.by_rule, "rule", "bound"
+            ),
+            a.captures,
+            length,
+            resp_pick(
+                a.rearm, "re-arm", "no re-arm"
+            ),
+            (rise >= 0 && fall >= 0) ? fall - rise : -1,
+            (start >= 0 && stop >= 0) ? stop - start :
+            ((start == -2 && stop >= 0 && rise >= 0 && resp_gate_offset >= 0) ?
+             stop - rise - resp_gate_offset : -1)
+            ));
+    if (i >= dut_detect.size()) begin
+      tb_error($sformatf("%s: model %s at capture edge %0d, none detected", what, name, a.detect));
+      continue;
+    end
+    if (dut_detect[i] != a.detect || prot_action_up[dut_index[i]] != a.up)
+      tb_error($sformatf(
+               "%s: %s detected at capture edge %0d, model %s at %0d",
+               what,
+               prot_action_up[dut_index[i]] ? "overlap" : "blank",
+               dut_detect[i],
+               name,
+               a.detect
+               ));
+    if (rise < 0 || fall < 0)
+      tb_error($sformatf(
+               "%s: %s from capture edge %0d not seen at the unit port", what, name, a.detect));
+    else if (fall - rise != length)
+      tb_error($sformatf(
+               "%s: %s from capture edge %0d lasts %0d cycles at the unit port, model %0d",
+               what,
+               name,
+               a.detect,
+               fall - rise,
+               length
+               ));
+    if (a.up && (fault_edge < 0 || fault_edge > a.stop + 4)) begin
+      if (start >= 0 && rise >= 0 && resp_gate_offset < 0) resp_gate_offset = start - rise;
+      if (start == -2 && stop >= 0 && rise >= 0 && resp_gate_offset >= 0) begin
+        if (stop - rise - resp_gate_offset != length)
+          tb_error($sformatf(
+                   "%s: overlap from capture edge %0d ends at the gates at edge %0d, %0d cycles after the start that the unit port gives, model %0d",
+                   what,
+                   a.detect,
+                   stop,
+                   stop - rise - resp_gate_offset,
+                   length
+                   ));
+      end else if (start == -2 && stop >= 0) begin
+        tb_info($sformatf(
+                "resp: %s: overlap from capture edge %0d starts inside a pulse, its end at the gates is not checked",
+                what,
+                a.detect
+                ));
+      end else if (start < 0 || stop < 0)
+        tb_error($sformatf("%s: overlap from capture edge %0d not seen at the gates", what, a.detect
+                 ));
+      else if (stop - start != length || start - int'(a.detect) > 3)
+        tb_error($sformatf(
+                 "%s: overlap from capture edge %0d at the gates from edge %0d to %0d, model %0d cycles",
+                 what,
+                 a.detect,
+                 start,
+                 stop,
+                 length
+                 ));
+    end
+
+    // hold from the detecting capture to the ending one, and the next capture taken
+    if (fault_edge < 0 || fault_edge > a.stop + 20) begin
+      int next;
+      next = -1;
+      for (int c = resp_cap_base; c < resp_cap_edge.size(); c++) begin
+        if (resp_cap_edge[c] >= a.detect && resp_cap_edge[c] <= a.stop && !resp_in(
+                resp_held_edge, resp_cap_edge[c]
+            ))
+          tb_error($sformatf(
+                   "%s: capture at edge %0d inside the %s from %0d not held",
+                   what,
+                   resp_cap_edge[c],
+                   name,
+                   a.detect
+                   ));
+        if (next < 0 && resp_cap_edge[c] > a.stop) next = resp_cap_edge[c];
+      end
+      if (next >= 0 && int'(cycle) > next + 2 && tvr_ref_pkg::model.tr_action_at(
+              next
+          ) < 0 && !resp_in(
+              resp_taken_edge, next
+          ))
+        tb_error(
+            $sformatf(
+            "%s: capture at edge %0d after the %s from %0d not taken", what, next, name, a.detect));
+    end
+  end
 endtask
 
 // DISPATCH

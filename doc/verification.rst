@@ -528,11 +528,11 @@ section run in every simulation.
        phases parked
      - 28
    * - ``resp_end_ramp``
-     - a full-load step and release in 2 us at the reset settings, and a
-       full-load step and release in 4 us with an overlap bound of two
-       capture spacings. Every action against the reference model, and the
-       slow step must show an overlap ended by the rule whose re-armed rule
-       starts the next overlap
+     - a full-load step and release in 2 us at the reset settings, and again
+       with an overlap bound of two capture spacings, which the rule beats on
+       both builds. Every action against the reference model, and the steps
+       must show an overlap ended by the rule whose re-armed rule starts the
+       next overlap
      - 28
 
 Mutation testing

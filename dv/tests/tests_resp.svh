@@ -1216,33 +1216,40 @@ task automatic test_resp_steps();
             resp_il_peak[step][0],
             resp_il_peak[step][1]
             ));
-    // Steps the reset rules are meant to catch, from Reset settings in the architecture:
-    // at one phase the 5 to 15 A step meets no rule on either build and the 10 to 30 A step
-    // none on the large build, and every other step of the test meets a rule. The responder
-    // must act exactly where the reference model detects, and the model must agree with
-    // that list. With no action the two runs differ only by the state of the loop, so their
-    // deviations are not compared.
+    // Steps the reset rules are meant to catch, from Reset settings in the architecture: at
+    // one phase the 5 to 15 A step meets no rule on either build and the 10 to 30 A step none
+    // on the large build, while the 10 to 30 A step of the small build meets the rate, and
+    // every step at half and every phase is caught. The specification does not say whether
+    // the release of that small-build step is caught, so the model alone decides it. The
+    // responder must act exactly where the reference model detects. With no action the two
+    // runs differ only by the state of the loop, so their deviations are not compared.
     for (int down = 0; down < 2; down++) begin
-      bit caught;
+      bit none;
+      bit given;
+      bit detected;
       string name;
-      caught = !(count == 1 && (step == 1 || NUM_PHASES > 4));
-      name   = $sformatf("%s %s", names[step], resp_pick(down, "release", "step-up"));
-      if ((resp_model_actions[step][down] > 0) != caught)
+      none = count == 1 && (step == 1 || NUM_PHASES > 4);
+      given = !(count == 1 && !none && down == 1);
+      detected = resp_model_actions[step][down] > 0;
+      name = $sformatf("%s %s", names[step], resp_pick(down, "release", "step-up"));
+      if (given && detected == none)
         tb_error($sformatf(
                  "%s: the reference model detects %0d actions, the specification %s",
                  name,
                  resp_model_actions[step][down],
                  resp_pick(
-                     caught, "catches the step", "lets the loop take it"
+                     none, "has the loop take it alone", "has the rules catch it"
                  )
                  ));
-      if (resp_on_actions[step][down] == 0 && caught)
+      if (resp_on_actions[step][down] == 0 && detected)
         tb_error($sformatf("%s: no action with the responder on", name));
-      else if (resp_on_actions[step][down] > 0 && !caught)
+      else if (resp_on_actions[step][down] > 0 && !detected)
         tb_error($sformatf(
-                 "%s: %0d actions on a step that meets no rule", name, resp_on_actions[step][down]
+                 "%s: %0d actions where the reference model detects none",
+                 name,
+                 resp_on_actions[step][down]
                  ));
-      else if (caught && resp_dev[step][1][down] >= resp_dev[step][0][down])
+      else if (detected && resp_dev[step][1][down] >= resp_dev[step][0][down])
         tb_error($sformatf(
                  "%s: deviation %.1f mV with the responder on, %.1f mV off",
                  name,

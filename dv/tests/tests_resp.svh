@@ -543,7 +543,7 @@ task automatic resp_step(input real amps, input real v_ref, output real dip_mv, 
   begin
     int compared;
     int rearms;
-    resp_end_check(load_edge, '0, $sformatf("%.0f A load step", amps), compared, rearms);
+    resp_end_check(load_edge, '0, $sformatf("load step to %.0f A", amps), compared, rearms);
   end
   if (prot_action_edge.size() > mark) begin
     action = mark;
@@ -828,7 +828,6 @@ task automatic resp_release(input bit brake, input real v_ref, input longint coe
     length = int'(tvr_ref_pkg::model.tr_actions[at].stop - tvr_ref_pkg::model.tr_actions[at].detect);
     if (length < 0) continue;
     hold_end = prot_action_edge[i] + length;
-    resp_blank_gates(resp_cap_edge[detect], length, brake, what);
     if (i + 1 < prot_action_edge.size() && prot_action_edge[i+1] - prot_action_edge[i] < length + 200)
       tb_info($sformatf("resp:   next action within the following samples, no duty check"));
     else if (i > mark && prot_action_edge[i] - prot_action_edge[i-1] < int'(width) + 200)
@@ -1610,6 +1609,10 @@ task automatic resp_end_check(input int from, input ph_mask_t skip, input string
                  length
                  ));
     end
+
+    // every high side off inside a blank, and with braking every low side too
+    if (!a.up && (fault_edge < 0 || fault_edge > a.stop + 4) && (a.brake || a.count == NUM_PHASES))
+      resp_blank_gates(int'(a.detect), length, a.brake, what);
 
     // hold from the detecting capture to the ending one, and the next capture taken
     if (fault_edge < 0 || fault_edge > a.stop + 20) begin

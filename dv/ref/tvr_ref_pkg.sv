@@ -12,7 +12,6 @@ package tvr_ref_pkg;
   localparam longint LAT = longint'(ONTIME_LAT);
   localparam longint TABLE_TIME = longint'(NUM_PHASES) + 6;
   localparam int SLEW_STEP = int'(SLEW_DEN);
-  localparam int unsigned REF_TR_CTRL_TIMED = 1;  // TR_CTRL.TIMED
 
   // IDEAL GATE EVENTS
   typedef struct {
@@ -320,7 +319,7 @@ package tvr_ref_pkg;
       tr_ovl_width = int'(TR_OVL_WIDTH_RESET);
       tr_blank_width = int'(TR_BLANK_WIDTH_RESET);
       brake = TR_CTRL_RESET[TR_CTRL_BRAKE];
-      timed = TR_CTRL_RESET[REF_TR_CTRL_TIMED];
+      timed = TR_CTRL_RESET[TR_CTRL_TIMED];
       tr_en = CTRL_RESET[CTRL_TR_EN];
       tr_en_off = -1000;
       tr_hits.delete();
@@ -957,7 +956,7 @@ package tvr_ref_pkg;
         ADDR_TR_BLANK_WIDTH: tr_blank_width = int'(data[11:0]);
         ADDR_TR_CTRL: begin
           brake = data[TR_CTRL_BRAKE];
-          timed = data[REF_TR_CTRL_TIMED];
+          timed = data[TR_CTRL_TIMED];
         end
         default: ;
       endcase

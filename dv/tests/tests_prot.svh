@@ -1089,7 +1089,7 @@ task automatic test_prot_fault_overlap();
   if (!ok) return;
   wr("TR_OVL_WIDTH", width);
   // the overlap lasts its bound, which the next real capture would otherwise cut short
-  wr("TR_CTRL", TR_CTRL_RESET | (1 << tvr_ref_pkg::REF_TR_CTRL_TIMED));
+  wr("TR_CTRL", TR_CTRL_RESET | (1 << TR_CTRL_TIMED));
   wr("TR_UP_SLOPE", 255);
   wr("TR_DN_SLOPE", 255);
   wr("TR_DN_LVL", 127);
@@ -1454,6 +1454,7 @@ task automatic test_prot_blank();
   prot_bring_up(1 << CTRL_TR_EN, 100, 5.0, 300_000, ok);
   if (!ok) return;
   wr("TR_BLANK_WIDTH", width);
+  wr("TR_CTRL", (1 << TR_CTRL_BRAKE) | (1 << TR_CTRL_TIMED));
   wr("TR_DN_SLOPE", 255);
   wr("TR_UP_SLOPE", 255);
   wr("TR_UP_LVL", 127);
@@ -2022,7 +2023,7 @@ task automatic test_prot_coef_transient();
   width   = (5 * spacing) / 2;
   wr("TR_OVL_WIDTH", width);
   // the hold must last the bound, which the ending rule would cut at the first 20 mV sample
-  wr("TR_CTRL", TR_CTRL_RESET | (1 << tvr_ref_pkg::REF_TR_CTRL_TIMED));
+  wr("TR_CTRL", TR_CTRL_RESET | (1 << TR_CTRL_TIMED));
   prot_seq_value <= 8'sd6;
   force eadc_data = prot_seq_value;
   wr("CTRL", (1 << CTRL_EN) | (1 << CTRL_CAL_EN) | (1 << CTRL_TR_EN));

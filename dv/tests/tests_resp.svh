@@ -927,6 +927,7 @@ task automatic test_resp_brake_slow();
     coef[i] = longint'(signed'(data[23:0]));
   end
   rd("TR_BLANK_WIDTH", width);
+  wr("TR_CTRL", (1 << TR_CTRL_BRAKE) | (1 << TR_CTRL_TIMED));
   wait_us(100.0);
   v_before = vout;
 
@@ -1296,7 +1297,7 @@ task automatic resp_ovl_case(input int count, input bit auto_mode, input int wid
   if (width >= 0) wr("TR_OVL_WIDTH", width);
   rd("TR_OVL_WIDTH", data);
   width = int'(data[11:0]);
-  if (timed) wr("TR_CTRL", TR_CTRL_RESET | (1 << tvr_ref_pkg::REF_TR_CTRL_TIMED));
+  if (timed) wr("TR_CTRL", TR_CTRL_RESET | (1 << TR_CTRL_TIMED));
   if (auto_mode)
     what = $sformatf(
         "overlap in auto mode from one of %0d phases, TR_OVL_WIDTH %0d%s",

@@ -136,7 +136,7 @@ task automatic test_resp_end_forced();
   resp_end_case(q, RESP_END_BOUND, 1, "overlap on a flat error");
   q = '{70, 127, 127, 127, 127};
   resp_end_case(q, RESP_END_BOUND, 1, "overlap on a saturated error");
-  wr("TR_CTRL", TR_CTRL_RESET | (1 << tvr_ref_pkg::REF_TR_CTRL_TIMED));
+  wr("TR_CTRL", TR_CTRL_RESET | (1 << TR_CTRL_TIMED));
   q = '{70, 0, 70};
   resp_end_case(q, RESP_END_BOUND, 1, "timed overlap");
   wr("TR_CTRL", TR_CTRL_RESET);

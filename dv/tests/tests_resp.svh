@@ -151,9 +151,12 @@ end
 // Samples at the compensator port with the hold, and each duty with the histories it leaves.
 // The port sees a capture one edge later, behind the front-end register.
 bit resp_port_trace_on;
+bit resp_port_trace_all;  // +RESP_HANDBACK traces every test
+
+initial resp_port_trace_all = $test$plusargs("RESP_HANDBACK");
 
 always @(posedge clk) begin
-  if (started && resp_port_trace_on) begin
+  if (started && (resp_port_trace_on || resp_port_trace_all)) begin
     if (dut.u_comp.i_err_valid === 1'b1)
       tb_info($sformatf(
               "handback: edge %0d, sample %0d mV at the compensator, hold %0b, blank %0b",
@@ -1637,9 +1640,16 @@ task automatic resp_end_check(input int from, input ph_mask_t skip, input string
           ) < 0 && !resp_in(
               resp_taken_edge, next
           ))
-        tb_error(
-            $sformatf(
-            "%s: capture at edge %0d after the %s from %0d not taken", what, next, name, a.detect));
+        tb_error($sformatf(
+                 "%s: capture at edge %0d after the %s from %0d not taken (%s at the compensator)",
+                 what,
+                 next,
+                 name,
+                 a.detect,
+                 resp_pick(
+                     resp_in(resp_held_edge, next), "held", "not seen"
+                 )
+                 ));
     end
   end
 endtask

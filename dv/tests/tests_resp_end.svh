@@ -24,10 +24,31 @@ task automatic resp_end_seq(input int values[$]);
   end
 endtask
 
-// Waits until the model has no action under way, then 100 edges more.
+// Waits until the model has had no action under way for a capture spacing and 100 edges.
 task automatic resp_end_settle_model();
-  while (tvr_ref_pkg::model.rs_active) @(negedge clk);
-  wait_cycles(100);
+  int quiet;
+  quiet = 0;
+  while (quiet < resp_end_spacing + 100) begin
+    @(negedge clk);
+    quiet = tvr_ref_pkg::model.rs_active ? 0 : quiet + 1;
+  end
+endtask
+
+// Waits 30 us and then until the model has both rules armed by their count, so every case
+// starts from the same state. A long overlap leaves the loop swinging past the arming band
+// for longer on the small build.
+task automatic resp_end_wait_armed(input string what);
+  int waited;
+  wait_us(30.0);
+  waited = 0;
+  while (!(tvr_ref_pkg::model.rs_armed[0] && tvr_ref_pkg::model.rs_armed[1] &&
+           !tvr_ref_pkg::model.rs_rearmed[0] && !tvr_ref_pkg::model.rs_rearmed[1])) begin
+    @(negedge clk);
+    if (++waited > 200 * 425) begin
+      tb_error($sformatf("%s: the rules of the reference model are not armed 200 us on", what));
+      return;
+    end
+  end
 endtask
 
 // OVP and UVP are masked unless keep_prot is set, because a forced step-up sample draws an
@@ -58,13 +79,13 @@ endtask
 // One forced sequence, every action it brings checked against the model, and the first
 // action's end against the kind the sequence is built for.
 task automatic resp_end_case(input int values[$], input int end_kind, input int expect_actions,
-                             input string what);
+                             input string what, input bit wait_first = 1);
   int actions;
   int rearms;
   int at;
+  if (wait_first) resp_end_wait_armed(what);
   resp_end_seq(values);
   resp_end_settle_model();
-  wait_cycles(resp_end_spacing + 20);
   resp_end_check(resp_end_edges[0], '0, what, actions, rearms);
   at = tvr_ref_pkg::model.tr_action_at(resp_end_edges[0]);
   if (at < 0) tb_error($sformatf("%s: the reference model starts no action on the sequence", what));
@@ -87,7 +108,6 @@ task automatic resp_end_case(input int values[$], input int end_kind, input int 
     rd("FAULT_LOG", data);
     tb_error($sformatf("%s: fault (FAULT_LOG 0x%05h)", what, data));
   end
-  wait_us(30.0);
 endtask
 
 // Waits for a capture after which the next two captures lie exactly `spacing` apart. At a
@@ -142,6 +162,7 @@ task automatic test_resp_end_forced();
   wr("TR_CTRL", TR_CTRL_RESET);
 
   // TR_EN cleared after the detection and set again before the third capture
+  resp_end_wait_armed("TR_EN cleared during an overlap");
   fork
     begin
       q = '{70, 0, 70};
@@ -159,7 +180,6 @@ task automatic test_resp_end_forced();
     int actions;
     int rearms;
     resp_end_settle_model();
-    wait_cycles(resp_end_spacing + 20);
     resp_end_check(resp_end_edges[0], '0, "TR_EN cleared during an overlap", actions, rearms);
     if (actions != 1 || rearms != 0)
       tb_error($sformatf(
@@ -167,17 +187,17 @@ task automatic test_resp_end_forced();
                actions,
                rearms
                ));
-    wait_us(30.0);
   end
 
   // a capture that meets the rule in the last cycle of the bound ends it at the bound
+  resp_end_wait_armed("overlap with a capture at its bound");
   n = resp_cap_edge.size();
   spacing = resp_cap_edge[n-count+1] - resp_cap_edge[n-count];
   wr("TR_OVL_WIDTH", spacing);
   resp_end_wait_spacing(count, spacing);
   q = '{70, 0, 70};
   resp_end_case(q, RESP_END_BOUND, 1, $sformatf(
-                "overlap with a capture at its bound of %0d", spacing));
+                "overlap with a capture at its bound of %0d", spacing), 0);
 
   // blanks at the reset bound
   wr("TR_OVL_WIDTH", TR_OVL_WIDTH_RESET);
@@ -385,17 +405,21 @@ task automatic test_resp_end_commit();
   if (!tvr_ref_pkg::model.tr_actions[at].by_rule)
     tb_error("commit during an overlap: the model does not end it by the rule");
   if (actions != 1) tb_error($sformatf("commit during an overlap: %0d actions", actions));
-  wait_us(30.0);
 
   // the next overlap on the new count, with the dropped phases left parked
+  resp_end_spacing = prot_ceil_div(int'(PERIOD_RESET) / 32, half);
+  resp_end_wait_armed("overlap after the commit");
   q = '{70, 0};
   resp_end_seq(q);
   resp_end_settle_model();
-  wait_cycles(2 * resp_end_spacing);
   resp_end_check(resp_end_edges[0], '0, "overlap after the commit", actions, rearms);
   at = tvr_ref_pkg::model.tr_action_at(resp_end_edges[0]);
-  if (at < 0 || tvr_ref_pkg::model.tr_actions[at].count != half)
-    tb_error("overlap after the commit: the model does not take the new count");
+  if (at < 0) tb_error("overlap after the commit: no action in the reference model");
+  else if (tvr_ref_pkg::model.tr_actions[at].count != half)
+    tb_error($sformatf(
+             "overlap after the commit: the model takes %0d phases, not the new count",
+             tvr_ref_pkg::model.tr_actions[at].count
+             ));
   bad = 0;
   if (at >= 0)
     for (int c = resp_end_edges[0]; c <= int'(tvr_ref_pkg::model.tr_actions[at].stop) + 4; c++)

@@ -1406,8 +1406,8 @@ always @(posedge clk) begin
     if (dut.u_comp.i_err_valid === 1'b1) begin
       if (dut.u_comp.i_hold === 1'b1) resp_held_edge.push_back(int'(cycle) - 1);
       else resp_taken_edge.push_back(int'(cycle) - 1);
-      while (resp_held_edge.size() > 1024) void'(resp_held_edge.pop_front());
-      while (resp_taken_edge.size() > 1024) void'(resp_taken_edge.pop_front());
+      while (resp_held_edge.size() > 16384) void'(resp_held_edge.pop_front());
+      while (resp_taken_edge.size() > 16384) void'(resp_taken_edge.pop_front());
     end
   end
 end

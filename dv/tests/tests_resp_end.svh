@@ -13,6 +13,10 @@ task automatic resp_end_seq(input int values[$]);
   resp_end_edges.delete();
   foreach (values[i]) begin
     int e;
+    bit armed[2];
+    bit under_way;
+    armed = tvr_ref_pkg::model.rs_armed;
+    under_way = tvr_ref_pkg::model.rs_active;
     if (values[i] == RESP_END_REAL) begin
       do @(posedge clk); while (eadc_valid !== 1'b1);
       e = int'(cycle);
@@ -21,6 +25,18 @@ task automatic resp_end_seq(input int values[$]);
       prot_inject(values[i], 1, e);
     end
     resp_end_edges.push_back(e);
+    tb_info($sformatf(
+            "resp: sample %0d mV at edge %0d after %0d mV, TR_EN %0b, before it the model had rules armed %0b%0b and an action %s",
+            tvr_ref_pkg::model.rs_last,
+            e,
+            tvr_ref_pkg::model.rs_older,
+            tvr_ref_pkg::model.tr_en,
+            armed[0],
+            armed[1],
+            resp_pick(
+                under_way, "under way", "idle"
+            )
+            ));
   end
 endtask
 
@@ -45,7 +61,18 @@ task automatic resp_end_wait_armed(input string what);
            !tvr_ref_pkg::model.rs_rearmed[0] && !tvr_ref_pkg::model.rs_rearmed[1])) begin
     @(negedge clk);
     if (++waited > 200 * 425) begin
-      tb_error($sformatf("%s: the rules of the reference model are not armed 200 us on", what));
+      tb_error($sformatf(
+               "%s: the rules of the reference model are not armed 200 us on (armed %0b%0b, re-armed %0b%0b, counts %0d %0d, last samples %0d %0d)",
+               what,
+               tvr_ref_pkg::model.rs_armed[0],
+               tvr_ref_pkg::model.rs_armed[1],
+               tvr_ref_pkg::model.rs_rearmed[0],
+               tvr_ref_pkg::model.rs_rearmed[1],
+               tvr_ref_pkg::model.rs_count[0],
+               tvr_ref_pkg::model.rs_count[1],
+               tvr_ref_pkg::model.rs_older,
+               tvr_ref_pkg::model.rs_last
+               ));
       return;
     end
   end

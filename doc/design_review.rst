@@ -273,18 +273,11 @@ failing seeds of finding 18 and take its severity.
        ``resp_detect`` (60 A step within two samples, smaller deviation with
        the responder on than off), ``resp_steps_one``, ``_half`` and
        ``_all`` (the same at one, half and every phase), ``resp_ovl_width``
-       (overlap width at each count), ``prot_tr_chatter``
-     - pass, except as follows. ``resp_steps_one`` is known on both builds,
-       because at one phase the smaller steps meet no rule and the responder
-       does not act. The overlap width follows the count as ``1/sqrt(n)``,
-       which no single reset value fits for every step, so ``resp_detect``
-       and ``resp_steps_all`` (large) and ``resp_steps_half`` (small) are
-       known, with a 60 A step on twelve phases rising 46.0 mV with the
-       responder on against 30.5 mV off. ``resp_ovl_width`` passes on both
-       builds. ``resp_no_false_dvfs`` had taken the gate turn-offs of a UVP
-       for a braked blank, a fault of the test. The tests run part of the
-       cases of Reset settings: no start at 30 A, no ramp at 25 A and none to
-       600 mV
+       (overlap bound at each count), ``prot_tr_chatter``
+     - pass. The overlap width that followed the count is finding 28.
+       ``resp_no_false_dvfs`` had taken the gate turn-offs of a UVP for a
+       braked blank, a fault of the test. The tests run part of the cases of
+       Reset settings: no start at 30 A, no ramp at 25 A and none to 600 mV
    * - 23
      - A pulse of one edge (a high-side pulse at ``TON_MIN`` below 65, a
        low-side pulse between two dual-edge pulses with ``TOFF_MIN -

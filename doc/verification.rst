@@ -484,9 +484,11 @@ section run in every simulation.
        its release exactly where the reference model detects, and the model
        must agree with the steps that Reset settings in :doc:`architecture`
        has the reset rules catch (every step but the 5 to 15 A step at one
-       phase and, on the large build, the 10 to 30 A step at one phase). On
-       every step it acts on, the output must deviate less than with the
-       responder off
+       phase and, on the large build, the 10 to 30 A step at one phase). The
+       specification does not say whether the release of the 10 to 30 A step
+       at one phase of the small build is caught, so the model alone decides
+       it. On every step it acts on, the output must deviate less than with
+       the responder off
      - 22, 28
    * - ``resp_ovl_width``
      - a forced step-up sample on one phase, half and every phase, and in
@@ -1728,8 +1730,8 @@ limit.
      - longest all-phase overlap 29 cycles, ended by the rule (large build),
        and 90 against the bound of 96 (small build) at the reset
        ``TR_OVL_WIDTH`` of 96; ``resp_ovl_width`` measures the bound at the
-       gates with ``TR_CTRL.TIMED`` set, and is a known issue until the
-       reference model drops the ``1 / sqrt(n)`` scaling; after a braked blank the first duty equals the filter run from
+       gates with ``TR_CTRL.TIMED`` set and the ending without it; after a
+       braked blank the first duty equals the filter run from
        the held state (0 and 0, both clamped, test limit 3 LSB) on both builds;
        not measured at 250 kHz, see limits of the verification
      - ``make test`` (``prot_load_step``, ``resp_brake``)
@@ -1985,23 +1987,18 @@ dips 27 to 45 mV about 12 us later. The cause is the end of the charging
 current, which acts as a load release on the test compensators (Start-up state
 in :doc:`architecture`). No RTL signal departs from the specification.
 
-Responder overlap bound. Overlaps and blanks now end at the first capture
-past the error peak, with ``TR_OVL_WIDTH`` (reset 96, the same on every count)
-and ``TR_BLANK_WIDTH`` as bounds (Ending rule and Reset settings in
-:doc:`architecture`). ``resp_detect``, ``resp_steps_all`` and
-``prot_auto_step`` on the large build and ``resp_steps_half`` on the small
-build pass with it. Two rows fail against the reference model, whose
-``ovl_cycles`` still scales the bound as ``1 / sqrt(n)``:
-
-- ``resp_ovl_width`` (both builds): the overlap at the gates lasts 96 cycles
-  on every count, where the model gives 39 on six of twelve phases and 68 on
-  two of four;
-- ``prot_load_step`` (small): the overlap runs to its bound (90 cycles at the
-  gates) against the model's 48.
-
-``resp_steps_one`` (both builds) stays a known issue. At one phase the smaller
-steps meet no rule of the reset settings, as Reset settings gives, so the
-responder takes no action, and the test asks every step for one.
+Responder ending rule. Overlaps and blanks end at the first capture past the
+error peak, with ``TR_OVL_WIDTH`` (reset 96, the same on every count) and
+``TR_BLANK_WIDTH`` as bounds (Ending rule and Reset settings in
+:doc:`architecture`). The reference model runs the rule, the arming, the
+level hold-off and the re-arm edge by edge, and every responder test checks
+each action against it. The model takes the rail state from the run state and
+the fault output of the block. It does not model ``STATUS.RAMPING``, so it
+counts every target write and DVFS request, and no test that compares against
+it ramps in run. ``resp_steps_one`` passes on both builds. At one phase the 5
+to 15 A step and, on the large build, the 10 to 30 A step meet no rule of the
+reset settings, as Reset settings gives, and the responder takes no action on
+them.
 
 Compensator products. The history product (24 by 13 bits) and ``b0*x`` (24 by
 8 bits) each take one stage, wider than the 16 by 16 budget. Each product is

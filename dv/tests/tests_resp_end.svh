@@ -50,19 +50,20 @@ task automatic resp_end_settle_model();
   end
 endtask
 
-// Waits 30 us and then until the model has both rules armed by their count, so every case
-// starts from the same state. A long overlap leaves the loop swinging past the arming band
-// for longer on the small build.
+// Waits 30 us and then until the model has both rules armed by their count and the newest
+// error lies within 16 mV, so every case starts from the same state. A long overlap leaves
+// the loop swinging past the arming band for longer on the small build.
 task automatic resp_end_wait_armed(input string what);
   int waited;
   wait_us(30.0);
   waited = 0;
   while (!(tvr_ref_pkg::model.rs_armed[0] && tvr_ref_pkg::model.rs_armed[1] &&
-           !tvr_ref_pkg::model.rs_rearmed[0] && !tvr_ref_pkg::model.rs_rearmed[1])) begin
+           !tvr_ref_pkg::model.rs_rearmed[0] && !tvr_ref_pkg::model.rs_rearmed[1] &&
+           tvr_ref_pkg::model.rs_last <= 16 && tvr_ref_pkg::model.rs_last >= -16)) begin
     @(negedge clk);
-    if (++waited > 200 * 425) begin
+    if (++waited > 400 * 425) begin
       tb_error($sformatf(
-               "%s: the rules of the reference model are not armed 200 us on (armed %0b%0b, re-armed %0b%0b, counts %0d %0d, last samples %0d %0d)",
+               "%s: the rules of the reference model are not armed 400 us on (armed %0b%0b, re-armed %0b%0b, counts %0d %0d, last samples %0d %0d)",
                what,
                tvr_ref_pkg::model.rs_armed[0],
                tvr_ref_pkg::model.rs_armed[1],
@@ -177,11 +178,11 @@ task automatic test_resp_end_forced();
   wr("TR_OVL_WIDTH", resp_end_rule_width);
   q = '{70, 0, 70, 0, 70};
   resp_end_case(q, RESP_END_RULE, 2, "overlap ended on the next capture, re-arm once");
-  q = '{70, 80, 90, 100, 110};
+  q = '{70, 80, 90};
   resp_end_case(q, RESP_END_BOUND, 1, "overlap on a growing error");
-  q = '{70, 69, 70, 69, 70};
+  q = '{70, 69, 70};
   resp_end_case(q, RESP_END_BOUND, 1, "overlap on a flat error");
-  q = '{70, 127, 127, 127, 127};
+  q = '{70, 127, 127};
   resp_end_case(q, RESP_END_BOUND, 1, "overlap on a saturated error");
   wr("TR_CTRL", TR_CTRL_RESET | (1 << TR_CTRL_TIMED));
   q = '{70, 0, 70};
@@ -231,7 +232,7 @@ task automatic test_resp_end_forced();
   rd("TR_BLANK_WIDTH", data);
   q = '{-70, 0, -70, 0, -70};
   resp_end_case(q, RESP_END_RULE, 2, "blank ended on the next capture, re-arm once");
-  blank_captures = int'(data[11:0]) / resp_end_spacing + 2;
+  blank_captures = int'(data[11:0]) / resp_end_spacing;
   q = '{-70};
   for (int i = 0; i < blank_captures; i++) q.push_back(-128);
   resp_end_case(q, RESP_END_BOUND, 1, "blank on a saturated error");

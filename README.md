@@ -179,8 +179,6 @@ are in ps, and cells include the buffers the flow adds.
 The detail of each is in Sign-off flow in `doc/verification.rst`.
 
 - Layout of `tvr_adc_fe` on the small build misses fast-corner hold on its `o_err` port paths after two attempts (-0.8 ps with the standard repair margin, -10.1 ps with 15 ps more), because routing takes back the hold that the repair adds on those register-to-port paths. Every other unit of both builds passes.
-- Responder bound: `resp_ovl_width` (both builds) and `prot_load_step` (small) fail because the reference model still scales the overlap bound as `1/sqrt(n)`, where the specification now gives `TR_OVL_WIDTH` on every count. The design meets the specification in both.
-- `resp_steps_one`: at one phase the smaller steps meet no rule of the reset settings, as the specification gives, so the responder takes no action, and the test asks every step for one.
 - `sag_softstart`: the output lags the ramp by 30 mV (small) and 40 mV (large) at `RAMP_DONE` and dips 27 to 45 mV about 12 us later, because the end of the charging current acts as a load release on the test compensators.
 - The compensator's history product (24 by 13 bits) and `b0*x` (24 by 8 bits) each take one stage, wider than the 16 by 16 budget, and why no second stage was added was not traced (both meet timing in `make synth`).
 - The one-pulse-per-period proof is bounded and the dead time at tap level under dual-edge dither is checked in simulation only, because abc pdr gave no result (14 and 25 minutes).

@@ -51,8 +51,9 @@ task automatic resp_end_settle_model();
 endtask
 
 // Waits 30 us and then until the model has both rules armed by their count and the newest
-// error lies within 16 mV, so every case starts from the same state. A long overlap leaves
-// the loop swinging past the arming band for longer on the small build.
+// error lies within 16 mV, so every case starts from the same state. On the small build an
+// overlap of two spacings at 1 A per phase adds about 170 A, and with OVP and UVP masked the
+// output then swings 300 mV and more for up to about 500 us before the loop takes it back.
 task automatic resp_end_wait_armed(input string what);
   int waited;
   wait_us(30.0);
@@ -61,9 +62,9 @@ task automatic resp_end_wait_armed(input string what);
            !tvr_ref_pkg::model.rs_rearmed[0] && !tvr_ref_pkg::model.rs_rearmed[1] &&
            tvr_ref_pkg::model.rs_last <= 16 && tvr_ref_pkg::model.rs_last >= -16)) begin
     @(negedge clk);
-    if (++waited > 400 * 425) begin
+    if (++waited > 1000 * 425) begin
       tb_error($sformatf(
-               "%s: the rules of the reference model are not armed 400 us on (armed %0b%0b, re-armed %0b%0b, counts %0d %0d, last samples %0d %0d)",
+               "%s: the rules of the reference model are not armed 1 ms on (armed %0b%0b, re-armed %0b%0b, counts %0d %0d, last samples %0d %0d)",
                what,
                tvr_ref_pkg::model.rs_armed[0],
                tvr_ref_pkg::model.rs_armed[1],

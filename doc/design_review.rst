@@ -360,4 +360,6 @@ failing seeds of finding 18 and take its severity.
        ``resp_end_commit``, ``resp_end_ramp``, and the model check in
        ``resp_detect``, ``resp_steps_*``, ``resp_ovl_width``, ``resp_brake``,
        ``resp_brake_slow`` and ``prot_load_step``
-     - open
+     - pass. Every action of these tests matches the reference model in its
+       detecting capture and its length at the unit port and, for overlaps,
+       at the gates

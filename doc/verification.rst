@@ -2000,6 +2000,15 @@ to 15 A step and, on the large build, the 10 to 30 A step meet no rule of the
 reset settings, as Reset settings gives, and the responder takes no action on
 them.
 
+Two limits of the responder checks remain. At one active phase the strobe falls
+on the phase's own leading edge, so the start of an overlap on a load step does
+not show at the gates, and ``resp_steps_one`` checks its end at the unit port
+and the compensator only (``resp_ovl_width`` delays the capture to see it). On
+the small build a forced overlap of two spacings at 1 A per phase adds about
+170 A, and with OVP and UVP masked the output swings 300 mV and more for up to
+about 500 us, so ``resp_end_forced`` waits for the error to settle before each
+case. That swing was not traced further.
+
 Compensator products. The history product (24 by 13 bits) and ``b0*x`` (24 by
 8 bits) each take one stage, wider than the 16 by 16 budget. Each product is
 built as a single stage, and why no second stage was added was not traced.

@@ -56,6 +56,10 @@ endtask
 // output then swings 300 mV and more for up to about 500 us before the loop takes it back.
 task automatic resp_end_wait_armed(input string what);
   int waited;
+  int from;
+  int actions;
+  int rearms;
+  from = int'(cycle);
   wait_us(30.0);
   waited = 0;
   while (!(tvr_ref_pkg::model.rs_armed[0] && tvr_ref_pkg::model.rs_armed[1] &&
@@ -75,9 +79,18 @@ task automatic resp_end_wait_armed(input string what);
                tvr_ref_pkg::model.rs_older,
                tvr_ref_pkg::model.rs_last
                ));
-      return;
+      break;
     end
   end
+
+  // actions on the recovery of the case before, against the model as well
+  resp_end_settle_model();
+  resp_end_check(from, '0, $sformatf("recovery before %s", what), actions, rearms);
+  if (actions > 0)
+    tb_info(
+        $sformatf(
+        "resp: recovery before %s: %0d actions in %0d us", what, actions, (int'(cycle) - from) / 425
+        ));
 endtask
 
 // OVP and UVP are masked unless keep_prot is set, because a forced step-up sample draws an

@@ -360,6 +360,10 @@ failing seeds of finding 18 and take its severity.
        ``resp_end_commit``, ``resp_end_ramp``, and the model check in
        ``resp_detect``, ``resp_steps_*``, ``resp_ovl_width``, ``resp_brake``,
        ``resp_brake_slow`` and ``prot_load_step``
-     - pass. Every action of these tests matches the reference model in its
-       detecting capture and its length at the unit port and, for overlaps,
-       at the gates
+     - pass, except ``resp_end_forced`` (small), known. Every action of
+       these tests matches the reference model in its detecting capture and
+       its length at the unit port and, for overlaps, at the gates. On the
+       small build the forced overlap on a saturated error leaves the rail,
+       with OVP and UVP masked, in a swing of about 300 mV that the responder
+       meets with an overlap on nearly every cycle for over 1 ms, so the
+       next case cannot start. Not traced to an RTL departure

@@ -2005,9 +2005,14 @@ on the phase's own leading edge, so the start of an overlap on a load step does
 not show at the gates, and ``resp_steps_one`` checks its end at the unit port
 and the compensator only (``resp_ovl_width`` delays the capture to see it). On
 the small build a forced overlap of two spacings at 1 A per phase adds about
-170 A, and with OVP and UVP masked the output swings 300 mV and more for up to
-about 500 us, so ``resp_end_forced`` waits for the error to settle before each
-case. That swing was not traced further.
+170 A, and with OVP and UVP masked the output swings 300 mV and more, so
+``resp_end_forced`` waits for the error to settle before each case and checks
+the actions of the recovery as well. After the overlap on a saturated error
+the swing (about 820 to 1105 mV, period about 170 us) lasts past 1 ms, with an
+overlap from the step-up rate on nearly every swing back through the
+reference, and the test is a known issue on the small build. It was not traced
+to an RTL departure, and the specification does not say whether the rules may
+sustain such a swing.
 
 Compensator products. The history product (24 by 13 bits) and ``b0*x`` (24 by
 8 bits) each take one stage, wider than the 16 by 16 budget. Each product is

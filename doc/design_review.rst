@@ -273,18 +273,11 @@ failing seeds of finding 18 and take its severity.
        ``resp_detect`` (60 A step within two samples, smaller deviation with
        the responder on than off), ``resp_steps_one``, ``_half`` and
        ``_all`` (the same at one, half and every phase), ``resp_ovl_width``
-       (overlap width at each count), ``prot_tr_chatter``
-     - pass, except as follows. ``resp_steps_one`` is known on both builds,
-       because at one phase the smaller steps meet no rule and the responder
-       does not act. The overlap width follows the count as ``1/sqrt(n)``,
-       which no single reset value fits for every step, so ``resp_detect``
-       and ``resp_steps_all`` (large) and ``resp_steps_half`` (small) are
-       known, with a 60 A step on twelve phases rising 46.0 mV with the
-       responder on against 30.5 mV off. ``resp_ovl_width`` passes on both
-       builds. ``resp_no_false_dvfs`` had taken the gate turn-offs of a UVP
-       for a braked blank, a fault of the test. The tests run part of the
-       cases of Reset settings: no start at 30 A, no ramp at 25 A and none to
-       600 mV
+       (overlap bound at each count), ``prot_tr_chatter``
+     - pass. The overlap width that followed the count is finding 28.
+       ``resp_no_false_dvfs`` had taken the gate turn-offs of a UVP for a
+       braked blank, a fault of the test. The tests run part of the cases of
+       Reset settings: no start at 30 A, no ramp at 25 A and none to 600 mV
    * - 23
      - A pulse of one edge (a high-side pulse at ``TON_MIN`` below 65, a
        low-side pulse between two dual-edge pulses with ``TOFF_MIN -
@@ -350,6 +343,47 @@ failing seeds of finding 18 and take its severity.
      - ``sys_random_faults_any_s6``, ``_any_s13`` (small build only)
      - pass on the small build since the start from above of finding 26, not
        traced further. The large build has no row for this finding
+   * - 28
+     - A width set by the count alone cannot serve both a 60 A step and the
+       full-load step. At the ``1/sqrt(n)`` width of release 1.0 the 60 A
+       step on twelve phases rises 46.0 mV with the responder on against
+       30.5 mV off, and the full-load step from one phase in auto mode
+       reaches UVP.
+     - high
+     - The overlap and blank end on the error with the width as bound. Each
+       action ends at the first capture past the error peak (2 mV margin) or
+       at ``TR_OVL_WIDTH`` or ``TR_BLANK_WIDTH``, an action ended by the rule
+       re-arms its own rule once, and ``TR_CTRL.TIMED`` keeps the fixed
+       lengths (Ending rule and Reset settings in :doc:`architecture`). The
+       reference model runs the rule edge by edge.
+     - ``resp_end_forced``, ``resp_end_fault``, ``resp_end_ocp``,
+       ``resp_end_commit``, ``resp_end_ramp``, and the model check in
+       ``resp_detect``, ``resp_steps_*``, ``resp_ovl_width``, ``resp_brake``,
+       ``resp_brake_slow`` and ``prot_load_step``
+     - pass, except ``resp_end_forced`` (small), known. Every action of
+       these tests matches the reference model in its detecting capture and
+       its length at the unit port and, for overlaps, at the gates. On the
+       small build the forced overlap on a saturated error leaves the rail,
+       with OVP and UVP masked, in a swing of about 300 mV that the responder
+       meets with an overlap on nearly every cycle for over 1 ms, so the
+       next case cannot start. Not traced to an RTL departure
+
+Review of the compensator tuning plan
+-------------------------------------
+
+The plan of the compensator tuner was reviewed in the same way before its RTL
+was written. Each fix is in the specification and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 24 7 25 24 16
+
+   * - #
+     - Fault
+     - Severity
+     - Fix
+     - Test or run
+     - Status
    * - A1
      - Gain mode on bank 1 ran on bank 0's denominator.
      - high
@@ -379,10 +413,10 @@ failing seeds of finding 18 and take its severity.
      - medium
      - Numerators carry 16 fraction bits.
      - ``comp_unit`` against SciPy at the new format, and gain-mode runs on
-       twelve phases from 0.4 to 2.5 times the crossover gain in the TUNE
-       family
-     - ``comp_unit`` pass. The TUNE family has no rows in ``dv/tests.list``
-       yet
+       twelve phases from half and twice the crossover gain (``tune_gain_*``)
+     - ``comp_unit`` pass. ``tune_gain_half`` and ``tune_gain_twice`` on
+       the large build start from 0.5 and 2 times the crossover gain and
+       pass. Runs from 0.4 and 2.5 times are not in the suite
    * - A4
      - The serial engine rewrote the tuned set in use.
      - medium

@@ -542,16 +542,62 @@ section run in every simulation.
    * - ``resp_steps_one``, ``resp_steps_half``, ``resp_steps_all``
      - the step of ``resp_detect``, held to 30 A per active phase, and the 5
        to 15 A per phase step of ``prot_load_step`` on one phase, half the
-       built phases and every phase. At the reset settings the responder must
-       act on each step and release, and the output must deviate less than
-       with the responder off
-     - 22
+       built phases and every phase. The responder must act on a step and
+       its release exactly where the reference model detects, and the model
+       must agree with the steps that Reset settings in :doc:`architecture`
+       has the reset rules catch (every step but the 5 to 15 A step at one
+       phase and, on the large build, the 10 to 30 A step at one phase). The
+       specification does not say whether the release of the 10 to 30 A step
+       at one phase of the small build is caught, so the model alone decides
+       it. On every step it acts on, the output must deviate less than with
+       the responder off
+     - 22, 28
    * - ``resp_ovl_width``
      - a forced step-up sample on one phase, half and every phase, and in
-       auto mode with one phase left, at the reset ``TR_OVL_WIDTH`` and at
-       100, with ``TR_CTRL.TIMED`` set. The overlap at the gates must last the
-       bound of the reference model
-     - 22
+       auto mode with one phase left. With ``TR_CTRL.TIMED`` set the overlap
+       must last ``max(1, TR_OVL_WIDTH)`` cycles at the reset value and at
+       100, and without it the length that the reference model gives
+     - 22, 28
+   * - ``resp_detect``, ``resp_steps_*``, ``resp_ovl_width``, ``resp_brake``,
+       ``resp_brake_slow``, ``prot_load_step``
+     - every action after a load step or a forced sample against the
+       reference model: its kind and detecting capture, its length at the
+       unit's overlap or blank output, its length at the gates for an
+       overlap, every capture from the detecting one to the ending one held
+       at the compensator and the capture after it taken
+     - 28
+   * - ``resp_end_forced``
+     - forced error sequences on every built phase. Overlaps that end on the
+       first capture after the detecting one, at the reset bound and at a
+       bound of two spacings, and that reach the bound on a growing, a flat
+       (1 mV steps) and a saturated error and with ``TR_CTRL.TIMED``. A
+       capture that meets the rule in the last cycle of the bound ends the
+       overlap there with no re-arm. Blanks that end on the next capture,
+       with braking and without, and that reach ``TR_BLANK_WIDTH`` on a
+       falling and a saturated error. The re-armed rule starts a second
+       action at the third capture and no third one, and a ``TR_EN`` clear
+       during an overlap leaves no re-arm
+     - 28
+   * - ``resp_end_fault``, ``resp_end_ocp``
+     - an average OCP fault that qualifies inside a long overlap ended by the
+       rule three captures later, with every gate off from the fault and no
+       re-arm, and the cycle-by-cycle OCP of one phase held across the end
+       of an overlap, whose high side stays off while the other phases end
+       as the model gives
+     - 28
+   * - ``resp_end_commit``
+     - a ``PHASE_CNT`` commit to half the built phases between the detecting
+       capture and the ending one. The overlap keeps its detecting mask to
+       its end, and the next overlap covers the new count with the dropped
+       phases parked
+     - 28
+   * - ``resp_end_ramp``
+     - a full-load step and release in 2 us at the reset settings, and again
+       with an overlap bound of two capture spacings, which the rule beats on
+       both builds. Every action against the reference model, and the steps
+       must show an overlap ended by the rule whose re-armed rule starts the
+       next overlap
+     - 28
 
 Tuner convergence tests
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2069,8 +2115,8 @@ limit.
      - longest all-phase overlap 29 cycles, ended by the rule (large build),
        and 90 against the bound of 96 (small build) at the reset
        ``TR_OVL_WIDTH`` of 96; ``resp_ovl_width`` measures the bound at the
-       gates with ``TR_CTRL.TIMED`` set, and is a known issue until the
-       reference model drops the ``1 / sqrt(n)`` scaling; after a braked blank the first duty equals the filter run from
+       gates with ``TR_CTRL.TIMED`` set and the ending without it; after a
+       braked blank the first duty equals the filter run from
        the held state (0 and 0, both clamped, test limit 3 LSB) on both builds;
        not measured at 250 kHz, see limits of the verification
      - ``make test`` (``prot_load_step``, ``resp_brake``)
@@ -2334,23 +2380,32 @@ dips 27 to 45 mV about 12 us later. The cause is the end of the charging
 current, which acts as a load release on the test compensators (Start-up state
 in :doc:`architecture`). No RTL signal departs from the specification.
 
-Responder overlap bound. Overlaps and blanks now end at the first capture
-past the error peak, with ``TR_OVL_WIDTH`` (reset 96, the same on every count)
-and ``TR_BLANK_WIDTH`` as bounds (Ending rule and Reset settings in
-:doc:`architecture`). ``resp_detect``, ``resp_steps_all`` and
-``prot_auto_step`` on the large build and ``resp_steps_half`` on the small
-build pass with it. Two rows fail against the reference model, whose
-``ovl_cycles`` still scales the bound as ``1 / sqrt(n)``:
+Responder ending rule. Overlaps and blanks end at the first capture past the
+error peak, with ``TR_OVL_WIDTH`` (reset 96, the same on every count) and
+``TR_BLANK_WIDTH`` as bounds (Ending rule and Reset settings in
+:doc:`architecture`). The reference model runs the rule, the arming, the
+level hold-off and the re-arm edge by edge, and every responder test checks
+each action against it. The model takes the rail state from the run state and
+the fault output of the block. It does not model ``STATUS.RAMPING``, so it
+counts every target write and DVFS request, and no test that compares against
+it ramps in run. ``resp_steps_one`` passes on both builds. At one phase the 5
+to 15 A step and, on the large build, the 10 to 30 A step meet no rule of the
+reset settings, as Reset settings gives, and the responder takes no action on
+them.
 
-- ``resp_ovl_width`` (both builds): the overlap at the gates lasts 96 cycles
-  on every count, where the model gives 39 on six of twelve phases and 68 on
-  two of four;
-- ``prot_load_step`` (small): the overlap runs to its bound (90 cycles at the
-  gates) against the model's 48.
-
-``resp_steps_one`` (both builds) stays a known issue. At one phase the smaller
-steps meet no rule of the reset settings, as Reset settings gives, so the
-responder takes no action, and the test asks every step for one.
+Two limits of the responder checks remain. At one active phase the strobe falls
+on the phase's own leading edge, so the start of an overlap on a load step does
+not show at the gates, and ``resp_steps_one`` checks its end at the unit port
+and the compensator only (``resp_ovl_width`` delays the capture to see it). On
+the small build a forced overlap of two spacings at 1 A per phase adds about
+170 A, and with OVP and UVP masked the output swings 300 mV and more, so
+``resp_end_forced`` waits for the error to settle before each case and checks
+the actions of the recovery as well. After the overlap on a saturated error
+the swing (about 820 to 1105 mV, period about 170 us) lasts past 1 ms, with an
+overlap from the step-up rate on nearly every swing back through the
+reference, and the test is a known issue on the small build. It was not traced
+to an RTL departure, and the specification does not say whether the rules may
+sustain such a swing.
 
 Compensator products. The history product (32 by 13 bits) and ``b0*x`` (32 by
 8 bits) each take one stage, wider than the 16 by 16 budget. Each product is

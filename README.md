@@ -177,8 +177,7 @@ are in ps, and cells include the buffers the flow adds.
 
 The detail of each is in Sign-off flow in `doc/verification.rst`.
 
-- Responder bound: `resp_ovl_width` (both builds) and `prot_load_step` (small) fail because the reference model still scales the overlap bound as `1/sqrt(n)`, where the specification now gives `TR_OVL_WIDTH` on every count. The design meets the specification in both.
-- `resp_steps_one`: at one phase the smaller steps meet no rule of the reset settings, as the specification gives, so the responder takes no action, and the test asks every step for one.
+- `resp_end_forced` (small): after a forced overlap on a saturated error at 1 A per phase, with OVP and UVP masked, the rail swings about 300 mV for over 1 ms and the responder overlaps on nearly every swing, so the next forced case cannot start. Every action matches the reference model; the cause is not traced.
 - `sag_softstart`: the output lags the ramp by 30 mV (small) and 40 mV (large) at `RAMP_DONE` and dips 27 to 45 mV about 12 us later, because the end of the charging current acts as a load release on the test compensators.
 - The compensator's history product (32 by 13 bits) and `b0*x` (32 by 8 bits) each take one stage, wider than the 16 by 16 budget, and why no second stage was added was not traced. With 32-bit numerators they meet timing register to register at the slow corner in a synthesis of `tvr_comp` alone (574 ps of slack). Its paths from the ports wait for port budgets from the whole block.
 - The one-pulse-per-period proof is bounded and the dead time at tap level under dual-edge dither is checked in simulation only, because abc pdr gave no result (14 and 25 minutes).

@@ -46,9 +46,9 @@ export VERILOG_TOP_PARAMS = WIDTH $(NUM_PHASES)
 export DIE_AREA = 0 0 16.2 16.2
 export CORE_AREA = 1.08 1.08 15.12 15.12
 else ifeq ($(UNIT)-$(BUILD),tvr_regs-large)
-# The twelve-phase register block has over 3,000 ports, which the die perimeter of a 45% core
-# cannot place, so its core is spread thinner.
-export CORE_UTILIZATION = 30
+# The twelve-phase register block has 3,041 ports, which the die perimeter of a 45% core
+# cannot place (a 30% core gives 3,020 pin positions), so its core is spread thinner.
+export CORE_UTILIZATION = 28
 else
 export CORE_UTILIZATION = 45
 endif

@@ -48,6 +48,7 @@ module tvr_regs
     output logic                                     o_tune_start,
     output logic                                     o_tune_abort,
     output logic                                     o_coef_sel_wr,
+    output logic                                     o_coef_sel_due,
 
     // Status
     input logic                                       i_commit_point,
@@ -138,6 +139,7 @@ module tvr_regs
   logic                                     pready_r;
   logic       [          31:0]              prdata_r;
   logic                                     pslverr_r;
+  logic                                     coef_sel_due_r;  // COEF_SEL write in its access phase
   logic                                     irq_r;
   reg_e                                     access_reg_r;
   index_t                                   access_index_r;
@@ -321,12 +323,14 @@ module tvr_regs
       pready_r       <= 1'b0;
       prdata_r       <= '0;
       pslverr_r      <= 1'b0;
+      coef_sel_due_r <= 1'b0;
       access_reg_r   <= REG_NONE;
       access_index_r <= '0;
     end else begin
-      pready_r  <= 1'b1;
-      prdata_r  <= (setup && !i_pwrite && !setup_err) ? read_value : '0;
+      pready_r <= 1'b1;
+      prdata_r <= (setup && !i_pwrite && !setup_err) ? read_value : '0;
       pslverr_r <= setup && setup_err;
+      coef_sel_due_r <= setup && i_pwrite && !setup_err && (setup_reg == REG_COEF_SEL);
       if (setup) begin
         access_reg_r   <= setup_reg;
         access_index_r <= setup_index;
@@ -499,12 +503,13 @@ module tvr_regs
     end
   end
 
-  assign o_duty_ol     = duty_ol_r;
-  assign o_ff_gain     = ff_gain_r;
-  assign o_comp_cfg    = comp_cfg_r;
-  assign o_coef_bank0  = coef_r[0];
-  assign o_coef_bank1  = coef_r[1];
-  assign o_coef_sel_wr = wr_sel[REG_COEF_SEL];
+  assign o_duty_ol      = duty_ol_r;
+  assign o_ff_gain      = ff_gain_r;
+  assign o_comp_cfg     = comp_cfg_r;
+  assign o_coef_bank0   = coef_r[0];
+  assign o_coef_bank1   = coef_r[1];
+  assign o_coef_sel_wr  = wr_sel[REG_COEF_SEL];
+  assign o_coef_sel_due = coef_sel_due_r;
 
   // PHASE MANAGER
   always_ff @(posedge i_clk) begin

@@ -90,6 +90,7 @@ module tvr_top
   logic                                       tune_start;
   logic                                       tune_abort;
   logic                                       coef_sel_wr;
+  logic                                       coef_sel_due;
 
   // SETPOINT
   vid_t                                       ref_code;
@@ -216,6 +217,7 @@ module tvr_top
       .o_tune_start       (tune_start),
       .o_tune_abort       (tune_abort),
       .o_coef_sel_wr      (coef_sel_wr),
+      .o_coef_sel_due     (coef_sel_due),
       .i_commit_point     (commit_point),
       .i_table_busy       (table_busy),
       .i_rail_state       (rail_state),
@@ -339,39 +341,40 @@ module tvr_top
 
   // COMPENSATOR TUNING
   tvr_tune u_tune (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cfg        (tune_cfg),
-      .i_start      (tune_start),
-      .i_abort      (tune_abort),
-      .i_coef_sel_wr(coef_sel_wr),
-      .i_coef_sel   (comp_cfg.coef_sel),
-      .i_bank0      (coef_bank0),
-      .i_bank1      (coef_bank1),
-      .i_en         (ctrl.en),
-      .i_open_loop  (ctrl.open_loop),
-      .i_rail_state (rail_state),
-      .i_ramping    (ramping),
-      .i_vid_target (vid_target),
-      .i_ramp_code  (ramp_code),
-      .i_fault      (fault),
-      .i_tr_active  (comp_hold),
-      .i_active_cnt (active_cnt),
-      .i_period     (pwm_cfg.period),
-      .i_duty_valid (duty_valid),
-      .i_duty       (duty),
-      .i_duty_u     (duty_u),
-      .i_duty_clamp (duty_clamp),
-      .i_set_active (comp_set),
-      .i_tuned_taken(tuned_taken),
-      .o_inj        (tune_inj),
-      .o_tuned      (tuned),
-      .o_tuned_new  (tuned_new),
-      .o_tuned_sel  (tuned_sel),
-      .o_bank_lock  (bank_lock),
-      .o_status     (tune_status),
-      .o_done_evt   (tune_done_evt),
-      .o_abort_evt  (tune_abort_evt)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (tune_cfg),
+      .i_start       (tune_start),
+      .i_abort       (tune_abort),
+      .i_coef_sel_wr (coef_sel_wr),
+      .i_coef_sel_due(coef_sel_due),
+      .i_coef_sel    (comp_cfg.coef_sel),
+      .i_bank0       (coef_bank0),
+      .i_bank1       (coef_bank1),
+      .i_en          (ctrl.en),
+      .i_open_loop   (ctrl.open_loop),
+      .i_rail_state  (rail_state),
+      .i_ramping     (ramping),
+      .i_vid_target  (vid_target),
+      .i_ramp_code   (ramp_code),
+      .i_fault       (fault),
+      .i_tr_active   (comp_hold),
+      .i_active_cnt  (active_cnt),
+      .i_period      (pwm_cfg.period),
+      .i_duty_valid  (duty_valid),
+      .i_duty        (duty),
+      .i_duty_u      (duty_u),
+      .i_duty_clamp  (duty_clamp),
+      .i_set_active  (comp_set),
+      .i_tuned_taken (tuned_taken),
+      .o_inj         (tune_inj),
+      .o_tuned       (tuned),
+      .o_tuned_new   (tuned_new),
+      .o_tuned_sel   (tuned_sel),
+      .o_bank_lock   (bank_lock),
+      .o_status      (tune_status),
+      .o_done_evt    (tune_done_evt),
+      .o_abort_evt   (tune_abort_evt)
   );
 
   // TRANSIENT RESPONDER

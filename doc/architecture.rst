@@ -1078,7 +1078,11 @@ An abort clears ``BUSY``, sets ``DONE`` and the cause, and raises
 that was not taken is dropped and the tuned set is no longer selected, so the
 compensator returns to the bank that ``COEF_SEL`` selects at its next partial
 sum start, between two samples. After a ``COEF_SEL`` write that is the written
-bank, as for any bank switch.
+bank, as for any bank switch. A partial sum that starts at the edge of an abort
+can still take a complete pending copy, and its sample then uses that copy.
+A ``COEF_SEL`` write is known from its access phase, so it withdraws the copy
+before its own edge. The withdrawal never depends on an abort cause, which
+keeps the APB inputs and the error port off the compensator's products.
 
 While a run is busy, and while the tuned set is selected or in use, the banks
 it was built from are locked against writes. In gain mode that is the start
@@ -1171,6 +1175,11 @@ set or a new copy is waiting.
      - in
      - 1
      - pulse of an accepted ``COEF_SEL`` write
+   * - ``i_coef_sel_due``
+     - in
+     - 1
+     - an accepted ``COEF_SEL`` write is in its access phase, from a flop of
+       its setup phase
    * - ``i_coef_sel``
      - in
      - 1

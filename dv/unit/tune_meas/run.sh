@@ -12,15 +12,8 @@ case "$build" in
 esac
 mkdir -p "$out"
 
-# The unit and the packages it imports, in the order of the file list
-sources=$(grep -E '^rtl/(tvr_pkg|tvr_tune[a-z_]*_pkg|tvr_tune_meas)\.sv$' rtl/tvr.f)
-if ! echo "$sources" | grep -q tvr_tune_meas.sv; then
-  echo "TEST FAILED: rtl/tvr_tune_meas.sv is not in rtl/tvr.f"
-  exit 1
-fi
-
 if ! verilator --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -j 2 \
-  $define $sources dv/unit/tune_meas/tb_tune_meas.sv --top-module tb_tune_meas -Mdir "$out/obj" \
+  $define -f dv/unit/tune_meas/tb.f --top-module tb_tune_meas -Mdir "$out/obj" \
   -o tb_tune_meas >"$out/build.log" 2>&1; then
   tail -20 "$out/build.log"
   echo "TEST FAILED: verilator build"

@@ -19,7 +19,7 @@ UNIT_TESTS = {
     "phase_mgr": "sys_auto_ph+sys_add_drop_low+phase_mgr_unit", "protect": "prot_uvp_timing+prot_ocp_count",
     "regs": "main_reg_access+main_reg_hold", "setpoint": "ref_ramp+main_dvfs_race",
     "sync": "prot_ocp_cycle", "telemetry": "sys_telem", "transient": "prot_tr_detect+prot_coef_transient",
-    "tune": "tune_meas_unit+tune_engine_unit+tune_ctl_abort_window+tune_ctl_coef_sel",
+    "tune": "tune_meas_unit+tune_engine_unit+tune_ctl_abort_window+tune_ctl_coef_sel+tune_ctl_abort_limit_k",
 }
 
 # OPERATORS, in the order each class tries them

@@ -865,6 +865,31 @@ task automatic test_tune_ctl_abort_window();
   wait_us(20.0);
 endtask
 
+// A gain pushed against its upper limit twice: bank 0 crosses over far below the injection
+// frequency, so each window raises K by an eighth until the clamp at 65535 stops it.
+task automatic test_tune_ctl_abort_limit_k();
+  bit ok;
+  logic [31:0] values[NUM_COEF];
+  logic [31:0] status;
+  logic [31:0] data;
+  ctl_bring_up(ok);
+  if (!ok) return;
+  ctl_config(15, 255, 2000);
+  for (int i = 0; i < NUM_COEF; i++) values[i] = ctl_bank[1][i];
+  for (int i = COEF_B0; i <= COEF_B3; i++) values[i] = 32'(longint'(signed'(ctl_bank[1][i])) / 64);
+  ctl_bank_write(0, values);
+  ctl_coef_sel_write(0);
+  wait_us(50.0);
+  ctl_start(0, 0);
+  ctl_expect_end(TUNE_ABORT_LIMIT, 0, "K at 65535");
+  ctl_rd(ADDR_TUNE_K, data);
+  if (data != 65535) tb_error($sformatf("K at 65535: TUNE_K %0d", data));
+  // 24 raises from 4096 reach the clamp, and the window after it ends at the limit again
+  ctl_status(status);
+  tb_info($sformatf("K at 65535: ABORT_LIMIT after %0d windows", status[15:8]));
+  if (status[15:8] != 8'd25) tb_error($sformatf("K at 65535: ITER %0d, expected 25", status[15:8]));
+endtask
+
 // COEF_SEL WRITES
 // Right after the write the refusal follows the set in use, and later only the written bank
 // is locked.
@@ -1224,6 +1249,7 @@ task automatic run_tune_ctl_test(input string name, output bit found);
     "tune_ctl_abort_fault": test_tune_ctl_abort_fault();
     "tune_ctl_abort_timeout": test_tune_ctl_abort_timeout();
     "tune_ctl_abort_window": test_tune_ctl_abort_window();
+    "tune_ctl_abort_limit_k": test_tune_ctl_abort_limit_k();
     "tune_ctl_coef_sel": test_tune_ctl_coef_sel();
     "tune_ctl_coef_sel_knob": test_tune_ctl_coef_sel_knob();
     "tune_ctl_lock": test_tune_ctl_lock();

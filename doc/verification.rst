@@ -1248,21 +1248,15 @@ Sign-off flow
 
 A release also passes ``make formal-deep``, ``make synth`` on both builds,
 ``make pnr`` on both builds and ``make gls BUILD=small``. None of them runs in
-``make check``. On a shared machine at two threads a unit took from 5 minutes
-(``tvr_sync``) to 66 minutes (``tvr_comp``), and the four-phase DPWM routed
-whole did not finish detailed routing in any of its three runs, the longest 2
-hours and 34 minutes, so ``make pnr`` takes many hours. The DPWM is now taken
-by its sub-units (see Place and route).
+``make check``. On a shared machine at two threads a unit takes from a few
+minutes to over an hour, so ``make pnr`` takes many hours.
 
 Sign-off status
 ~~~~~~~~~~~~~~~
 
-The table gives what stands on the present RTL. The README gives one figure
-per target, and Measured figures below gives every figure with the make target
-that measured it. The responder ending rule changed ``tvr_transient``,
-``tvr_regs`` and ``tvr_regs_read`` after the synthesis, layout, gate-level,
-mutation and proof runs below, so those figures come from the RTL before it.
-Only the responder rows of Measured figures were taken again.
+The table gives what stands on this revision. Measured figures below gives
+every figure with the make target that measured it, and the README gives one
+figure per target.
 
 .. list-table::
    :header-rows: 1
@@ -1272,42 +1266,44 @@ Only the responder rows of Measured figures were taken again.
      - Done
      - Not done
    * - Proofs (``make formal``, ``make formal-deep``, small build)
-     - interlock and dead time of the output stage, fault to every phase off
-       within 4 cycles, atomic shadow commits: unbounded (abc pdr); one pulse
-       per period through add and drop: bounded to 180 cycles (two periods,
-       one count change) in CI and to 232 cycles (three periods, two count
-       changes, a phase added back under its own dropped pulse) in
-       ``make formal-deep``, every cover reached
-     - no unbounded one-pulse proof; the dead time at tap level under
-       dual-edge dither only in simulation
+     - every task of ``make formal`` passes: interlock and dead time of the
+       output stage, fault to every phase off within 4 cycles, atomic shadow
+       commits, the tuning run's timeout and the compensator's set changing
+       only between samples unbounded (abc pdr); one pulse per period through
+       add and drop bounded to 180 cycles (two periods, one count change),
+       every cover reached
+     - ``make formal-deep`` was not run on this revision; no unbounded
+       one-pulse proof; the dead time at tap level under dual-edge dither only
+       in simulation
    * - Simulation (``make test``, both builds)
-     - every test of ``dv/tests.list`` with the assertions on, the reference
-       model and the checkers; in the last ``.ci/run`` 143 passed and 3
-       known on the small build and 139 passed and 5 known on the large
-       build, none failed
-     - the known rows, see Known issues; closed-loop duty steps are not checked
-       edge by edge against the reference model
+     - none on this revision, because ``make check`` stopped after its mutation
+       step failed and before its test steps
+     - every test of ``dv/tests.list`` on both builds; closed-loop duty steps
+       are not checked edge by edge against the reference model
    * - Coverage (``make coverage BUILD=small``)
-     - lines 99.2% (2,440 of 2,460) and branches 98.8% (810 of 820) after
-       the listed exclusions, 51 of 51 cover points hit and 1 excluded as
-       unreachable, in the last ``.ci/run``
-     - the large build is not measured
+     - none on this revision, for the same reason
+     - the small build on this revision; the large build is not measured
    * - Mutation (``make mutants BUILD=small``)
-     - 30 rows: 28 killed, M09 and M25 proved equivalent with eqy, none
-       waived, survived or gone, in the last ``.ci/run``
-     - none
+     - 40 rows: 30 killed and M09 and M25 proved equivalent with eqy, none
+       waived, survived or gone
+     - the eight tuner rows M34 to M41, not run because ``tune_meas_unit``
+       does not build in the schemata copy, so the step fails
    * - Synthesis (``make synth``)
-     - large build 195,308 cells, setup WNS +434.2 ps, and small build 95,175
-       cells, +355.1 ps, at the slow corner, on the present RTL
-     - none
+     - both builds synthesized; every endpoint outside ``tvr_comp`` meets
+       setup at the slow corner
+     - setup is missed on both builds at the product registers of
+       ``tvr_comp``
    * - Layout (``make pnr``)
-     - small build: every unit and the five DPWM sub-units pass at both
-       corners; large build: every unit whose size depends on the phase count
-       passes at both corners
-     - none
+     - ``tvr_transient`` of both builds and ``tvr_adc_fe`` of the small
+       build pass at both corners; the units whose RTL did not change keep
+       their layouts
+     - ``tvr_comp`` misses slow-corner setup; ``tvr_regs`` of both
+       builds and ``tvr_tune`` have not finished; ``tvr_adc_fe`` of the large
+       build has not been laid out with the standard port margin
    * - Gate-level simulation (``make gls BUILD=small``)
-     - passes on the netlist of the present RTL
-     - the large build's netlist
+     - none on this revision
+     - the netlist of this revision has not been simulated; the large build's
+       netlist
 
 Place and route
 ~~~~~~~~~~~~~~~
@@ -1319,7 +1315,7 @@ by unit, each unit synthesized, placed and routed as its own top from one
 configuration (``syn/config.mk``, with the unit in ``UNIT``) and one constraint
 file (``syn/tvr.sdc``), with the port budgets described below. The units are:
 
-- ``tvr_regs``, ``tvr_setpoint``, ``tvr_adc_fe``, ``tvr_comp``,
+- ``tvr_regs``, ``tvr_setpoint``, ``tvr_adc_fe``, ``tvr_comp``, ``tvr_tune``,
   ``tvr_transient``, ``tvr_protect``, ``tvr_balance``, ``tvr_phase_mgr``,
   ``tvr_telemetry``, ``tvr_dl_cal`` and ``tvr_sync`` (built ``N_PH`` wide);
 - ``tvr_dpwm_ontime`` (the duty register and the on-time multiplier),
@@ -1328,14 +1324,17 @@ file (``syn/tvr.sdc``), with the port budgets described below. The units are:
   each per-phase unit, because every phase is built alike.
 
 The four-phase DPWM, at about 45,000 cells, is past the 40,000 cells at which
-the requirements allow a block to go through layout unit by unit, and routed
-whole it did not finish in three runs, so we sign it off by its sub-units.
+the requirements allow a block to go through layout unit by unit, and the flow
+does not finish detailed routing on it whole, so we sign it off by its
+sub-units.
 
 ``make pnr BUILD=large`` takes only the units whose size depends on the phase
-count: ``tvr_sync``, ``tvr_dl_cal``, ``tvr_protect``,
-``tvr_phase_mgr``, ``tvr_balance``, ``tvr_telemetry``, ``tvr_regs``,
-``tvr_adc_fe`` and ``tvr_transient``. The sub-units of the DPWM are the same
-in both builds.
+count: ``tvr_sync``, ``tvr_dl_cal``, ``tvr_protect``, ``tvr_phase_mgr``,
+``tvr_balance``, ``tvr_telemetry``, ``tvr_regs``, ``tvr_adc_fe`` and
+``tvr_transient``. The other units are the same in both builds. The
+twelve-phase ``tvr_regs`` has over 3,000 ports, which the die perimeter of a
+45% core cannot place, so its core utilisation is set to 30% in
+``syn/config.mk``.
 
 The clock is 425 MHz on ``i_clk`` with 50 ps of uncertainty. The controller's
 own ports have the board-level budgets: a maximum input delay of 40% of the
@@ -1345,17 +1344,15 @@ period and a minimum of 50 ps, a maximum output delay of 40% and a minimum of
 false path, because they are asynchronous and only the two-flop synchronizer
 samples them. There is no other exception.
 
-The flow repairs setup with 20 ps and hold with 5 ps of margin inside a unit,
-and port paths get 25 ps more hold margin, because the flow repairs on
-estimated wires and the extracted ones differ. With 5 ps everywhere, registered
-outputs of ``tvr_balance``, ``tvr_adc_fe`` and ``tvr_dpwm_edge`` came out of
-routing 5 to 20 ps short of their output minimum at the fast corner. With 30 ps
-everywhere, the hold repair of the DPWM buffered 5,377 endpoints with 14,611
-buffers and congested the router. ``syn/hold_repair.tcl`` wraps the repairs of
-the clock-tree and global-route steps: it lowers the port minimum delays by the
-extra margin for one more hold repair and sets them back, and it raises the
-cap on hold buffers to the largest the tool takes, as many as the unit has
-cells. No budget was moved.
+The flow repairs setup with 20 ps and hold with 5 ps of margin inside a unit.
+Port paths get 25 ps more hold margin, because the flow repairs on estimated
+wires and registered unit outputs can come out of routing short of their
+minimum at the fast corner. A larger margin everywhere would buffer thousands
+of endpoints in the DPWM and congest the router. ``syn/hold_repair.tcl`` wraps
+the repairs of the clock-tree and global-route steps. It lowers the port
+minimum delays by the extra margin for one more hold repair and sets them
+back, and it raises the cap on hold buffers to as many as the unit has cells.
+No budget is moved.
 
 Unit port budgets
 ^^^^^^^^^^^^^^^^^
@@ -1377,10 +1374,7 @@ each side keeps half of the slack the whole block has at that pin. A port
 driven straight from a flop in the next unit arrives early, and an output
 captured straight into a flop gets a small output delay, while a port with
 logic on the other side gets as much as that logic needs. The 50 ps added at
-each boundary stands for the unit's own clock tree. Each unit is routed with a
-tree of its own, so a launch behind a unit output and a capture behind a unit
-input are both late by about its insertion delay, and the path report of each
-unit gives the latency its tree reached.
+each boundary stands for the unit's own clock tree.
 
 Some ports keep the board-level budget: a unit input driven by a controller
 input (``i_rst_n`` among them), and a port with no timed path through it in
@@ -1403,41 +1397,30 @@ input arrives at (A + R) / 2 and an output must be done by the same point, so
 the two sides still add up to the period. Ports on a net of a controller port
 (``i_rst_n``, the gate drives) keep their budgets against ``i_clk``, because
 the board times them at the controller's clock pin. The budget file marks these
-ports, and ``figures.txt`` of each unit gives its tree latency. The earlier runs
-timed every port against ``i_clk``, so each unit output lost its tree's latency
-beyond 50 ps, which caused the setup failures on the port paths of
-``tvr_adc_fe`` (tree 150 ps) and ``tvr_transient``, and every unit input of the
-DPWM needed about 250 ps of hold delay.
+ports, and ``figures.txt`` of each unit gives its tree latency.
 
 The minimum delays are those of the board moved by the same 50 ps, so 100 ps at
 a unit input and -100 ps at a unit output, because the earliest change at a
 unit port also comes from a flop behind a clock tree. An input driven by a
-controller input keeps the board minimum of 50 ps. The reset is left out of the whole-block timing, as in ``make
-synth``, because it is one unbuffered net before placement. ``syn/tvr.sdc``
-stops with an error for a unit without a budget file or for a port without a
-budget. The budgets are rebuilt whenever the RTL or the constraint files are
-newer than they are.
+controller input keeps the board minimum of 50 ps. The reset is left out of the
+whole-block timing, as in ``make synth``, because it is one unbuffered net
+before placement. ``syn/tvr.sdc`` stops with an error for a unit without a
+budget file or for a port without a budget. The budgets are rebuilt whenever
+the RTL or the constraint files are newer than they are.
 
-Built this way, the small build on the present RTL has a setup WNS of 277.3 ps
-at the slow corner before placement, against 298.3 ps for the flat netlist of
-``make synth BUILD=small``, whose worst path runs from ``i_paddr`` into the
-read-error flop of ``tvr_regs``.
+On this revision the kept-hierarchy netlist has a setup WNS of -934.5 ps
+(small build) and -855.6 ps (large build) at the slow corner before placement.
+The pins on its failing paths therefore split a negative slack between their
+two sides, and those budgets cannot all be met. The flat netlist of
+``make synth`` misses setup on the compensator's products as well (Synthesis).
 
-Compensator path
-^^^^^^^^^^^^^^^^
-
-With the first budgets the worst path of the kept-hierarchy netlist had 17.0 ps
-of slack. It ran from the error register of ``tvr_adc_fe`` through the hold
-logic of ``tvr_transient`` (``o_comp_hold``) and the sample accept and bank
-restart of ``tvr_comp`` into the bank select of both multiplies, and ended at
-``head_prod_r``. Split at two unit boundaries, that left each unit less than
-10 ps. A restart needs an idle compensator with no sample accepted or waiting,
-and the head is loaded only with such a sample, so the b0 of a head load never
-depends on the restart. ``tvr_comp`` now selects that b0 without the restart
-and muxes the start operands of the shared multiplier in last. Behaviour is
-unchanged (``comp_unit``, ``ref_latency``, ``ref_sample_replace``,
-``prot_load_step``, ``prot_coef_transient`` and ``main_reg_hold`` pass on the
-small build), and the path has 281.3 ps.
+``tvr_comp`` selects the b0 of a head load without the bank restart and muxes
+the start operands of the shared multiplier in last. A restart needs an idle
+compensator with no sample accepted or waiting, and the head is loaded only
+with such a sample, so the b0 of a head load never depends on the restart. This
+keeps the restart out of the path from the error register of ``tvr_adc_fe``
+through the hold logic of ``tvr_transient`` (``o_comp_hold``) into the bank
+select of both multiplies, which crosses two unit boundaries.
 
 Error ports of the front end
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1449,191 +1432,36 @@ slow corner they must be done about 260 ps after the clock at the unit's
 registers, and at the fast corner they must hold for 100 ps. The register and
 every buffer are about 2.2 times slower at the slow corner than at the fast
 one, so the hold buffers that bring a port to 100 ps at the fast corner take
-it to about 220 ps at the slow one. ``o_err_valid`` has the least room. Three
+it to about 220 ps at the slow one. ``o_err_valid`` has the least room: three
 hold buffers leave it a few ps short of hold, and four leave it 20 to 30 ps of
-setup slack, close to the 20 ps setup margin of the repair.
+setup slack.
 
 The resizer inserts a hold buffer only where the setup slack, less the setup
-margin, is larger than both the hold shortfall with its margin and the delay
-of the buffer. The ordinary hold repair therefore cannot add the fourth buffer
-of ``o_err_valid``, which would need over 50 ps of setup slack (the margin and
-about 30 ps for the buffer at the slow corner). Only the port pass
-of ``syn/hold_repair.tcl``, which runs with no setup margin, adds it, and only
-where the setup slack is larger than the shortfall plus the extra port margin.
-Whatever the port pass adds past the setup margin, the setup repair of the
-global-route step takes back by upsizing hold buffers, and after that no hold
-repair of the step inserts a buffer on these ports.
-
-We timed the error ports of the small build after the clock-tree step (after
-its legalization, on placement parasitics), after global routing (on its
-parasitics) and on the extracted routed unit. The table gives the fast-corner
-hold slack in ps of the five ports with the least, for the 40 ps port margin
-that this unit took before and for the standard 25 ps.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 14 14 14 14 14 14
-
-   * - Port
-     - 40 ps, clock tree
-     - 40 ps, global route
-     - 40 ps, routed
-     - 25 ps, clock tree
-     - 25 ps, global route
-     - 25 ps, routed
-   * - ``o_err_valid``
-     - 12.2
-     - 5.9
-     - 11.3
-     - 9.6
-     - 7.0
-     - 8.6
-   * - ``o_err[0]``
-     - 20.4
-     - 14.8
-     - 15.1
-     - 23.0
-     - 15.5
-     - 16.3
-   * - ``o_err[4]``
-     - 20.6
-     - 16.3
-     - 16.5
-     - 20.1
-     - 15.8
-     - 14.5
-   * - ``o_err[5]``
-     - 22.7
-     - 18.6
-     - 17.3
-     - 22.5
-     - 19.8
-     - 16.3
-   * - ``o_err[1]``
-     - 28.3
-     - 26.0
-     - 24.4
-     - 24.5
-     - 23.8
-     - 23.1
-
-With 40 ps the clock-tree repair left ``o_err[7]`` at -2.6 ps of setup after
-legalization. The global-route setup repair found nine error ports under its
-margin (the worst at -10.1 ps) and upsized 43 cells on them, which took 2 to 8
-ps of fast-corner hold from the ports, and the port pass of that step inserted
-no buffer on them. Routing then moved their hold by -1.6 to +5.4 ps, so the
-hold is lost in the repair after global routing, not in routing. With 25 ps
-the same setup repair found five ports under its margin (the worst at
--0.1 ps) and upsized 20 cells, and the unit has 386 fewer cells. The unit now takes the standard margin,
-like every other unit, and the large build's front end passes with it as
-well (table below).
-
-Two earlier runs on the present RTL missed fast-corner hold on the error
-ports, by 0.8 ps with 25 ps and by 10.1 ps with 40 ps. With 40 ps the flow
-of this revision passed the unit (5,848 cells, +19.9 ps of setup and +5.4 ps
-of hold), and a second run at two threads gave the same figures, so those
-misses were not reproduced and what made them differ is not known. The error
-ports keep a window of about one hold buffer at the fast corner, so a change
-that moves their register or output buffer can still take them out of it.
+margin, exceeds both the hold shortfall with its margin and the delay of the
+buffer, so only the port pass of ``syn/hold_repair.tcl`` adds the fourth buffer
+of ``o_err_valid``. The setup repair of the global-route step then takes back
+whatever the port pass added past the setup margin by upsizing hold buffers.
+A larger port margin for this unit therefore left the error ports with less
+fast-corner hold after global routing, not more, and the unit takes the
+standard 25 ps like every other unit. With it the small build's unit passes at
+both corners (Unit results). The error ports keep a window of about one hold
+buffer at the fast corner, so a change that moves their register or output
+buffer can take them out of it.
 
 Unit results
 ^^^^^^^^^^^^
 
 Slacks are in ps, with the register-to-register slack in parentheses, cells
-include the buffers the flow adds, and the utilisation is the final cell area
-over the core area. Every unit below has every net routed and no router
-violation.
+include the buffers the flow adds, and the utilisation is the cell area over
+the core area as the final report gives it. WC is the slow corner and BC the fast one. A unit passes
+with every net routed, no router violation and no negative slack at either
+corner (``syn/pnr_check.py``).
 
-The units of the small build that did not change were routed on earlier RTL
-with the port budgets of their time, and their databases were timed again
-against later budgets, which moved no slack by more than 43.1 ps.
-``tvr_regs`` of both builds was routed again after the reset value of
-``TR_OVL_WIDTH`` changed from 96 to 216.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 8 9 7 14 12 14 12 8
-
-   * - Unit
-     - Cells
-     - Core um2
-     - Util.
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-     - Result
-   * - ``tvr_setpoint``
-     - 5,333
-     - 1,318.8
-     - 48%
-     - 111.7 (810.0)
-     - 58.2 (58.2)
-     - 412.7 (1595.3)
-     - 4.5 (4.5)
-     - pass
-   * - ``tvr_comp``
-     - 9,371
-     - 2,420.0
-     - 48%
-     - 65.4 (525.1)
-     - 60.1 (60.1)
-     - 799.9 (1418.2)
-     - 3.9 (3.9)
-     - pass
-   * - ``tvr_balance``
-     - 6,391
-     - 1,713.2
-     - 48%
-     - 15.7 (684.2)
-     - 58.9 (58.9)
-     - 158.5 (1521.9)
-     - 4.9 (4.9)
-     - pass
-   * - ``tvr_protect``
-     - 3,221
-     - 691.6
-     - 54%
-     - 252.1 (1226.1)
-     - 62.5 (62.5)
-     - 471.6 (1784.8)
-     - 5.9 (5.9)
-     - pass
-   * - ``tvr_telemetry``
-     - 9,436
-     - 2,219.8
-     - 54%
-     - 580.2 (1224.5)
-     - 58.2 (58.2)
-     - 860.0 (1750.9)
-     - 4.8 (4.8)
-     - pass
-   * - ``tvr_dl_cal``
-     - 1,046
-     - 161.7
-     - 69%
-     - 336.5 (1698.4)
-     - 62.5 (62.5)
-     - 570.4 (2002.1)
-     - 5.1 (5.1)
-     - pass
-   * - ``tvr_sync``
-     - 61
-     - 197.1
-     - 4%
-     - 499.8 (2128.5)
-     - 73.8 (73.8)
-     - 654.0 (2222.5)
-     - 10.8 (10.8)
-     - pass
-
-The runs on the present RTL follow, each with the port budgets of the RTL it
-was routed from. The DPWM sub-units were budgeted on the RTL in which the
-active-phase decode still sat in the on-time unit, which gave the edge unit's
-``i_active`` a later arrival than the registered mask of the phase manager
-gives now. ``tvr_transient`` was routed after its hold lookup was folded into
-one mask per rule. The first run of the unit before that missed slow-corner
-setup by 0.4 ps on the path from the error port to ``o_comp_hold``.
+The units whose RTL changed since release 1.0 were laid out with the port
+budgets of the RTL they were built from. That RTL lacks one line of this
+revision, the ``CTRL.OPEN_LOOP`` term of the ``ABORT_EN`` cause in
+``tvr_tune_ctrl``. The small build's ``tvr_adc_fe``, whose RTL did not
+change, was laid out again with the standard port margin.
 
 .. list-table::
    :header-rows: 1
@@ -1649,15 +1477,142 @@ setup by 0.4 ps on the path from the error port to ``o_comp_hold``.
      - BC setup
      - BC hold
      - Result
-   * - ``tvr_regs``
+   * - ``tvr_transient``
      - small
-     - 16,204
-     - 2,394.4
-     - 71%
-     - 12.1 (1275.3)
-     - 71.7 (79.9)
-     - 116.6 (1818.4)
-     - 12.0 (12.0)
+     - 4,584
+     - 1,260.6
+     - 47%
+     - 44.2 (346.9)
+     - 49.3 (73.1)
+     - 233.5 (1353.4)
+     - 7.7 (7.7)
+     - pass
+   * - ``tvr_comp``
+     - small
+     - 15,138
+     - 3,631.7
+     - 51%
+     - -383.1 (329.2)
+     - 58.4 (58.4)
+     - 419.0 (1317.0)
+     - 4.5 (4.5)
+     - fail, setup
+   * - ``tvr_adc_fe``
+     - small
+     - 5,462
+     - 1,166.6
+     - 57%
+     - 20.6 (1011.6)
+     - 62.2 (62.2)
+     - 148.2 (1685.9)
+     - 5.1 (5.1)
+     - pass
+   * - ``tvr_transient``
+     - large
+     - 4,425
+     - 1,215.0
+     - 47%
+     - 46.1 (489.6)
+     - 51.7 (59.8)
+     - 202.8 (1429.8)
+     - 5.8 (5.8)
+     - pass
+
+``tvr_comp`` misses slow-corner setup on its paths from the ports. The worst
+runs from ``i_tuned_new``, which ``tvr_tune`` drives and which arrives 1,135.7
+ps after the clock by its budget, into the product register of the shared
+multiplier (``mul_prod_r``). Its register-to-register paths keep +329.2 ps.
+``tvr_regs`` of both builds and ``tvr_tune`` had not finished layout, so they
+have no figures on this revision.
+
+The other units are the release 1.0 layouts of their unchanged RTL, and they
+have not been timed against the port budgets of this revision. The large
+build's ``tvr_adc_fe`` was laid out with a port hold margin of 40 ps, not with
+the standard 25 ps that the flow now gives every unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 6 8 9 7 13 11 13 11 6
+
+   * - Unit
+     - Build
+     - Cells
+     - Core um2
+     - Util.
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Result
+   * - ``tvr_setpoint``
+     - small
+     - 5,333
+     - 1,318.8
+     - 48%
+     - 111.7 (810.0)
+     - 58.2 (58.2)
+     - 412.7 (1595.3)
+     - 4.5 (4.5)
+     - pass
+   * - ``tvr_balance``
+     - small
+     - 6,391
+     - 1,713.2
+     - 48%
+     - 15.7 (684.2)
+     - 58.9 (58.9)
+     - 158.5 (1521.9)
+     - 4.9 (4.9)
+     - pass
+   * - ``tvr_protect``
+     - small
+     - 3,221
+     - 691.6
+     - 54%
+     - 252.1 (1226.1)
+     - 62.5 (62.5)
+     - 471.6 (1784.8)
+     - 5.9 (5.9)
+     - pass
+   * - ``tvr_telemetry``
+     - small
+     - 9,436
+     - 2,219.8
+     - 54%
+     - 580.2 (1224.5)
+     - 58.2 (58.2)
+     - 860.0 (1750.9)
+     - 4.8 (4.8)
+     - pass
+   * - ``tvr_dl_cal``
+     - small
+     - 1,046
+     - 161.7
+     - 69%
+     - 336.5 (1698.4)
+     - 62.5 (62.5)
+     - 570.4 (2002.1)
+     - 5.1 (5.1)
+     - pass
+   * - ``tvr_sync``
+     - small
+     - 61
+     - 197.1
+     - 4%
+     - 499.8 (2128.5)
+     - 73.8 (73.8)
+     - 654.0 (2222.5)
+     - 10.8 (10.8)
+     - pass
+   * - ``tvr_phase_mgr``
+     - small
+     - 6,164
+     - 1,503.9
+     - 51%
+     - 401.2 (878.7)
+     - 59.5 (59.5)
+     - 710.0 (1620.9)
+     - 4.8 (4.8)
      - pass
    * - ``tvr_dpwm_ontime``
      - small
@@ -1708,36 +1663,6 @@ setup by 0.4 ps on the path from the error port to ``o_comp_hold``.
      - 59.6 (59.8)
      - 588.4 (1635.0)
      - 5.0 (5.0)
-     - pass
-   * - ``tvr_phase_mgr``
-     - small
-     - 6,164
-     - 1,503.9
-     - 51%
-     - 401.2 (878.7)
-     - 59.5 (59.5)
-     - 710.0 (1620.9)
-     - 4.8 (4.8)
-     - pass
-   * - ``tvr_adc_fe``
-     - small
-     - 5,462
-     - 1,166.6
-     - 57%
-     - 20.6 (1011.6)
-     - 62.2 (62.2)
-     - 148.2 (1685.9)
-     - 5.1 (5.1)
-     - pass
-   * - ``tvr_transient``
-     - small
-     - 5,878
-     - 1,634.8
-     - 46%
-     - 13.6 (262.8)
-     - 47.4 (62.2)
-     - 189.1 (1319.1)
-     - 6.2 (6.2)
      - pass
    * - ``tvr_sync``
      - large
@@ -1799,43 +1724,16 @@ setup by 0.4 ps on the path from the error port to ``o_comp_hold``.
      - 849.8 (1542.0)
      - 3.7 (3.7)
      - pass
-   * - ``tvr_regs``
-     - large
-     - 20,808
-     - 3,903.6
-     - 55%
-     - 21.0 (1324.4)
-     - 65.4 (74.3)
-     - 149.6 (1816.2)
-     - 12.3 (12.3)
-     - pass
    * - ``tvr_adc_fe``
      - large
-     - 12,056
-     - 2,470.8
-     - 59%
-     - 21.7 (689.8)
-     - 60.5 (60.5)
-     - 168.7 (1538.9)
-     - 5.5 (5.5)
-     - pass
-   * - ``tvr_transient``
-     - large
-     - 5,886
-     - 1,608.5
-     - 47%
-     - 28.9 (425.6)
-     - 50.5 (75.2)
-     - 174.0 (1389.3)
-     - 10.0 (10.0)
-     - pass
-
-The four-phase DPWM was taken through the flow whole three times before it
-was split. In the last run the first pass of detailed routing took 57 minutes
-at three threads and left 11,538 violations with 13.4 GB in use, and the run
-was stopped 2 hours and 34 minutes into the flow. The twelve-phase
-``tvr_regs`` has 2,612 ports, which the die perimeter of a 45% core could not
-place, so its core is set to 35% in ``syn/config.mk``.
+     - 12,520
+     - 2,459.0
+     - 61%
+     - 6.1 (805.7)
+     - 60.6 (60.6)
+     - 155.5 (1578.2)
+     - 5.3 (5.3)
+     - pass, 40 ps port margin
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1866,46 +1764,39 @@ stay X whenever they are not valid. The test then:
   every phase over four periods of soft start, with both enables of a phase
   never high together.
 
-On the netlist of the RTL before the ending rule (95,175 cells), ``make gls BUILD=small``
-passed with ``TR_OVL_WIDTH`` expected at its reset value of that time, 216. Every output
-is low in reset and known from the first cycle after it, the register checks
-pass, the rail reaches soft start 320 cycles after the enable, and every phase
-turns its high side on 4 times in 4 periods. In an earlier run, a copy of the
-testbench with the reset left out reported every output unknown, which shows
-that the flops do start at X.
+``make gls BUILD=small`` has not been run on the netlist of this revision.
 
 Synthesis
 ~~~~~~~~~
 
 ``make synth`` synthesizes the controller flat and times it at the slow corner
-at 425 MHz. The large build gives 195,308 cells (23,928 flops) and a setup
-WNS of +434.2 ps with no failing endpoint on the present RTL. It ran beside a
-unit layout and, in its first minutes, simulations, and finished within the
-memory. The small build gives 95,175 cells (11,079 flops) and +355.1 ps on
-the present RTL, with the worst path from ``i_paddr`` into the read data
-register of ``tvr_regs``.
+at 425 MHz. The cell count, the flop count and the setup WNS are printed at the
+end of its timing step, and Measured figures gives them. Neither build meets
+setup at the slow corner on this revision.
 
-The DPWM has been cut down twice. The first attempt shared the edge terms and
-a four-entry settings bank between the pulse engines. It was backed out,
-because a bank entry was reused under a long pulse. The second keeps the shared
-terms and gives each pulse engine its own copy of the settings. The two pulse
-engines are about half of a phase, so the next cut would be one trailing-edge
-engine per phase with a small leading-edge unit. That has not been built.
+Every failing endpoint lies in ``tvr_comp``. On the small build all 39 are
+product registers of its multipliers (``mul_prod_r``, ``head_prod_r``), and on
+the large build the 40 worst of the 44 are. The worst paths start at an APB input
+(``i_psel`` on the large build, ``i_pwrite`` on the small build), which
+arrives at 40% of the period by its board budget, and pass up to 43 cells
+before the product. The worst register-to-register paths keep +286.5 ps (large
+build, from the error register of ``tvr_adc_fe``) and +401.8 ps (small build,
+from the active count of ``tvr_phase_mgr``). Where in the RTL the port paths
+reach the products was not traced. The hold WNS that ``make synth`` prints,
+-8.1 ps with an ideal clock on both builds, lies on registered outputs such as
+``o_dl_meas_req`` and is left to the hold repair of layout.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The simulation figures below come from full ``make test-run`` runs on both
-builds, and each row names the build of its figures. The rows of the responder
-and of the current ADC were taken on the present RTL. The other rows were taken
-on the RTL before the on-time unit, the registered active mask and the changes
-to the ADC front end and the responder, and their tests pass on the present
-RTL in the ``.ci/run`` of this revision, where their figures were not read
-again. Rows
-marked as history come from earlier runs. The synthesis, gate-level, coverage
-and mutation rows come from their own runs, and the proofs run on the small
-build. The layout figures are in Unit results above. A fine step (fs) is 1/32
-of a clock, 73.5 ps at 425 MHz.
+The ``make check`` run of this revision ended before its test steps. Its
+mutation step failed (see below), ``make check`` starts no further step once
+one has failed, and the run was stopped during its testbench builds. ``make
+test`` on the large build and ``make coverage BUILD=small`` therefore did not
+run, and no simulation figure has been measured on this revision. The first table lists each simulation figure with its target and
+the make target and tests that measure it, and the second gives the figures
+that were measured on this revision. The layout figures are in Unit results
+above. A fine step (fs) is 1/32 of a clock, 73.5 ps at 425 MHz.
 
 Targets are the requirements' own figures. Where the requirements give no
 figure, the row says so, and a limit that a test sets is labelled as the test's
@@ -1913,279 +1804,202 @@ limit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 20 44 18
+   :widths: 30 40 30
 
    * - Figure
      - Target
-     - Measured
      - Make target (test)
    * - Edge placement, open loop, every built phase at 1 MHz, lines at 40 taps
        per clock and the other line sets
      - within 1 fine step
-     - large build worst 0.738 fs over 1,918 edges (``_40``, the others at most
-       0.661 fs), small build worst 0.598 fs over 640 edges
      - ``make test`` (``ref_edge_ol_40``, also ``_63``, ``_frac``, ``_mixed``)
    * - Edge matrix, N = 1, 2, 3, 4, 6, 8, 12 at 250 kHz, 1 MHz and 2 MHz (small
        build N = 1 to 4), lines at 40, 63 and drifting
      - within 1 fine step, spacing within 1 fine step
-     - large build worst 0.738, 0.497 and 0.672 fs, spacing 0.533, 0.444 and
-       0.602 fs, over 2,220 edges each; small build worst 0.712, 0.497 and
-       0.668 fs, spacing 0.533, 0.444 and 0.659 fs, over 613 edges each
      - ``make test`` (``ref_edge_matrix_40``, ``_63``, ``_drift``)
    * - Delay-line calibration while the lines drift, and counts out of range
      - fine codes rescaled without moving an edge, edges within 1 fine step
-     - large build scales within 6 LSB of the drifting lines over 30 rounds
-       (test limit 7.3), worst 0.756 fs over 20,352 edges; small build within 2
-       LSB (test limit 3.3), worst 0.729 fs over 2,278 edges; counts of 0, 1
-       and 2,559 and a line that does not answer keep the scale, and 2,560 and
-       4,095 are taken, on both builds
      - ``make test`` (``sys_cal_drift``, ``sys_cal_drift_late``,
        ``sys_cal_range``)
    * - Minimum on and off clamps, edge across the period boundary, tap wrap
      - within 1 fine step
-     - worst 0.755 and 0.713 fs on both builds, over 3,708 and 792 edges (large
-       build) and 1,232 and 792 edges (small build)
      - ``make test`` (``ref_clamps``, ``ref_edge_wrap``)
    * - Pulse skipping below the minimum on-time in diode emulation
      - every skip as the reference model, edges within 1 fine step
-     - large build 157 of 629 pulses skipped as expected, worst 0.705 fs; small
-       build 70 of 212, worst 0.528 fs
      - ``make test`` (``ref_pulse_skip``)
    * - Dither of the modulated high-side edges
      - mean edge on the unrounded time, no figure in the requirements (test
        limit 0.1 tap for each phase's mean)
-     - large build worst phase mean -0.008 taps at turn-off (-0.549 without
-       dither), dual edge +0.008 at turn-on (+0.562 without) and -0.010 at
-       turn-off; small build -0.007 (-0.551 without), dual edge +0.007 (+0.560
-       without) and -0.006
      - ``make test`` (``ref_dither``, ``ref_dither_dual``)
    * - Add and drop between every pair of counts, low and high duty
      - within 1 fine step, one pulse per period
-     - large build worst 0.608 fs, spacing 0.533 fs, 96 adds and 96 drops per
-       run; small build worst 0.608 fs, spacing 0.427 fs, 10 adds and 10 drops
-       per run
      - ``make test`` (``sys_add_drop_low``, ``_high``)
    * - Phase added back at the next commit under its own dropped 250 kHz pulse,
        periods shortened to 1 and 2 MHz
      - within 1 fine step, one pulse per period
-     - large build worst 0.635 fs over 4,825 edges, 15 dropped pulses ended by
-       the new start; small build 0.607 fs over 1,603 edges, 1 such pulse
      - ``make test`` (``ref_readd_short``)
    * - Edge placement, DPWM unit, 250 kHz to 2 MHz
      - within 1 fine step
-     - worst 0.788 fs over 14,832 edges with 12 phases (large build) and over
-       5,017 edges with 4 phases (small build)
      - ``make test`` (``dpwm_unit``)
    * - Compensator against SciPy ``lfilter``, 100,000 samples per run, PID,
        slow pole, close poles, Type III with an integrator at z = 1
      - at most 2 LSB
-     - worst 0.532 LSB (Type III 0.504), also for ``d`` with an injected term,
-       clamped runs exact to the anti-windup rule, the same on both builds
      - ``make test`` (``comp_unit``)
    * - Compensator in its unit testbench, samples as close as one cycle apart,
        clamps and clears
      - 24-bit state with saturation and anti-windup, one sample every 17 cycles
-     - all 1,789,723 outputs (``u``, ``d`` and the clamp flag) bit-exact with
-       the testbench's model, 1,286 samples dropped as the model drops them,
-       67,967 clamped samples back-calculated, the same on both builds
      - ``make test`` (``comp_unit``)
    * - Coefficient bank switch
      - between two samples, never inside one
-     - 64 switches each in the cycle of a sample, one cycle before a sample and
-       inside a partial sum, and 128 at a transient hold, every output
-       bit-exact with the model, which takes the bank at the start of each
-       sample; the same on both builds
+     - ``make test`` (``comp_unit``)
    * - Tuned set, switches between banks and tuned copies
      - one copy of one set for every term of a sample
-     - 1,885 copies taken and 199,119 outputs on the tuned set, in runs exact
-       to the reference model, which applies the set of the last partial sum
-       start before each sample, and in random switches against samples and
-       partial sums in flight; the same on both builds
      - ``make test`` (``comp_unit``)
+   * - Tuner convergence from half and twice the crossover gain at 1 MHz on
+       one, half and every phase, at 2 MHz and 250 kHz, and in phase mode from
+       both banks
+     - ``|T|`` within 1 dB of unity at the injection frequency by the loop
+       model, margin within 5 degrees of ``TUNE_PM_TARGET`` in phase mode
+     - ``make test`` (``tune_gain_*``, ``tune_phase_*``)
+   * - Load step of 5 A per phase in 200 cycles at 1 MHz, responder off, before
+       and after tuning from half the crossover gain
+     - none in the requirements
+     - ``make test`` (``tune_load_step``)
+   * - Tuner start checks, abort causes, ``COEF_SEL`` lock and register errors
+     - the outcome given in the specification, no figure in the requirements
+     - ``make test`` (``tune_ctl_*``)
+   * - Tuner measurement and coefficient engine in their unit testbenches
+     - CORDIC magnitude within ``2^-12`` plus 1 LSB, angle within 4 LSB;
+       numerators by the formula of Knobs and the tuned set
+     - ``make test`` (``tune_meas_unit``, ``tune_engine_unit``)
    * - Error-ADC valid to duty latch, every used sample
      - at most 16 cycles
-     - 5 to 16 edges in the unit on both builds; at the top, through count
-       changes, auto adds and sample replacement, at most 15 edges on both
-       builds (``ref_latency`` 15 on the large build and 13 on the small build,
-       ``ref_sample_replace`` 15 on both)
      - ``make test`` (``comp_unit``, ``ref_latency``, ``ref_sample_replace``)
    * - Setpoint ramp 800 to 900 mV at ``VID_SLEW`` 20, and ramps up, down and
        retargeted by DVFS
      - 10 mV/us in 0.5 mV codes, ``RAMP_DONE`` when the last code lands
-     - 200 codes in 4,228 cycles, 21.246 cycles a code against 21.25 for 10
-       mV/us; the reference code equal to the model's ramp at a fixed delay of
-       3 cycles in all 2,599 ramp cycles checked, and ``RAMP_DONE`` 1 to 2
-       edges after the model's last code; the same on both builds
      - ``make test`` (``main_bringup``, ``ref_ramp``)
    * - Fault to all gates low (OVP, UVP, OTP, OCP count, average OCP)
      - within 4 cycles
-     - OVP, UVP, OTP and OCP count 3 edges from the qualifying edge; average
-       OCP 2 edges after the threshold write with no debounce and 21 with a
-       debounce of 20; the same on both builds
      - ``make test`` (``prot_*_timing``, ``prot_ocp_count``)
    * - Cycle-by-cycle OCP to high side off
      - within 3 cycles of the comparator flag
-     - at most 3 edges, counted from the first clock edge that samples the flag
-       (the first synchronizer flop), on both builds
      - ``make test`` (``prot_ocp_cycle``)
    * - Fault log
      - first fault, its phase and its time stamp
-     - UVP logged with ``FAULT_TIME`` one edge after the qualifying edge
-       (12,996 against 12,995 on the large build, 10,481 against 10,480 on the
-       small build), kept through a later OVP, and after a log clear an OTP
-       logged with its phase; on both builds
      - ``make test`` (``prot_fault_log``)
    * - Regulation at 800 and 900 mV
      - none in the requirements (test limit +/-10 mV)
-     - large build 799.10 to 799.74 mV and 899.21 to 899.69 mV; small build
-       799.42 to 806.02 mV and 899.14 to 906.11 mV
      - ``make test`` (``main_bringup``)
    * - Load line 0.8 mOhm at 180 A (large build) and 60 A (small build)
      - 0.8 mOhm on the filtered total current, no accuracy given (test limits:
        droop within one code of the figure from ``ITOTAL``, ``ITOTAL`` within
        3% of the plant, output within 10 mV)
-     - large build droop 291 codes against 291.9, output 754.00 to 755.03 mV
-       against 754.50 mV, ``ITOTAL`` 182.41 A against 179.97 A in the plant;
-       small build 97 codes against 97.7, 851.35 to 857.73 mV against 851.50
-       mV, 61.05 A against 60.00 A
      - ``make test`` (``main_bringup``)
    * - Error-ADC strobes at every active phase start, 2 MHz
      - one sample per phase edge, up to 24 MS/s
-     - 1,338 strobes in 1,338 cycles with a phase start, up to 12 phases at 2
-       MHz, or 24 MS/s (large build); 457 in 457 (small build)
      - ``make test`` (``ref_latency``)
    * - Current-ADC offset and gain correction
      - offset and gain correction, no accuracy given (test limit 3%)
-     - ``ITOTAL`` 182.41 A against 179.97 A in the inductors with per-phase
-       offset and gain errors in the ADC model (large build), 61.05 A against
-       60.00 A (small build)
      - ``make test`` (``main_bringup``)
    * - Current-ADC blanking after each edge, saturation flags (``ISAT``)
-     - blanking, saturation flags
-     - no test. The register tests check only the reset values and access of
-       ``IADC_BLANK`` and ``ISAT``
-     - none
+     - every strobe as the blanking rule gives, ``ISAT`` of the saturated phase
+       alone
+     - ``make test`` (``adc_blank_*``, ``adc_sat_*``)
    * - Current sharing, +/-10% DCR and L mismatch, recommended balancer
        settings
      - +/-5% within 200 us
-     - large build in band 44.0 us after the step, worst 0.95% after 200 us;
-       small build 42.0 us, worst 1.52%
      - ``make test`` (``sys_share``)
    * - Balancer trims
      - the trims sum to zero
-     - the assertion ``a_trim_sum_zero`` of ``tvr_balance`` held in every test
-       of both builds; each trim less the mean within 0.54 sixteenths of a fine
-       step of the model (large build) and 0.49 (small build), at 3 phases and
-       at every built phase, into the proportional and the integral clamps
      - ``make test`` (``sys_bal_trim``, every test)
    * - Telemetry windows and energy count
      - windowed averages, minimum and maximum, 48-bit energy
-     - 14 windows of the output current, output voltage and every phase
-       current, each average, minimum and maximum inside the model's range, on
-       both builds; 860 ``ENERGY`` read pairs around the carry of the low word,
-       each read consistent, large build only (the small build takes about 5.3
-       million cycles to reach the carry)
      - ``make test`` (``sys_telem``, ``sys_energy_carry``)
    * - Load step of 10 A per phase in 200 cycles and release, responder off and
        on at the reset settings
      - none in the requirements (the test's 10 mV band only times the recovery)
-     - large build dip 58.6 and 16.5 mV, back in 15.83 and 0.37 us; release
-       overshoot 65.5 and 44.6 mV, back in 16.44 and 1.16 us; small build dip
-       66.2 and 33.1 mV, back in 21.44 and 14.97 us; overshoot 62.4 and 47.9
-       mV, back in 16.70 and 4.96 us
      - ``make test`` (``prot_load_step``)
    * - Full-load release in 2 us, 30 to 5 A per phase
      - none in the requirements (test limits: with braking, no error sample at
        the reset OVP level of 100 mV, and back within 10 mV in 60 us)
-     - large build: responder off 207.7 mV, on without braking 174.9 mV, on
-       with braking 82.9 mV, back within 10 mV in 23.35, 22.62 and 19.53 us;
-       small build 211.1, 175.5 and 84.0 mV, back in 27.27, 26.03 and 17.72 us.
-       ``resp_brake`` (25 A per phase to 0): 89.0 mV with braking and 180.6 mV
-       without (large build), 89.9 and 172.9 mV (small build)
      - ``make test`` (``prot_load_step``, ``resp_brake``)
    * - Load step of 60 A and its release
      - acted on within two error samples
-     - in 200 cycles at the reset settings, the larger of dip and rise: step
-       30.5 mV with the responder off and 20.4 mV on, release 30.4 and 20.6 mV
-       (large build); step 90.8 and 29.6 mV, release 116.5 and 79.8 mV (small
-       build)
      - ``make test`` (``resp_detect``)
    * - Responder overlap width and handback
      - bounded pulse width, no integrator bump at handback
-     - longest all-phase overlap 29 cycles, ended by the rule (large build),
-       and 90 against the bound of 96 (small build) at the reset
-       ``TR_OVL_WIDTH`` of 96; ``resp_ovl_width`` measures the bound at the
-       gates with ``TR_CTRL.TIMED`` set and the ending without it; after a
-       braked blank the first duty equals the filter run from
-       the held state (0 and 0, both clamped, test limit 3 LSB) on both builds;
-       not measured at 250 kHz, see limits of the verification
      - ``make test`` (``prot_load_step``, ``resp_brake``)
    * - UVP on an output held below the power-good window after soft start
      - none in the requirements (the specification's bound, the arming time
        plus the debounce)
-     - trip 43,063 cycles after run entry against the bound of 43,086 (large
-       build), 43,135 against 43,228 (small build), gates low 3 edges after the
-       qualifying capture; no trip in starts at 250 kHz and 2 MHz, one phase
-       and every phase, with and without prebias, on both builds
      - ``make test`` (``uvp_arm_*``)
    * - Output from ``RAMP_DONE`` on, ``SS_SLEW`` 100, 3 A and 15 A per phase
      - none in the requirements (test limit +/-10 mV, the band of
        ``main_bringup``)
-     - large build -40.7 to +3.2 mV and -44.7 to +18.9 mV; small build -29.8 to
-       +13.9 mV and -39.3 to +24.8 mV; missed, see known issues
      - ``make test`` (``sag_softstart``)
    * - Shortest on and off interval of each switch
      - none in the requirements (the specification's bounds in Shortest switch
        intervals in ``doc/architecture.rst``, never under one clock less one
        tap)
-     - checked on every pulse of every top-level test on both builds. No short
-       interval in ``gate_release`` (3,069 intervals on the large build, 1,048
-       on the small build) or in each ``gate_dual_drop_*`` test (3,682 and
-       1,204), shortest high-side off 12.50 cycles at ``TOFF_MIN`` 400. Every
-       change between trailing and dual edge with and without diode emulation
-       at five timing sets, 9,241 periods (small build 3,083) with one
-       high-side pulse each or a specified skip, no low-side turn-on after a
-       later leading edge
      - ``make test`` (``gate_*`` and every test)
    * - Minimum on-time while a phase is shed, each count down to 1 and back
      - within 1 fine step, one pulse per period
-     - every pulse at ``TON_MIN``, large build 96 pulses, 11 drops and 11 adds,
-       worst 0.635 fs over 473 edges, spacing 0.547 fs; small build 26 pulses,
-       3 drops and 3 adds, worst 0.633 fs over 134 edges
      - ``make test`` (``sys_ton_min_shed``)
    * - OCP on the phase being dropped, flag high across the commit
      - within 3 cycles of the flag
-     - cut 3 edges from the first synchronizer edge, the phase tri-stated after
-       the drop and silent for the next 4 periods, no fault, on both builds
      - ``make test`` (``prot_ocp_drop``)
    * - DVFS request during soft start
      - the outcome given in the specification, no figure in the requirements
        (test limit +/-10 mV)
-     - request taken in soft start, ``VID_TARGET`` and ``VID_STATUS`` at the
-       requested code at run entry, then 697.22 to 701.06 mV at 700 mV (large
-       build) and 699.92 to 706.16 mV (small build)
      - ``make test`` (``main_dvfs_softstart``)
    * - DVFS request racing an APB ``VID_TARGET`` write
      - the outcome given in the specification, no figure in the requirements
-     - both ending at the same edge, the DVFS target is taken and
-       ``DVFS_CONFLICT`` is set; one edge apart, the later one is taken with no
-       conflict; passes on both builds
      - ``make test`` (``main_dvfs_race``)
    * - Bank switch in the same sample as a transient entry
      - the outcome given in the specification, no figure in the requirements
-     - ``COEF_SEL`` write ending at the capture edge of a 70 mV trigger sample,
-       duty 5,900 after the hold, which is the model's value with the trigger
-       ignored (the test accepts each of the three consistent outcomes); the
-       same on both builds
      - ``make test`` (``prot_coef_transient``)
+   * - The proof properties as assertions in simulation
+     - each property also as concurrent SVA run in Verilator
+     - ``make test`` (every test)
+   * - Random register, DVFS, load, fault and reset traffic, fixed seeds
+     - within 1 fine step, fault to gates low within 4 cycles
+     - ``make test`` (``sys_random_mix``, ``sys_random_faults``,
+       ``main_rst_random``)
+   * - Reset in mid-traffic and an access in the first cycle after it
+     - the outcome given in the specification, no figure in the requirements
+     - ``make test`` (``main_rst_traffic``, ``main_rst_first_cycle``,
+       ``main_rst_random``)
+   * - Restart after OVP into an output above the target, light load and no
+       load
+     - none in the requirements (test limits: no second fault, output within 10
+       mV of the reference from 40 us into run)
+     - ``make test`` (``prot_restart_above_light``, ``_noload``)
+   * - Restart after OVP into a charged output with ``FF_GAIN`` 0, and a soft-
+       start target written below the output
+     - the specification's rule: diode emulation, the output discharged by the
+       load alone, so OVP may latch again below ``C * dV/dt``
+     - ``make test`` (``sag_restart_ffgain0``, ``sag_target_below_output``,
+       ``sys_random_faults_s25``, ``_s36``)
+
+The figures below were measured on this revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 38 18
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
    * - Interlock and dead time of the output stage (``tvr_dpwm_phase``), all
        inputs free
      - never both switches on, dead time kept
      - proved (abc pdr, unbounded, small build): the high-side and low-side
        enables are never high together, and each turn-on comes at least the
        programmed dead time after the other switch's turn-off, measured in fine
-       time before tap conversion. The whole taps that dual-edge dither adds
-       are not in that measure, so the dead time at tap level under dither is
+       time before tap conversion. The whole taps that dual-edge dither adds are
+       not in that measure, so the dead time at tap level under dither is
        checked in simulation only
      - ``make formal``
    * - Fault drives every phase off within 4 cycles and holds
@@ -2216,128 +2030,50 @@ limit.
        skipping free
      - proof, depth stated
      - bounded, 180 cycles (two periods of 1,700 fs, one count change), small
-       build
+       build, every cover reached
      - ``make formal``
    * - The same over three periods, with a phase added back under its own
        dropped pulse and two count changes in a row
      - proof
-     - bounded, 232 cycles (three periods of 1,700 fs), small build, on the
-       present RTL: trailing and dual edge pass (501 and 385 s of process
-       time), every cover reached by cycle 224, the add-back under its own
-       dropped pulse in cycle 124
+     - not run on this revision
      - ``make formal-deep``
-   * - The proof properties as assertions in simulation
-     - each property also as concurrent SVA run in Verilator
-     - ``a_never_both``, ``a_dead_time_rise``, ``a_dead_time_fall`` and
-       ``a_fault_off`` (``tvr_dpwm_phase``), ``a_set_next_edge``
-       (``tvr_protect``), ``a_commit_at_point``, ``a_active_only_at_commit``
-       and ``a_active_takes_shadow`` (``tvr_regs``), ``a_one_lead`` and
-       ``a_lead_per_period`` (``tvr_dpwm``) fired in no test of the last run on
-       either build
-     - ``make test`` (every test)
    * - RTL coverage, small build
      - 90% of lines and branches, every test-plan cover point hit
-     - lines 99.2% (2,440 of 2,460), branches 98.8% (810 of 820), after the
-       listed exclusions; 51 of 51 cover points hit, 1 excluded as unreachable;
-       over the 143 passing tests of the ``.ci/run`` of this revision
+     - not measured on this revision, because the step did not run
      - ``make coverage BUILD=small``
-   * - Mutation check, 30 drawn faults
+   * - Mutation check, 40 drawn faults
      - every fault caught, a survivor proved equivalent or at most two waived
-     - 28 killed, M09 and M25 proved equivalent with eqy, none waived, survived
-       or gone, in the ``.ci/run`` of this revision
+     - failed: 30 killed, M09 and M25 proved equivalent with eqy, none waived,
+       survived or gone, and the eight tuner rows M34 to M41 not run, because
+       their test ``tune_meas_unit`` does not build in the schemata copy
      - ``make mutants BUILD=small``
-   * - Random register, DVFS, load, fault and reset traffic, fixed seeds
-     - within 1 fine step, fault to gates low within 4 cycles
-     - large build worst 0.771 fs over 1,395 edges, small build 0.766 fs over
-       1,240 edges, spacing in closed loop 0.726 fs (large build); every
-       injected OVP, UVP, OTP and OCP count off in 3 edges on both builds
-     - ``make test`` (``sys_random_mix``, ``sys_random_faults``,
-       ``main_rst_random``)
-   * - Reset in mid-traffic and an access in the first cycle after it
-     - the outcome given in the specification, no figure in the requirements
-     - reset during a ramp with an APB write in its access phase (aborted) and
-       a DVFS request waiting (taken after the reset), ``VID_SLEW`` and
-       ``CTRL`` back at their reset values and the gates off; in the first
-       cycle after reset a read ends at edge 1, a write is taken and a DVFS
-       request is accepted at edge 0; three random resets per run with 199
-       registers read at their reset values after each; passes on both builds
-     - ``make test`` (``main_rst_traffic``, ``main_rst_first_cycle``,
-       ``main_rst_random``)
-   * - History: the same tests on seeds 3 to 22, both builds, on earlier RTL
-     - every run passes
-     - 120 runs: 43 passed and 17 failed on the small build, 39 and 21 on the
-       large; two test faults fixed after this run, the failing seeds kept as
-       named rows (``sys_random_*_s*``) whose present results are in the rows
-       above and under known issues
-     - ``make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random
-       SEEDS=3-22``
-   * - History: the same tests on seeds 23 to 36, both builds, on earlier RTL
-     - every run passes
-     - 84 runs: 37 passed and 5 failed per build; one block fault (trailing to
-       dual edge, ``sys_random_mix_s34``) and the restart into a charged output
-       fixed after this run, two model gaps closed; every failing seed kept as
-       a named row, of which ``sys_random_faults_s25`` (small) and ``_s36``
-       (large) now pass under the restart rule of the specification
-     - ``make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random
-       SEEDS=23-36``
-   * - History: ``sys_random_faults`` and ``main_rst_random`` on seeds 37 to
-       46, both builds, in a run whose RTL revision is not recorded
-     - every run passes
-     - 40 runs, all passed
-     - ``make test-run ONLY=sys_random_faults,main_rst_random SEEDS=37-46``
-   * - Restart after OVP into an output above the target, light load and no
-       load
-     - none in the requirements (test limits: no second fault, output within 10
-       mV of the reference from 40 us into run)
-     - no second OVP; 40 us into run 800.4 to 806.0 mV at 0.2 A per phase and
-       800.4 to 806.2 mV at no load (large build), 799.2 to 809.6 mV and 799.3
-       to 809.7 mV (small build)
-     - ``make test`` (``prot_restart_above_light``, ``_noload``)
-   * - Restart after OVP into a charged output with ``FF_GAIN`` 0, and a
-       soft-start target written below the output
-     - the specification's rule: diode emulation, the output discharged by the
-       load alone, so OVP may latch again below ``C * dV/dt``
-     - at 0.2 A per phase the capacitor fell 25.4 mV in 31.7 us, all by the
-       load, OVP latched again and the second restart reached run; at no load
-       OVP latched on every restart until ``RETRY_MAX`` locked the rail; at 1.5
-       A per phase no second fault; gates low 3 edges after each qualifying
-       sample; the same on both builds. ``sys_random_faults`` accepts such a
-       second OVP only under that rule (once each in seed 25 on the small build
-       and seed 36 on the large)
-     - ``make test`` (``sag_restart_ffgain0``, ``sag_target_below_output``,
-       ``sys_random_faults_s25``, ``_s36``)
    * - Synthesis, large build, slow corner, 425 MHz
      - no negative slack
-     - 195,308 cells (23,928 flops), setup WNS +434.2 ps, TNS 0, on the
-       present RTL
+     - 219,277 cells (26,110 flops), setup WNS -513.2 ps, TNS
+       -14,160.5 ps, 44 failing endpoints, all in ``tvr_comp``; missed
      - ``make synth``
    * - Synthesis, small build, slow corner, 425 MHz
      - no negative slack
-     - 95,175 cells (11,079 flops), setup WNS +355.1 ps, TNS 0, worst path from
-       ``i_paddr`` into the read data register of ``tvr_regs``, on the present
-       RTL
+     - 120,873 cells (13,261 flops), setup WNS -331.3 ps, TNS -6,891.7
+       ps, 39 failing endpoints, all product registers of ``tvr_comp``;
+       missed
      - ``make synth BUILD=small``
    * - Gate-level simulation of the small-build netlist
      - passes one top-level test, every control output known from X out of
        reset
-     - passes on the 95,175-cell netlist of the present RTL: every output low
-       in reset and known from the first cycle after it, 96 reset values,
-       read-back and error responses, 4 high-side turn-ons per phase in 4
-       periods of soft start
+     - not run on this revision
      - ``make gls BUILD=small``
 
 Test counts
 ~~~~~~~~~~~
 
 A known issue in ``dv/tests.list`` runs but does not fail ``make test``, unless
-it crashes, times out or ends without a verdict. In the clean-clone
-``.ci/run`` of this revision the small build gave 143 passed, 0 failed and 3
-known issues (``resp_steps_one``, ``resp_steps_half``, ``sag_softstart``) on
-the coverage testbench, and the large build 139 passed, 0 failed and 5 known
-issues (``prot_auto_step``, ``resp_detect``, ``resp_steps_one``,
-``resp_steps_all``, ``sag_softstart``). The coverage figures were taken over
-the 143 passing tests of the small build in that run, and the mutation figures
-in the same run.
+it crashes, times out or ends without a verdict. The ``make check`` run of this
+revision ran no test, because its mutation step failed first, so there are no
+test counts for this revision. ``dv/tests.list`` holds 173 rows for the large
+build and 175 for the small build. Of these, ``resp_steps_one``,
+``resp_ovl_width`` and ``sag_softstart`` are known issues on both builds, and
+``prot_load_step`` on the small build.
 
 CI run time
 ~~~~~~~~~~~
@@ -2347,87 +2083,79 @@ mutation check and the proofs run side by side, and every testbench compile
 draws from one pool of ``CHECK_JOBS`` make jobs, eight by default. A generated
 test file takes up to 2.7 GB at -O0, so a job count per build would let three
 builds start more of them than the memory holds. The mutation check builds its
-schemata testbench without the seven test families that hold none of its rows'
-tests, which cuts its verilation from about 160 s to 64 s and its compile to
-about half, and each row starts as soon as the baselines of its own tests are
-in. ``.ci/run`` needs GNU Make 4.4 or later, because only its named-pipe job
-pool reaches the builds that the mutation runner starts from Python.
+schemata testbench without the test families that hold none of its rows'
+tests, and each row starts as soon as the baselines of its own tests are in.
+``.ci/run`` needs GNU Make 4.4 or later, because only its named-pipe job pool
+reaches the builds that the mutation runner starts from Python.
 
-A clean-clone ``.ci/run`` of this revision with an empty HOME passed in 759 s
-(12 minutes 40 s) on the idle 8-core machine, with 82 CPU minutes in all. The
-steps took:
-
-- lint and elab: 2 and 4 s;
-- ``make formal``: 98 s;
-- the mutation check, its build included: 301 s;
-- testbenches: 545 s (small, with coverage) and 558 s (large);
-- coverage: 80 s;
-- the large build's tests: 195 s.
-
-The half-hour aim is met. The ten-minute aim is not, because each top
-testbench build alone takes about nine minutes when three builds share the
-machine.
+The ``make check`` run of this revision gives no run time. It shared the
+machine with layout and synthesis runs, and it was stopped during its testbench
+builds after its mutation step had failed. Its finished steps took 13 s and
+26 s (lint and elab of the small and large builds), 1,035 s (``make formal``)
+and 1,314 s (the mutation check, to its failure). A clean-clone ``.ci/run``
+has not been timed on this revision, so whether it meets the aims of ten
+minutes and half an hour is not known.
 
 Known issues
 ~~~~~~~~~~~~
 
-Where an item names a test, that test shows the issue and runs in ``make test``
-without failing it. The README gives each item in one line.
+Where an item names a test, that test is a known row of ``dv/tests.list``,
+which runs in ``make test`` without failing it. No test ran on this revision,
+so these items are as the test list records them. The README gives each item
+in one line.
 
-``sag_softstart``. Right after soft start at ``SS_SLEW`` 100 the output lags
-the ramp by 30 mV (small build) and 40 mV (large build) at ``RAMP_DONE`` and
-dips 27 to 45 mV about 12 us later. The cause is the end of the charging
-current, which acts as a load release on the test compensators (Start-up state
-in :doc:`architecture`). No RTL signal departs from the specification.
+``sag_softstart`` (both builds). Right after soft start at ``SS_SLEW`` 100 the
+output lags the ramp at ``RAMP_DONE`` and dips below the reference shortly
+after, outside the band of ``main_bringup``. The cause is the end of the
+charging current, which acts as a load release on the test compensators
+(Start-up state in :doc:`architecture`). No RTL signal departs from the
+specification.
 
-Responder ending rule. Overlaps and blanks end at the first capture past the
-error peak, with ``TR_OVL_WIDTH`` (reset 96, the same on every count) and
-``TR_BLANK_WIDTH`` as bounds (Ending rule and Reset settings in
-:doc:`architecture`). The reference model runs the rule, the arming, the
-level hold-off and the re-arm edge by edge, and every responder test checks
-each action against it. The model takes the rail state from the run state and
-the fault output of the block. It does not model ``STATUS.RAMPING``, so it
-counts every target write and DVFS request, and no test that compares against
-it ramps in run. ``resp_steps_one`` passes on both builds. At one phase the 5
-to 15 A step and, on the large build, the 10 to 30 A step meet no rule of the
-reset settings, as Reset settings gives, and the responder takes no action on
-them.
+Responder bound in the reference model. Overlaps and blanks end at the first
+capture past the error peak, with ``TR_OVL_WIDTH`` (reset 96, the same on
+every count) and ``TR_BLANK_WIDTH`` as bounds (Ending rule and Reset settings
+in :doc:`architecture`). The reference model's ``ovl_cycles`` still scales the
+bound as ``1 / sqrt(n)``, so two rows fail against it while the design meets
+the specification:
 
-Two limits of the responder checks remain. At one active phase the strobe falls
-on the phase's own leading edge, so the start of an overlap on a load step does
-not show at the gates, and ``resp_steps_one`` checks its end at the unit port
-and the compensator only (``resp_ovl_width`` delays the capture to see it). On
-the small build a forced overlap of two spacings at 1 A per phase adds about
-170 A, and with OVP and UVP masked the output swings 300 mV and more, so
-``resp_end_forced`` waits for the error to settle before each case and checks
-the actions of the recovery as well. After the overlap on a saturated error
-the swing (about 820 to 1105 mV, period about 170 us) lasts past 1 ms, with an
-overlap from the step-up rate on nearly every swing back through the
-reference, and the test is a known issue on the small build. It was not traced
-to an RTL departure, and the specification does not say whether the rules may
-sustain such a swing.
+- ``resp_ovl_width`` (both builds): the overlap lasts its bound of
+  ``TR_OVL_WIDTH`` on every count, where the model expects ``96 / sqrt(n)``
+  cycles (39 on six of twelve phases, 68 on two of four);
+- ``prot_load_step`` (small): the overlap of the 10 A per phase step runs to
+  its bound, where the model expects 48 cycles.
 
-Compensator products. The history product (32 by 13 bits) and ``b0*x`` (32 by
-8 bits) each take one stage, wider than the 16 by 16 budget. Each product is
-built as a single stage, and why no second stage was added was not traced.
-``tvr_comp`` synthesized alone meets its register-to-register paths at the
-slow corner with 574 ps of slack. Its paths from the ports are not yet timed
-against budgets of the whole block, which needs the top with the tuning ports.
+``resp_steps_one`` (both builds). At one phase the smaller steps meet no rule
+of the reset settings, as Reset settings gives, so the responder takes no
+action, and the test asks every step for one.
+
+Compensator timing. The history product (32 by 13 bits) and ``b0*x`` (32 by 8
+bits) each take one stage, wider than the 16 by 16 budget, and why no second
+stage was added was not traced. On this revision the product registers miss
+slow-corner setup on paths from the ports, in ``make synth`` on both builds,
+in the kept-hierarchy netlist of the port budgets and in the layout of
+``tvr_comp`` (Synthesis, Unit port budgets, Unit results). Their
+register-to-register paths meet it. Where the port paths enter the products
+was not traced.
+
+Mutation rows of the tuner. ``dv/unit/tune_meas/run.sh`` builds the unit
+from its own selection of ``rtl/tvr.f``, which leaves out ``tvr_mutant_pkg``,
+the package that the schemata copy lists ahead of the RTL. ``tune_meas_unit``
+then does not build in the copy, so M34 to M41, whose test it is, are not run,
+and ``make mutants`` and ``make check`` fail.
 
 Proof depth. The one-pulse-per-period proof in ``make formal`` is bounded at
 two periods of a quarter-size period and one count change. The three-period
-tasks of ``make formal-deep``, which reach a phase added back under its own
-dropped pulse, pass on the present RTL. They took up to 1 hour 43 minutes each
-on a loaded machine, and 23 minutes on a quieter one on the RTL before, so they
-run outside CI. No unbounded proof finished (abc pdr ran 14 minutes). The dead
-time at tap level with dual-edge dither is checked in simulation only, because
-abc pdr had no result after 25 minutes.
+tasks of ``make formal-deep`` reach a phase added back under its own dropped
+pulse, and they run outside CI because each takes over an hour. No
+unbounded one-pulse proof finished (abc pdr ran 14 minutes). The dead time at
+tap level with dual-edge dither is checked in simulation only, because abc pdr
+had no result after 25 minutes.
 
-Mutation scripts. The two files hold 729 lines against the aim of about 600,
-after three attempts and the family selection of the schemata build. Every remaining part carries a rule of the mutation table
-or an option the Makefile uses. A shorter version would drop the own-copy
-fallback for rows that take no run-time selection, the compensator test's own
-build, or the draw rules that decide which lines a new draw picks.
+Mutation scripts. The two files hold 748 lines against the aim of about 600.
+Every remaining part carries a rule of the mutation table or an option the
+Makefile uses. A shorter version would drop the own-copy fallback for rows
+that take no run-time selection, the compensator test's own build, or the draw
+rules that decide which lines a new draw picks.
 
 Limits of the verification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2435,30 +2163,24 @@ Limits of the verification
 These items are test limits, unmeasured cases and an open question of the
 specification, not faults.
 
-- Responder margins at the reset values are thin. The closest false trigger
-  seen lies at 48 mV against the 64 mV levels, the large build's false
-  triggers start at 36 mV/us against the 40 mV/us rates, and the overlap width
-  works between 48 and 128 cycles on the small build. These are measured
-  margins, and their cause was not traced.
-- In a probe run that is not in the test list, a start from 0.95 V at
-  ``SS_SLEW`` 100 undershot by 91 mV (small build) and 103 mV (large build)
-  after entering run, which UVP would trip on. The cause of that undershoot
-  was not traced.
+- No simulation ran on this revision, so neither the tests of
+  ``dv/tests.list`` nor the assertions they carry have been run on it.
+- The ``resp_no_false_*`` tests check that the reset levels and rates of the
+  responder give no false trigger, but they do not measure the margin to one.
+- A start from 0.95 V at ``SS_SLEW`` 100 is not in the test list. In a probe
+  run it undershot after entering run by more than the UVP level, and the
+  cause of that undershoot was not traced.
 - The compensator resumes at the end of a braking blank while a phase may stay
   tri-stated up to one period. At 250 kHz on twelve phases
-  (``resp_brake_slow``) the last phase switched again 1,698 edges after the
-  blank, within the period of 1,700, and the duty rose 6,639 LSB above its
-  held value 144 edges after the hold, for which the specification sets no
-  limit. The first duty after the hold is the filter run on from the held
-  state with the first sample after it (10,734 against 10,735), on both
-  builds.
-- Thin margins on the small build, traced to the plant and the programmed
-  compensator with the RTL as specified. ``main_loop_release`` passes its
-  no-kick check by 3 LSB, because the derivative term of
-  ``main_comp_n4.txt`` adds 449 LSB while the output still recovers.
-  ``prot_hiccup_restart`` reaches -2.92 A against its 3 A limit with seed 2,
+  (``resp_brake_slow``) the duty can rise well above its held value after the
+  hold, for which the specification sets no limit.
+- Two tests of the small build pass with little room, which was traced to the
+  plant and the programmed compensator with the RTL as specified.
+  ``main_loop_release`` passes its no-kick check narrowly, because the
+  derivative term of ``main_comp_n4.txt`` adds to the duty while the output
+  still recovers. ``prot_hiccup_restart`` comes close to its 3 A limit,
   because the start-up duty of the ``FF_GAIN`` rule leaves out the dead-time
-  volt-seconds, which at light load put the holding duty about 640 LSB lower.
+  volt-seconds.
 - ``gate_mode_sweep`` and ``gate_mode_phases`` arm the reference model only in
   their two timing sets inside the exact-placement bounds. The other three
   sets run under the interval checks, the assertions and the tests' own

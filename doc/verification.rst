@@ -1432,7 +1432,7 @@ slow corner they must be done about 260 ps after the clock at the unit's
 registers, and at the fast corner they must hold for 100 ps. The register and
 every buffer are about 2.2 times slower at the slow corner than at the fast
 one, so the hold buffers that bring a port to 100 ps at the fast corner take
-it to about 220 ps at the slow one. ``o_err_valid`` has the least room: three
+it to about 220 ps at the slow one. ``o_err_valid`` has the least room. Three
 hold buffers leave it a few ps short of hold, and four leave it 20 to 30 ps of
 setup slack.
 

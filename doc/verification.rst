@@ -1294,12 +1294,10 @@ figure per target.
      - setup is missed on both builds at the product registers of
        ``tvr_comp``
    * - Layout (``make pnr``)
-     - ``tvr_transient`` of both builds and ``tvr_adc_fe`` of the small
-       build pass at both corners; the units whose RTL did not change keep
-       their layouts
+     - ``tvr_transient`` and ``tvr_adc_fe`` of both builds pass at both
+       corners; the units whose RTL did not change keep their layouts
      - ``tvr_comp`` misses slow-corner setup; ``tvr_regs`` of both
-       builds and ``tvr_tune`` have not finished; ``tvr_adc_fe`` of the large
-       build has not been laid out with the standard port margin
+       builds and ``tvr_tune`` have not finished
    * - Gate-level simulation (``make gls BUILD=small``)
      - none on this revision
      - the netlist of this revision has not been simulated; the large build's
@@ -1332,8 +1330,8 @@ sub-units.
 count: ``tvr_sync``, ``tvr_dl_cal``, ``tvr_protect``, ``tvr_phase_mgr``,
 ``tvr_balance``, ``tvr_telemetry``, ``tvr_regs``, ``tvr_adc_fe`` and
 ``tvr_transient``. The other units are the same in both builds. The
-twelve-phase ``tvr_regs`` has over 3,000 ports, which the die perimeter of a
-45% core cannot place, so its core utilisation is set to 30% in
+twelve-phase ``tvr_regs`` has 3,041 ports, which the die perimeter of a 45%
+core cannot place, so its core utilisation is set to 28% in
 ``syn/config.mk``.
 
 The clock is 425 MHz on ``i_clk`` with 50 ps of uncertainty. The controller's
@@ -1443,8 +1441,8 @@ of ``o_err_valid``. The setup repair of the global-route step then takes back
 whatever the port pass added past the setup margin by upsizing hold buffers.
 A larger port margin for this unit therefore left the error ports with less
 fast-corner hold after global routing, not more, and the unit takes the
-standard 25 ps like every other unit. With it the small build's unit passes at
-both corners (Unit results). The error ports keep a window of about one hold
+standard 25 ps like every other unit. With it the unit passes at both corners
+on both builds (Unit results). The error ports keep a window of about one hold
 buffer at the fast corner, so a change that moves their register or output
 buffer can take them out of it.
 
@@ -1460,8 +1458,8 @@ corner (``syn/pnr_check.py``).
 The units whose RTL changed since release 1.0 were laid out with the port
 budgets of the RTL they were built from. That RTL lacks one line of this
 revision, the ``CTRL.OPEN_LOOP`` term of the ``ABORT_EN`` cause in
-``tvr_tune_ctrl``. The small build's ``tvr_adc_fe``, whose RTL did not
-change, was laid out again with the standard port margin.
+``tvr_tune_ctrl``. ``tvr_adc_fe``, whose RTL did not change, was laid out again
+on both builds with the standard port margin.
 
 .. list-table::
    :header-rows: 1
@@ -1517,6 +1515,16 @@ change, was laid out again with the standard port margin.
      - 202.8 (1429.8)
      - 5.8 (5.8)
      - pass
+   * - ``tvr_adc_fe``
+     - large
+     - 12,056
+     - 2,470.8
+     - 59%
+     - 21.7 (689.8)
+     - 60.5 (60.5)
+     - 168.7 (1538.9)
+     - 5.5 (5.5)
+     - pass
 
 ``tvr_comp`` misses slow-corner setup on its paths from the ports. The worst
 runs from ``i_tuned_new``, which ``tvr_tune`` drives and which arrives 1,135.7
@@ -1526,9 +1534,7 @@ multiplier (``mul_prod_r``). Its register-to-register paths keep +329.2 ps.
 have no figures on this revision.
 
 The other units are the release 1.0 layouts of their unchanged RTL, and they
-have not been timed against the port budgets of this revision. The large
-build's ``tvr_adc_fe`` was laid out with a port hold margin of 40 ps, not with
-the standard 25 ps that the flow now gives every unit.
+have not been timed against the port budgets of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -1724,16 +1730,6 @@ the standard 25 ps that the flow now gives every unit.
      - 849.8 (1542.0)
      - 3.7 (3.7)
      - pass
-   * - ``tvr_adc_fe``
-     - large
-     - 12,520
-     - 2,459.0
-     - 61%
-     - 6.1 (805.7)
-     - 60.6 (60.6)
-     - 155.5 (1578.2)
-     - 5.3 (5.3)
-     - pass, 40 ps port margin
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1930,6 +1926,10 @@ limit.
    * - Responder overlap width and handback
      - bounded pulse width, no integrator bump at handback
      - ``make test`` (``prot_load_step``, ``resp_brake``)
+   * - Responder ending rule on forced error sequences, faults, OCP, commits
+       and full-load ramps
+     - the specification's rule, every action as the reference model gives it
+     - ``make test`` (``resp_end_*``)
    * - UVP on an output held below the power-good window after soft start
      - none in the requirements (the specification's bound, the arming time
        plus the debounce)
@@ -2070,10 +2070,9 @@ Test counts
 A known issue in ``dv/tests.list`` runs but does not fail ``make test``, unless
 it crashes, times out or ends without a verdict. The ``make check`` run of this
 revision ran no test, because its mutation step failed first, so there are no
-test counts for this revision. ``dv/tests.list`` holds 173 rows for the large
-build and 175 for the small build. Of these, ``resp_steps_one``,
-``resp_ovl_width`` and ``sag_softstart`` are known issues on both builds, and
-``prot_load_step`` on the small build.
+test counts for this revision. ``dv/tests.list`` holds 178 rows for the large
+build and 180 for the small build. Of these, ``sag_softstart`` is a known
+issue on both builds and ``resp_end_forced`` on the small build.
 
 CI run time
 ~~~~~~~~~~~
@@ -2111,22 +2110,13 @@ charging current, which acts as a load release on the test compensators
 (Start-up state in :doc:`architecture`). No RTL signal departs from the
 specification.
 
-Responder bound in the reference model. Overlaps and blanks end at the first
-capture past the error peak, with ``TR_OVL_WIDTH`` (reset 96, the same on
-every count) and ``TR_BLANK_WIDTH`` as bounds (Ending rule and Reset settings
-in :doc:`architecture`). The reference model's ``ovl_cycles`` still scales the
-bound as ``1 / sqrt(n)``, so two rows fail against it while the design meets
-the specification:
-
-- ``resp_ovl_width`` (both builds): the overlap lasts its bound of
-  ``TR_OVL_WIDTH`` on every count, where the model expects ``96 / sqrt(n)``
-  cycles (39 on six of twelve phases, 68 on two of four);
-- ``prot_load_step`` (small): the overlap of the 10 A per phase step runs to
-  its bound, where the model expects 48 cycles.
-
-``resp_steps_one`` (both builds). At one phase the smaller steps meet no rule
-of the reset settings, as Reset settings gives, so the responder takes no
-action, and the test asks every step for one.
+``resp_end_forced`` (small build). After the forced overlap on a saturated
+error at 1 A per phase, with OVP and UVP masked, the rail keeps swinging by
+about 300 mV for over 1 ms, and the responder overlaps from the step-up rate on
+nearly every swing back through the reference. The next forced case then never
+finds both rules armed and cannot start. Every action up to that case matches
+the reference model. The swing was not traced to an RTL departure, and the
+specification does not say whether the rules may sustain it.
 
 Compensator timing. The history product (32 by 13 bits) and ``b0*x`` (32 by 8
 bits) each take one stage, wider than the 16 by 16 budget, and why no second
@@ -2165,6 +2155,13 @@ specification, not faults.
 
 - No simulation ran on this revision, so neither the tests of
   ``dv/tests.list`` nor the assertions they carry have been run on it.
+- At one active phase the error strobe falls on the phase's own leading edge,
+  so the start of an overlap on a load step does not show at the gates.
+  ``resp_steps_one`` checks its end at the unit port and the compensator only,
+  and ``resp_ovl_width`` delays the capture to see it.
+- The reference model does not model ``STATUS.RAMPING``, so it counts every
+  target write and DVFS request, and no test that compares the responder
+  against it ramps in run.
 - The ``resp_no_false_*`` tests check that the reset levels and rates of the
   responder give no false trigger, but they do not measure the margin to one.
 - A start from 0.95 V at ``SS_SLEW`` 100 is not in the test list. In a probe

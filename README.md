@@ -126,6 +126,7 @@ gate-level simulation run on the small build.
 | Fault to all gates low, cycle-by-cycle OCP | within 4 cycles, within 3 cycles of the flag | not measured | not measured | `make test` (`prot_*_timing`, `prot_ocp_*`) |
 | Transient responder, 60 A step at the reset settings, deviation off and on | none in the requirements | not measured | not measured | `make test` (`resp_detect`) |
 | Transient responder, steps on one, half and every phase, deviation off and on | none in the requirements | not measured | not measured | `make test` (`resp_steps_one`, `_half`, `_all`) |
+| Transient responder ending rule, every action against the reference model | the specification's rule | not measured | not measured | `make test` (`resp_end_*`) |
 | Transient responder, full-load release, overshoot off, on and braked | none in the requirements | not measured | not measured | `make test` (`prot_load_step`, `resp_brake`) |
 | Compensator tuning, gain mode from half and twice the crossover gain, phase mode from both banks | `\|T\|` within 1 dB of unity at the injection frequency, margin within 5 degrees of `TUNE_PM_TARGET` | not measured | not measured | `make test` (`tune_gain_*`, `tune_phase_*`) |
 | Load step of 5 A per phase at 1 MHz, responder off, dip before and after tuning | none in the requirements | not measured | not measured | `make test` (`tune_load_step`) |
@@ -146,7 +147,7 @@ DPWM is past the 40,000 cells at which the requirements allow a block to go
 through layout unit by unit, so it is signed off by its sub-units, with one
 instance of each per-phase unit. `tvr_transient`, `tvr_comp`, `tvr_regs` and
 `tvr_tune` changed since release 1.0 and were laid out on this revision, and
-`tvr_adc_fe` of the small build was laid out again with the standard port
+`tvr_adc_fe` was laid out again on both builds with the standard port
 margin. The other rows are layouts of their unchanged RTL. Slacks are in ps,
 and cells include the buffers the flow adds.
 
@@ -173,13 +174,13 @@ and cells include the buffers the flow adds.
 | **Large build** | | | | | |
 | `tvr_transient` | 4,425 | 47% | +46.1 | +5.8 | pass |
 | `tvr_regs` | | | | | not finished |
+| `tvr_adc_fe` | 12,056 | 59% | +21.7 | +5.5 | pass |
 | `tvr_sync` | 176 | 12% | +498.7 | +21.8 | pass, unchanged RTL |
 | `tvr_dl_cal` | 2,454 | 79% | +335.9 | +5.9 | pass, unchanged RTL |
 | `tvr_protect` | 5,861 | 54% | +239.1 | +4.9 | pass, unchanged RTL |
 | `tvr_phase_mgr` | 8,702 | 54% | +450.5 | +2.8 | pass, unchanged RTL |
 | `tvr_balance` | 9,599 | 52% | +28.1 | +4.6 | pass, unchanged RTL |
 | `tvr_telemetry` | 17,062 | 56% | +583.6 | +3.7 | pass, unchanged RTL |
-| `tvr_adc_fe` | 12,520 | 61% | +6.1 | +5.3 | pass, unchanged RTL, 40 ps port margin |
 
 ## Known issues
 
@@ -187,8 +188,7 @@ The detail of each is in Sign-off flow in `doc/verification.rst`.
 
 - Compensator timing: `make synth` misses setup on both builds and `tvr_comp` misses it in layout, on port paths into the product registers of its multipliers. The products are single stages wider than the 16 by 16 budget, and where the port paths enter them was not traced.
 - Tuner mutation rows M34 to M41 are not run, so `make mutants` and `make check` fail, because `dv/unit/tune_meas/run.sh` builds from a file list without `tvr_mutant_pkg`.
-- `resp_ovl_width` (both builds) and `prot_load_step` (small) fail against the reference model, because it still scales the overlap bound as `1/sqrt(n)`, where the specification gives `TR_OVL_WIDTH` on every count.
-- `resp_steps_one`: at one phase the smaller steps meet no rule of the reset settings, as the specification gives, so the responder takes no action, and the test asks every step for one.
+- `resp_end_forced` (small): after a forced overlap on a saturated error, with OVP and UVP masked, the rail swings about 300 mV for over 1 ms and the responder overlaps on nearly every swing, so the next forced case cannot start. Every action matches the reference model, and the cause was not traced.
 - `sag_softstart`: the output lags the ramp at `RAMP_DONE` and dips below the reference shortly after, because the end of the charging current acts as a load release on the test compensators.
 - The one-pulse-per-period proof is bounded and the dead time at tap level under dual-edge dither is checked in simulation only, because abc pdr gave no result.
 - The mutation scripts are two files of 748 lines against the aim of about 600, because every remaining part carries a rule of the mutation table or an option the Makefile uses.

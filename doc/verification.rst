@@ -1296,8 +1296,8 @@ figure per target.
    * - Layout (``make pnr``)
      - ``tvr_transient`` and ``tvr_adc_fe`` of both builds pass at both
        corners; the units whose RTL did not change keep their layouts
-     - ``tvr_comp`` misses slow-corner setup; ``tvr_regs`` of both
-       builds and ``tvr_tune`` have not finished
+     - ``tvr_comp`` misses slow-corner setup; ``tvr_regs`` of both builds
+       and ``tvr_tune`` have no layout of this revision
    * - Gate-level simulation (``make gls BUILD=small``)
      - none on this revision
      - the netlist of this revision has not been simulated; the large build's
@@ -1530,8 +1530,12 @@ on both builds with the standard port margin.
 runs from ``i_tuned_new``, which ``tvr_tune`` drives and which arrives 1,135.7
 ps after the clock by its budget, into the product register of the shared
 multiplier (``mul_prod_r``). Its register-to-register paths keep +329.2 ps.
-``tvr_regs`` of both builds and ``tvr_tune`` had not finished layout, so they
-have no figures on this revision.
+Three units have no figures on this revision. The detailed routing of
+``tvr_regs`` (small build) had not finished when these notes were written. The
+router of ``tvr_tune`` was killed after 25 minutes of detailed routing, and the
+unit has not been run again. The twelve-phase ``tvr_regs`` stopped in pin
+placement with a 30% core, which places 3,020 of its 3,041 pins, and it has not
+been laid out with the 28% core that ``syn/config.mk`` now gives it.
 
 The other units are the release 1.0 layouts of their unchanged RTL, and they
 have not been timed against the port budgets of this revision.

@@ -137,7 +137,7 @@ gate-level simulation run on the small build.
 | Mutation check, 40 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | failed: 30 killed, M09 and M25 equivalent, M34 to M41 not run | not run | `make mutants BUILD=small` |
 | Synthesis, slow corner, 425 MHz | no negative slack | 120,873 cells, WNS -331.3 ps, TNS -6,891.7 ps, missed | 219,277 cells, WNS -513.2 ps, TNS -14,160.5 ps, missed | `make synth` |
 | Gate-level simulation from X | passes one top-level test, every control output known from X out of reset | not run on this revision | not run | `make gls BUILD=small` |
-| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 14 of 17 units pass, `tvr_comp` fails setup, `tvr_regs` and `tvr_tune` not finished | 8 of 9 units pass, `tvr_regs` not finished | `make pnr` |
+| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 14 of 17 units pass, `tvr_comp` fails setup, `tvr_regs` and `tvr_tune` have no result | 8 of 9 units pass, `tvr_regs` has no result | `make pnr` |
 
 ## Layout
 
@@ -156,8 +156,8 @@ and cells include the buffers the flow adds.
 | **Small build** | | | | | |
 | `tvr_transient` | 4,584 | 47% | +44.2 | +7.7 | pass |
 | `tvr_comp` | 15,138 | 51% | -383.1 | +4.5 | fail, setup from `i_tuned_new` |
-| `tvr_regs` | | | | | not finished |
-| `tvr_tune` | | | | | not finished |
+| `tvr_regs` | | | | | routing not finished |
+| `tvr_tune` | | | | | no result, router killed |
 | `tvr_adc_fe` | 5,462 | 57% | +20.6 | +5.1 | pass |
 | `tvr_setpoint` | 5,333 | 48% | +111.7 | +4.5 | pass, unchanged RTL |
 | `tvr_balance` | 6,391 | 48% | +15.7 | +4.9 | pass, unchanged RTL |
@@ -173,7 +173,7 @@ and cells include the buffers the flow adds.
 | `tvr_dpwm_phase` | 3,125 | 48% | +384.7 | +5.0 | pass, unchanged RTL |
 | **Large build** | | | | | |
 | `tvr_transient` | 4,425 | 47% | +46.1 | +5.8 | pass |
-| `tvr_regs` | | | | | not finished |
+| `tvr_regs` | | | | | not laid out with its 28% core |
 | `tvr_adc_fe` | 12,056 | 59% | +21.7 | +5.5 | pass |
 | `tvr_sync` | 176 | 12% | +498.7 | +21.8 | pass, unchanged RTL |
 | `tvr_dl_cal` | 2,454 | 79% | +335.9 | +5.9 | pass, unchanged RTL |

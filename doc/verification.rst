@@ -1406,8 +1406,9 @@ before placement. ``syn/tvr.sdc`` stops with an error for a unit without a
 budget file or for a port without a budget. The budgets are rebuilt whenever
 the RTL or the constraint files are newer than they are.
 
-On this revision the kept-hierarchy netlist has a setup WNS of -934.5 ps
-(small build) and -855.6 ps (large build) at the slow corner before placement.
+The kept-hierarchy netlist behind the present budgets has a setup WNS of
+-934.5 ps (small build) and -855.6 ps (large build) at the slow corner before
+placement.
 The pins on its failing paths therefore split a negative slack between their
 two sides, and those budgets cannot all be met. The flat netlist of
 ``make synth`` misses setup on the compensator's products as well (Synthesis).

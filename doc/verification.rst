@@ -1752,9 +1752,9 @@ after reset every output port must be known at every falling edge to the end of
 the test, while address, write data and every converter and measurement input
 stay X whenever they are not valid. The test then:
 
-- reads 96 register slots on the small build, every per-phase slot of
-  ``IOFFSET`` and ``IGAIN`` among them, and checks their reset values against
-  :doc:`interface`;
+- reads register slots of the small build, every per-phase slot of
+  ``IOFFSET`` and ``IGAIN`` and the tuner's registers among them, and checks
+  their reset values against :doc:`interface`;
 - writes and reads back registers, with bits outside the fields, a shadowed
   register, a coefficient of the idle bank and a per-phase register;
 - checks ``o_pslverr`` and an unchanged value for a read-only register, an out

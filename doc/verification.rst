@@ -1531,10 +1531,9 @@ on both builds with the standard port margin.
 runs from ``i_tuned_new``, which ``tvr_tune`` drives and which arrives 1,135.7
 ps after the clock by its budget, into the product register of the shared
 multiplier (``mul_prod_r``). Its register-to-register paths keep +329.2 ps.
-Three units have no figures on this revision. The detailed routing of
-``tvr_regs`` (small build) had not finished when these notes were written. The
-router of ``tvr_tune`` was killed after 25 minutes of detailed routing, and the
-unit has not been run again. The twelve-phase ``tvr_regs`` stopped in pin
+Three units have no figures on this revision. The router of ``tvr_tune`` and
+that of the small build's ``tvr_regs`` were killed after 25 and 36 minutes of
+detailed routing, and the two units have not been run again. The twelve-phase ``tvr_regs`` stopped in pin
 placement with a 30% core, which places 3,020 of its 3,041 pins, and it has not
 been laid out with the 28% core that ``syn/config.mk`` now gives it.
 

@@ -156,7 +156,7 @@ and cells include the buffers the flow adds.
 | **Small build** | | | | | |
 | `tvr_transient` | 4,584 | 47% | +44.2 | +7.7 | pass |
 | `tvr_comp` | 15,138 | 51% | -383.1 | +4.5 | fail, setup from `i_tuned_new` |
-| `tvr_regs` | | | | | routing not finished |
+| `tvr_regs` | | | | | no result, router killed |
 | `tvr_tune` | | | | | no result, router killed |
 | `tvr_adc_fe` | 5,462 | 57% | +20.6 | +5.1 | pass |
 | `tvr_setpoint` | 5,333 | 48% | +111.7 | +4.5 | pass, unchanged RTL |

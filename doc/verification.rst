@@ -1289,19 +1289,16 @@ figure per target.
      - the eight tuner rows M34 to M41, not run because ``tune_meas_unit``
        does not build in the schemata copy, so the step fails
    * - Synthesis (``make synth``)
-     - both builds synthesized; every endpoint outside ``tvr_comp`` meets
-       setup at the slow corner
-     - setup is missed on both builds at the product registers of
-       ``tvr_comp``
+     - both builds meet setup at the slow corner
+     - none
    * - Layout (``make pnr``)
      - ``tvr_transient`` and ``tvr_adc_fe`` of both builds pass at both
        corners; the units whose RTL did not change keep their layouts
-     - ``tvr_comp`` misses slow-corner setup; ``tvr_regs`` of both builds
-       and ``tvr_tune`` have no layout of this revision
+     - ``tvr_comp``, ``tvr_regs`` and ``tvr_tune`` have no layout of this
+       revision (see Known issues)
    * - Gate-level simulation (``make gls BUILD=small``)
-     - none on this revision
-     - the netlist of this revision has not been simulated; the large build's
-       netlist
+     - passes on the netlist of this revision
+     - the large build's netlist
 
 Place and route
 ~~~~~~~~~~~~~~~
@@ -2053,19 +2050,20 @@ The figures below were measured on this revision.
      - ``make mutants BUILD=small``
    * - Synthesis, large build, slow corner, 425 MHz
      - no negative slack
-     - 219,277 cells (26,110 flops), setup WNS -513.2 ps, TNS
-       -14,160.5 ps, 44 failing endpoints, all in ``tvr_comp``; missed
+     - 220,108 cells (26,111 flops), setup WNS +373.3 ps, TNS 0, worst path
+       from the error register of ``tvr_adc_fe`` into a product register of
+       ``tvr_comp``
      - ``make synth``
    * - Synthesis, small build, slow corner, 425 MHz
      - no negative slack
-     - 120,873 cells (13,261 flops), setup WNS -331.3 ps, TNS -6,891.7
-       ps, 39 failing endpoints, all product registers of ``tvr_comp``;
-       missed
+     - 120,541 cells (13,262 flops), setup WNS +397.3 ps, TNS 0
      - ``make synth BUILD=small``
    * - Gate-level simulation of the small-build netlist
      - passes one top-level test, every control output known from X out of
        reset
-     - not run on this revision
+     - pass: every output low in reset and known after it, the register
+       checks done at cycle 437, soft start 512 cycles after the enable, and
+       4 high-side turn-ons of every phase in 4 periods
      - ``make gls BUILD=small``
 
 Test counts
@@ -2122,20 +2120,26 @@ finds both rules armed and cannot start. Every action up to that case matches
 the reference model. The swing was not traced to an RTL departure, and the
 specification does not say whether the rules may sustain it.
 
-Compensator timing. The history product (32 by 13 bits) and ``b0*x`` (32 by 8
-bits) each take one stage, wider than the 16 by 16 budget, and why no second
-stage was added was not traced. On this revision the product registers miss
-slow-corner setup on paths from the ports, in ``make synth`` on both builds,
-in the kept-hierarchy netlist of the port budgets and in the layout of
-``tvr_comp`` (Synthesis, Unit port budgets, Unit results). Their
-register-to-register paths meet it. Where the port paths enter the products
-was not traced.
+Layout of the tuner, the compensator and the register block. An abort cause
+first withdrew the tuner's pending copy through logic that reached from the
+APB inputs and the error port into the compensator's take and products.
+``make synth`` then missed setup by 331.3 ps (small) and 513.2 ps (large), and
+``tvr_comp`` (small) missed it by 383.1 ps in layout. A ``COEF_SEL`` write now
+withdraws the copy from a flop of its access phase, every other abort leaves a
+copy taken at its own edge in use for that sample, and both builds meet setup
+in ``make synth``. ``tvr_comp`` was not laid out again on that RTL.
+``tvr_tune`` and ``tvr_regs`` (small) were ended by the out-of-memory killer in
+detailed routing, and ``tvr_regs`` (large) has 3,041 ports, which a 35% and a
+30% core did not place. The 28% core in ``syn/config.mk`` was not run.
 
-Mutation rows of the tuner. ``dv/unit/tune_meas/run.sh`` builds the unit
-from its own selection of ``rtl/tvr.f``, which leaves out ``tvr_mutant_pkg``,
-the package that the schemata copy lists ahead of the RTL. ``tune_meas_unit``
-then does not build in the copy, so M34 to M41, whose test it is, are not run,
-and ``make mutants`` and ``make check`` fail.
+The history product (32 by 13 bits) and ``b0*x`` (32 by 8 bits) of the
+compensator each take one stage, wider than the 16 by 16 budget. Both builds
+meet setup in ``make synth`` with them.
+
+Mutation row M37, the reset value of ``last_r`` in ``tvr_tune_meas``, is
+waived as equivalent by construction without a proof. The flop is loaded at
+every sample that can set ``acc_en_r``, and ``window_end`` reads it only with
+``acc_en_r``.
 
 Proof depth. The one-pulse-per-period proof in ``make formal`` is bounded at
 two periods of a quarter-size period and one count change. The three-period

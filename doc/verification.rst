@@ -1276,18 +1276,21 @@ figure per target.
        one-pulse proof; the dead time at tap level under dual-edge dither only
        in simulation
    * - Simulation (``make test``, both builds)
-     - none on this revision, because ``make check`` stopped after its mutation
-       step failed and before its test steps
+     - every test of ``dv/tests.list`` with the assertions on, the reference
+       model and the checkers, in a clean-clone ``.ci/run`` of this RTL
+       (1,880 s): 179 passed and 2 known on the small build, 178 passed and 1
+       known on the large build, none failed
      - every test of ``dv/tests.list`` on both builds; closed-loop duty steps
        are not checked edge by edge against the reference model
    * - Coverage (``make coverage BUILD=small``)
-     - none on this revision, for the same reason
-     - the small build on this revision; the large build is not measured
+     - lines 99.1% (3,215 of 3,243) and branches 98.6% (1,051 of 1,066) after
+       the listed exclusions, 71 of 71 cover points hit and 1 excluded, in the
+       same run
+     - the large build is not measured
    * - Mutation (``make mutants BUILD=small``)
-     - 40 rows: 30 killed and M09 and M25 proved equivalent with eqy, none
-       waived, survived or gone
-     - the eight tuner rows M34 to M41, not run because ``tune_meas_unit``
-       does not build in the schemata copy, so the step fails
+     - 40 rows: 37 killed, M09 and M25 proved equivalent with eqy, M37 waived,
+       none survived or gone, in the same run
+     - no eqy proof of M37
    * - Synthesis (``make synth``)
      - both builds meet setup at the slow corner
      - none
@@ -1786,11 +1789,9 @@ reach the products was not traced. The hold WNS that ``make synth`` prints,
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The ``make check`` run of this revision ended before its test steps. Its
-mutation step failed (see below), ``make check`` starts no further step once
-one has failed, and the run was stopped during its testbench builds. ``make
-test`` on the large build and ``make coverage BUILD=small`` therefore did not
-run, and no simulation figure has been measured on this revision. The first table lists each simulation figure with its target and
+The simulation figures of this revision come from one clean-clone ``.ci/run``
+(``make check``) of its RTL, whose test logs give them, and the README gives
+them per build. The first table lists each simulation figure with its target and
 the make target and tests that measure it, and the second gives the figures
 that were measured on this revision. The layout figures are in Unit results
 above. A fine step (fs) is 1/32 of a clock, 73.5 ps at 425 MHz.
@@ -2040,13 +2041,12 @@ The figures below were measured on this revision.
      - ``make formal-deep``
    * - RTL coverage, small build
      - 90% of lines and branches, every test-plan cover point hit
-     - not measured on this revision, because the step did not run
+     - lines 99.1%, branches 98.6%, 71 of 71 cover points
      - ``make coverage BUILD=small``
    * - Mutation check, 40 drawn faults
      - every fault caught, a survivor proved equivalent or at most two waived
-     - failed: 30 killed, M09 and M25 proved equivalent with eqy, none waived,
-       survived or gone, and the eight tuner rows M34 to M41 not run, because
-       their test ``tune_meas_unit`` does not build in the schemata copy
+     - 37 killed, M09 and M25 proved equivalent with eqy, M37 waived, none
+       survived or gone
      - ``make mutants BUILD=small``
    * - Synthesis, large build, slow corner, 425 MHz
      - no negative slack
@@ -2089,13 +2089,13 @@ tests, and each row starts as soon as the baselines of its own tests are in.
 ``.ci/run`` needs GNU Make 4.4 or later, because only its named-pipe job pool
 reaches the builds that the mutation runner starts from Python.
 
-The ``make check`` run of this revision gives no run time. It shared the
-machine with layout and synthesis runs, and it was stopped during its testbench
-builds after its mutation step had failed. Its finished steps took 13 s and
-26 s (lint and elab of the small and large builds), 1,035 s (``make formal``)
-and 1,314 s (the mutation check, to its failure). A clean-clone ``.ci/run``
-has not been timed on this revision, so whether it meets the aims of ten
-minutes and half an hour is not known.
+A clean-clone ``.ci/run`` of this RTL with an empty ``HOME`` passed in
+1,880 s on the 8-core machine, which had a synthesis run finishing in its first
+minutes. Its steps took 4 s and 7 s (lint and elab), 142 s (``make formal``),
+594 s (the mutation check), 1,065 s and 1,408 s (the small and large
+testbenches), 246 s (the small build's tests with coverage) and 461 s (the
+large build's tests). It misses the half-hour aim by 80 s and the ten-minute
+aim, because the testbench builds grew with three test families.
 
 Known issues
 ~~~~~~~~~~~~

@@ -114,30 +114,31 @@ the mutation runner starts. `make formal-deep`, `make synth`, `make pnr` and
 ## Results
 
 Targets are the requirements' own figures, and Sign-off flow in
-`doc/verification.rst` gives how each figure was taken. The `make check` run of
-this revision stopped when its mutation step failed, before its test steps, so
-no simulation figure has been measured on this revision and those rows say so.
+`doc/verification.rst` gives how each figure was taken. The simulation,
+coverage and mutation figures come from one clean-clone `.ci/run` of this RTL
+(1,880 s: small build 179 passed and 2 known, large build 178 passed and 1
+known, none failed).
 A fine step (fs) is 1/32 of a clock. The proofs, coverage, mutation check and
 gate-level simulation run on the small build.
 
 | Figure | Target | Small build | Large build | Make target (test) |
 |---|---|---|---|---|
-| Edge placement, N = 1 to 12 at 250 kHz, 1 MHz and 2 MHz, lines at 40, 63 and drifting | within 1 fine step | not measured | not measured | `make test` (`ref_edge_matrix_40`, `_63`, `_drift`) |
-| Error-ADC valid to duty latch | at most 16 cycles | not measured | not measured | `make test` (`comp_unit`, `ref_latency`, `ref_sample_replace`) |
-| Compensator against SciPy `lfilter`, 100,000 samples per run | at most 2 LSB | not measured | not measured | `make test` (`comp_unit`) |
-| Current sharing, +/-10% DCR and L mismatch | +/-5% within 200 us | not measured | not measured | `make test` (`sys_share`) |
-| Fault to all gates low, cycle-by-cycle OCP | within 4 cycles, within 3 cycles of the flag | not measured | not measured | `make test` (`prot_*_timing`, `prot_ocp_*`) |
-| Transient responder, 60 A step at the reset settings, deviation off and on | none in the requirements | not measured | not measured | `make test` (`resp_detect`) |
-| Transient responder, steps on one, half and every phase, deviation off and on | none in the requirements | not measured | not measured | `make test` (`resp_steps_one`, `_half`, `_all`) |
-| Transient responder ending rule, every action against the reference model | the specification's rule | not measured | not measured | `make test` (`resp_end_*`) |
-| Transient responder, full-load release, overshoot off, on and braked | none in the requirements | not measured | not measured | `make test` (`prot_load_step`, `resp_brake`) |
-| Compensator tuning, gain mode from half and twice the crossover gain, phase mode from both banks | `\|T\|` within 1 dB of unity at the injection frequency, margin within 5 degrees of `TUNE_PM_TARGET` | not measured | not measured | `make test` (`tune_gain_*`, `tune_phase_*`) |
-| Load step of 5 A per phase at 1 MHz, responder off, dip before and after tuning | none in the requirements | not measured | not measured | `make test` (`tune_load_step`) |
+| Edge placement, N = 1 to 12 at 250 kHz, 1 MHz and 2 MHz, lines at 40, 63 and drifting | within 1 fine step | 0.712, 0.497, 0.668 fs over 613 edges each, spacing 0.533, 0.444, 0.659 fs | 0.738, 0.497, 0.672 fs over 2,220 edges each, spacing 0.533, 0.444, 0.602 fs | `make test` (`ref_edge_matrix_40`, `_63`, `_drift`) |
+| Error-ADC valid to duty latch | at most 16 cycles | 5 to 16 edges (unit), at most 15 (top) | 5 to 16 edges (unit), at most 15 (top) | `make test` (`comp_unit`, `ref_latency`, `ref_sample_replace`) |
+| Compensator against SciPy `lfilter`, 100,000 samples per run | at most 2 LSB | 0.532 LSB | 0.532 LSB | `make test` (`comp_unit`) |
+| Current sharing, +/-10% DCR and L mismatch | +/-5% within 200 us | in band at 40.0 us, worst 2.94% after 200 us | in band at 41.0 us, worst 1.03% after 200 us | `make test` (`sys_share`) |
+| Fault to all gates low, cycle-by-cycle OCP | within 4 cycles, within 3 cycles of the flag | 3 edges (average OCP 2), OCP at most 3 edges | 3 edges (average OCP 2), OCP at most 3 edges | `make test` (`prot_*_timing`, `prot_ocp_*`) |
+| Transient responder, 60 A step at the reset settings, deviation off and on | none in the requirements | 90.8 and 29.6 mV | 30.5 and 20.4 mV | `make test` (`resp_detect`) |
+| Transient responder, steps on one, half and every phase, deviation off and on | none in the requirements | one phase 10 to 30 A 49.2 and 46.7 mV; two 10 to 30 A 39.1 and 31.1, 10 to 60 A 92.5 and 74.1; four 10 to 70 A 94.4 and 31.8, 20 to 60 A 63.5 and 47.8 mV; 5 to 15 A on one phase meets no rule | six 10 to 70 A 34.2 and 20.7, 30 to 90 A 34.7 and 16.3; twelve 10 to 70 A 30.0 and 20.3, 60 to 180 A 59.3 and 13.6 mV; one phase meets no rule | `make test` (`resp_steps_one`, `_half`, `_all`) |
+| Transient responder ending rule, every action against the reference model | the specification's rule | every action as the model; `resp_end_forced` known | every action as the model | `make test` (`resp_end_*`) |
+| Transient responder, full-load release, overshoot off, on and braked | none in the requirements | 210.8, 175.5 and 83.9 mV | 207.7, 175.0 and 82.9 mV | `make test` (`prot_load_step`, `resp_brake`) |
+| Compensator tuning, gain mode from half and twice the crossover gain, phase mode from both banks | `\|T\|` within 1 dB of unity at the injection frequency, margin within 5 degrees of `TUNE_PM_TARGET` | model `\|T\|` -0.54 to +0.23 dB in all 12 runs, phase-mode margin 60.02 degrees | model `\|T\|` -0.54 to +0.49 dB, phase-mode margin 60.01 and 60.03 degrees | `make test` (`tune_gain_*`, `tune_phase_*`) |
+| Load step of 5 A per phase at 1 MHz, responder off, dip before and after tuning | none in the requirements | 63.8 and 48.5 mV | 60.8 and 45.3 mV | `make test` (`tune_load_step`) |
 | Proofs: interlock and dead time, fault to every phase off, atomic commits, tuning timeout, tuned set between samples | proof | proved, unbounded | not run | `make formal` |
 | Proof: one pulse per period through add and drop | proof, depth stated | bounded, 180 cycles | not run | `make formal` |
 | Proof: the same over three periods | proof | not run on this revision | not run | `make formal-deep` |
-| RTL coverage | 90% of lines and branches, every test-plan cover point hit | not measured | not measured | `make coverage BUILD=small` |
-| Mutation check, 40 drawn faults | every fault caught, a survivor proved equivalent or at most two waived | failed: 30 killed, M09 and M25 equivalent, M34 to M41 not run | not run | `make mutants BUILD=small` |
+| RTL coverage | 90% of lines and branches, every test-plan cover point hit | lines 99.1%, branches 98.6%, 71 of 71 points | not measured | `make coverage BUILD=small` |
+| Mutation check, 40 drawn faults (30, then 10 for the tuner and the changed compensator lines) | every fault caught, a survivor proved equivalent or at most two waived | 37 killed, M09 and M25 equivalent, M37 waived | not run | `make mutants BUILD=small` |
 | Synthesis, slow corner, 425 MHz | no negative slack | 120,541 cells, WNS +397.3 ps, TNS 0 | 220,108 cells, WNS +373.3 ps, TNS 0 | `make synth` |
 | Gate-level simulation from X | passes one top-level test, every control output known from X out of reset | pass | not run | `make gls BUILD=small` |
 | Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 14 of 17 units pass, `tvr_comp` fails setup, `tvr_regs` and `tvr_tune` have no result | 8 of 9 units pass, `tvr_regs` has no result | `make pnr` |
@@ -194,6 +195,7 @@ The detail of each is in Sign-off flow in `doc/verification.rst`.
 - The compensator's history product (32 by 13 bits) and `b0*x` (32 by 8 bits) each take one stage, wider than the 16 by 16 budget. They meet timing in `make synth` on both builds.
 - Mutation row M37 (reset value of `last_r` in `tvr_tune_meas`) is waived as equivalent by construction, without a proof.
 - `resp_end_forced` (small): after a forced overlap on a saturated error, with OVP and UVP masked, the rail swings about 300 mV for over 1 ms and the responder overlaps on nearly every swing, so the next forced case cannot start. Every action matches the reference model, and the cause was not traced.
+- CI run time: the clean-clone `.ci/run` of this RTL took 1,880 s, past the half-hour aim, because the testbench builds grew with three test families (1,065 s small, 1,408 s large).
 - `sag_softstart`: the output lags the ramp at `RAMP_DONE` and dips below the reference shortly after, because the end of the charging current acts as a load release on the test compensators.
 - The one-pulse-per-period proof is bounded and the dead time at tap level under dual-edge dither is checked in simulation only, because abc pdr gave no result.
 - The mutation scripts are two files of 748 lines against the aim of about 600, because every remaining part carries a rule of the mutation table or an option the Makefile uses.

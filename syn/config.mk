@@ -35,6 +35,9 @@ export PLACE_DENSITY = 0.60
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 5
 export PORT_HOLD_MARGIN = 25
+# Board inputs get their hold delay as one chain at the port before the design is resized
+# (syn/port_pad.tcl); the repairs of the clock-tree and global-route steps take the rest.
+export PRE_RESIZE_TCL = $(REPO)/syn/port_pad.tcl
 export PRE_CTS_TCL = $(REPO)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(REPO)/syn/hold_repair.tcl
 

@@ -37,7 +37,11 @@ export HOLD_SLACK_MARGIN = 5
 export PORT_HOLD_MARGIN = 25
 # Board inputs get their hold delay as one chain at the port before the design is resized
 # (syn/port_pad.tcl); the repairs of the clock-tree and global-route steps take the rest.
+# The flow clears its own margin variables before that step, so the chain takes copies.
 export PRE_RESIZE_TCL = $(REPO)/syn/port_pad.tcl
+export PORT_PAD_CELL = $(HOLD_BUF_CELL)
+export PORT_PAD_HOLD_SLACK = $(shell echo $$(($(HOLD_SLACK_MARGIN) + $(PORT_HOLD_MARGIN))))
+export PORT_PAD_SETUP_SLACK = $(SETUP_SLACK_MARGIN)
 export PRE_CTS_TCL = $(REPO)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(REPO)/syn/hold_repair.tcl
 

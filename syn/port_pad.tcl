@@ -23,15 +23,15 @@ proc port_pad_slack {port min_max corner} {
 
 proc port_pad_insert {port net_name location index} {
   set name [string map {[ _ ] _} [get_full_name $port]]
-  insert_buffer -buffer_cell $::env(HOLD_BUF_CELL) -net $net_name -location $location \
+  insert_buffer -buffer_cell $::env(PORT_PAD_CELL) -net $net_name -location $location \
     -buffer_name port_pad_${name}_$index -net_name port_pad_${name}_${index}_n
 }
 
 proc port_pad {} {
   source $::env(PORT_BUDGETS)
   set design $::env(DESIGN_NAME)
-  set hold_target [expr {$::env(HOLD_SLACK_MARGIN) + $::env(PORT_HOLD_MARGIN)}]
-  set setup_floor $::env(SETUP_SLACK_MARGIN)
+  set hold_target $::env(PORT_PAD_HOLD_SLACK)
+  set setup_floor $::env(PORT_PAD_SETUP_SLACK)
   set block [ord::get_db_block]
   set padded 0
   set buffers 0

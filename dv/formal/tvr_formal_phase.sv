@@ -207,13 +207,6 @@ module tvr_formal_phase
   end
 `endif
 
-`ifdef TVR_FORMAL_NO_DITHER
-  // Dither adds whole taps that the fine-time measure cannot see.
-  always_comb begin
-    assume (!i_cfg.dither);
-  end
-`endif
-
   // TURN-OFF TIMES AS THE INTERLOCK RECORDS THEM
   // A scheduled turn-off sits at its edge and position, an override turn-off at the next
   // edge with position 0.

@@ -1,6 +1,5 @@
 [tasks]
 spec
-spec_no_dither
 free
 
 [options]
@@ -11,7 +10,6 @@ abc --keep-going pdr
 
 [script]
 spec: read_slang -DTVR_BUILD_SMALL -DTVR_FORMAL_SCHEDULE tvr_pkg.sv tvr_dpwm_pkg.sv tvr_dpwm_phase.sv tvr_formal_phase.sv --top tvr_formal_phase
-spec_no_dither: read_slang -DTVR_BUILD_SMALL -DTVR_FORMAL_SCHEDULE -DTVR_FORMAL_NO_DITHER tvr_pkg.sv tvr_dpwm_pkg.sv tvr_dpwm_phase.sv tvr_formal_phase.sv --top tvr_formal_phase
 free: read_slang -DTVR_BUILD_SMALL tvr_pkg.sv tvr_dpwm_pkg.sv tvr_dpwm_phase.sv tvr_formal_phase.sv --top tvr_formal_phase
 prep -top tvr_formal_phase
 

@@ -1,9 +1,8 @@
-Design review
-=============
+Design findings
+===============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. Each finding below came with a worked failing case.
-The plan and the specification carry every fix. The test column names the test,
+Each finding below is a fault of the design, shown by a worked failing case,
+and the specification carries every fix. The test column names the test,
 assertion, proof or run that covers the finding, and the status is that of its
 rows in ``dv/tests.list``. The small build has 4 phases and the large build 12.
 A test runs on both builds unless its row names one build.
@@ -55,7 +54,7 @@ A test runs on both builds unless its row names one build.
        clamp), ``sys_add_drop_*``, ``a_lead_per_period``, proof
        ``tvr_one_pulse``
      - pass, proof bounded (two periods in ``make formal``, three in
-       ``make formal-deep``)
+       ``make formal-deep``, which has not been run on the present RTL)
    * - 5
      - A 12 to 6 drop halves the summed current, steps the load-line
        reference and trips the transient responder.
@@ -113,11 +112,10 @@ A test runs on both builds unless its row names one build.
      - ``comp_unit`` against SciPy, including a pole at 0.999
      - pass
 
-Second review
--------------
+Specification cases
+-------------------
 
-A second reading of the plan found these cases. Each is settled in the
-specification.
+Each of these cases is settled in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -175,11 +173,11 @@ specification.
      - ``prot_prebias_high``
      - pass
 
-Review of the integrated block
-------------------------------
+Integrated block
+----------------
 
-A code review of the integrated block and its random tests found these cases.
-Each fix is in the specification, the RTL and the reference model together,
+These cases concern the integrated block and its random tests. Each fix is in
+the specification, the RTL and the reference model together,
 except where the status says otherwise. Rows 23 to 27 are the causes of the
 failing seeds of finding 18 and take its severity.
 
@@ -217,13 +215,12 @@ failing seeds of finding 18 and take its severity.
        do not reach.
      - high
      - ``sys_random_mix``, ``sys_random_faults`` and ``main_rst_random`` run
-       on 20 further seeds per build outside CI. A failing seed is kept as a
-       named ``known`` row with its cause.
+       on 20 further seeds per build outside CI. A seed that reaches a new
+       case is kept as a named row of ``dv/tests.list`` with its cause.
      - ``make test-run ONLY=sys_random_mix,sys_random_faults,main_rst_random
        SEEDS=3-22`` on both builds, and seeds 23 to 36
-     - run on both builds. The list keeps one or two seeds per cause
-       (findings 23 to 27), not every failing seed, and some on one build
-       only
+     - pass. The list keeps one or two seeds per cause (findings 23 to 27),
+       some on one build only, and every kept seed passes
    * - 19
      - An overload that holds the output below the power-good window after
        soft start never arms UVP.
@@ -257,8 +254,8 @@ failing seeds of finding 18 and take its severity.
        :doc:`architecture`).
      - ``prot_load_step`` (braking off and on), ``resp_brake``,
        ``prot_tr_chatter``, ``gate_release``
-     - pass. The responder's level hold-off of 20 us after an action ended
-       the ringing of the unbraked release on the large build
+     - pass. With the responder's level hold-off of 20 us after an action,
+       the unbraked release takes one action on both builds
    * - 22
      - The reset step-up level lies 17 mV above the error after soft start on
        twelve phases, and a DVFS ramp at the fastest slew triggers the
@@ -274,18 +271,17 @@ failing seeds of finding 18 and take its severity.
        the responder on than off), ``resp_steps_one``, ``_half`` and
        ``_all`` (the same at one, half and every phase), ``resp_ovl_width``
        (overlap bound at each count), ``prot_tr_chatter``
-     - pass. The overlap width that followed the count is finding 28.
-       ``resp_no_false_dvfs`` had taken the gate turn-offs of a UVP for a
-       braked blank, a fault of the test. The tests run part of the cases of
-       Reset settings: no start at 30 A, no ramp at 25 A and none to 600 mV
+     - pass. The overlap width is finding 28. The tests run part of the
+       cases of Reset settings: no start at 30 A, no ramp at 25 A and none to
+       600 mV
    * - 23
      - A pulse of one edge (a high-side pulse at ``TON_MIN`` below 65, a
        low-side pulse between two dual-edge pulses with ``TOFF_MIN -
        DT_RISE - DT_FALL`` below 65) is left out by the block and expected
        by the reference model.
      - high
-     - The runt-pair rule of finding 17, now applied by the reference model
-       to every pulse, also after the interlock moves a turn-on.
+     - The reference model applies the runt-pair rule of finding 17 to every
+       pulse, also after the interlock moves a turn-on.
      - ``sys_random_mix_s4``, ``_s10`` and ``_s27`` (the last two on the
        small build only), ``gate_dual_drop_de``, ``gate_dual_drop_sync``
      - pass
@@ -341,14 +337,15 @@ failing seeds of finding 18 and take its severity.
        sample per built phase, so ``sys_random_faults`` brings every phase in
        before a fault unless ``+FAULT_ANY_COUNT`` is given.
      - ``sys_random_faults_any_s6``, ``_any_s13`` (small build only)
-     - pass on the small build since the start from above of finding 26, not
+     - pass on the small build with the start from above of finding 26, not
        traced further. The large build has no row for this finding
    * - 28
      - A width set by the count alone cannot serve both a 60 A step and the
-       full-load step. At the ``1/sqrt(n)`` width of release 1.0 the 60 A
-       step on twelve phases rises 46.0 mV with the responder on against
-       30.5 mV off, and the full-load step from one phase in auto mode
-       reaches UVP.
+       full-load step. With a width of ``216 / sqrt(n)`` cycles and no
+       ending rule, the 60 A step on twelve phases rises 46.0 mV with the
+       responder on against 30.5 mV off, and the full-load step from one
+       phase in auto mode reaches UVP (Reset settings in
+       :doc:`architecture`).
      - high
      - The overlap and blank end on the error with the width as bound. Each
        action ends at the first capture past the error peak (2 mV margin) or
@@ -368,11 +365,11 @@ failing seeds of finding 18 and take its severity.
        meets with an overlap on nearly every cycle for over 1 ms, so the
        next case cannot start. Not traced to an RTL departure
 
-Review of the compensator tuning plan
--------------------------------------
+Compensator tuner
+-----------------
 
-The plan of the compensator tuner was reviewed in the same way before its RTL
-was written. Each fix is in the specification and the RTL.
+These faults concern the compensator tuner. Each fix is in the specification
+and the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -437,6 +434,6 @@ was written. Each fix is in the specification and the RTL.
      - ``tune_ctl_coef_sel`` (writes in mid-run in both modes, then to both
        banks), ``tune_ctl_coef_sel_knob`` (writes from 2 edges before to 2
        edges after the knob update)
-     - pass. The knob-update test found a take at the abort edge for a
-       write one edge after the copy completed, which the controller now
-       prevents by withdrawing the pending copy in the cycle of an abort
+     - pass. The controller withdraws the pending copy in the cycle of an
+       abort, so a write one edge after the copy completes is not followed by
+       a take at the abort edge

@@ -35,8 +35,8 @@ formula, the module computes it from the specification, not from the unit:
 
 The per-count points exist for every built count: ``c_count_N`` for each count
 from 1 to ``NUM_PHASES``, ``c_add_from_N`` for each count below it and
-``c_drop_from_N`` for each count above 1. The small build has 52 points and the
-large build 76.
+``c_drop_from_N`` for each count above 1. The small build has 72 points and the
+large build 96.
 
 The table gives the tests that hit each point on the small build, from the
 data of one ``make coverage BUILD=small`` run (``cover.txt`` in its folder
@@ -150,10 +150,31 @@ lists them all). "All" means every test that brings the rail up.
      - ``main_reg_pslverr``
    * - ``c_coef_lock_tuned``
      - a coefficient write is refused only because the tuned set was built from that bank
-     - a phase-mode tuning run
+     - ``tune_ctl_lock``
    * - ``c_coef_write_beside_tuned``
      - a coefficient write is accepted while the tuned set is in use
-     - a gain-mode tuning run
+     - ``tune_ctl_lock``
+   * - ``c_tune_converged_gain``, ``c_tune_converged_phase``
+     - a gain-mode or phase-mode run converges
+     - ``tune_gain_*``, ``tune_load_step``, ``tune_phase_*``, ``tune_ctl_lock``
+   * - ``c_tune_refuse_rail``, ``c_tune_refuse_fault``,
+       ``c_tune_refuse_freq``, ``c_tune_refuse_denom``
+     - a start is refused for the rail state, a latched fault, ``TUNE_FREQ``
+       or unequal denominators
+     - ``tune_ctl_refuse``, ``tune_ctl_reset`` (rail)
+   * - ``c_tune_abort_fault``, ``c_tune_abort_en``, ``c_tune_abort_ramp``,
+       ``c_tune_abort_transient``, ``c_tune_abort_commit``,
+       ``c_tune_abort_timeout``, ``c_tune_abort_request``
+     - a run aborts on a fault, ``CTRL.EN`` or ``OPEN_LOOP``, a ramp, a
+       responder action, a commit, the timeout or ``TUNE_CTRL.ABORT``
+     - the ``tune_ctl_abort_*`` test of the cause
+   * - ``c_tune_abort_clamp``, ``c_tune_abort_limit``,
+       ``c_tune_abort_iter``
+     - a run aborts on a clamped window, a knob limit or ``TUNE_MAX_ITER``
+     - ``tune_ctl_abort_window``, ``tune_ctl_abort_limit_k`` (limit)
+   * - ``c_tune_abort_coef_sel``
+     - a ``COEF_SEL`` write aborts a run
+     - ``tune_ctl_coef_sel``, ``tune_ctl_coef_sel_knob``
    * - ``c_rail_off``
      - the rail returns to off
      - ``main_reg_irq``, ``prot_fault_log``
@@ -215,8 +236,8 @@ Directed tests
 ~~~~~~~~~~~~~~
 
 The table gives the tests that the cover-point table does not name, by the
-feature they check. Each runs on both builds unless its row names one. The five
-tests added for the mutation check are described further in Mutation testing.
+feature they check. Each runs on both builds unless its row names one. Five of
+them, which catch mutation rows, are described further in Mutation testing.
 
 .. list-table::
    :header-rows: 1
@@ -496,8 +517,8 @@ tests added for the mutation check are described further in Mutation testing.
 Gate, start-up and responder tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests cover the findings of the review of the integrated block, with
-the numbers of :doc:`design_review`, where each finding's status is kept. The
+These tests cover the findings on the integrated block in :doc:`design_review`,
+by their numbers, and that note keeps each finding's status. The
 edge checker also measures every on and off interval of both switches of every
 phase in every top-level test against the bounds and the two-edge rule of
 Shortest switch intervals in :doc:`architecture`, and checks each dead time
@@ -556,7 +577,7 @@ section run in every simulation.
      - 18
    * - ``sys_random_mix_s*``, ``sys_random_faults_s*``,
        ``sys_random_faults_any_s*``, ``main_rst_random_s23``
-     - failing seeds, one or two per cause, each with its cause in
+     - further seeds, one or two per cause, each with its cause in
        ``dv/tests.list``
      - 23 to 27
    * - ``gate_mode_sweep``
@@ -709,9 +730,7 @@ once. ``TUNE_AMP`` gives an error of 8 mV at crossover. The load is at least
 5 A per phase and keeps the inductor current at every switching edge 2 A or
 more from zero while the injection runs, or below zero where the ripple alone
 takes the valley there. Otherwise the dead times add a duty that follows the
-injection. On one phase of the large build at 5 A, where the injected swing of
-4 A took the valley through zero, the testbench measured a margin of 64 degrees
-against 55 by the model.
+injection, which the loop model leaves out.
 
 After a converged run the test checks the status and interrupt bits, that the
 tuned set is in use, and that ``TUNE_B0..B3`` equal the formula of Knobs and the
@@ -731,10 +750,10 @@ that ``|T|`` at the injection frequency lies within 1 dB of unity, that the
 margin there lies within 5 degrees of ``TUNE_PM_TARGET`` in phase mode, and that
 the tuned loop is stable.
 
-The table gives one run of each test on each build (``make test-run``). The
-model's ``|T|`` and margin for the tuned set lie within 0.26 dB and 0.97
-degrees of the testbench's measurement on every run. The wall clock was taken
-on the shared 8-core machine at a load average of 16 to 25. The 250 kHz runs
+The table gives one run of each test on each build (``make test``). The
+model's ``|T|`` and margin for the tuned set lie within 0.261 dB and 0.97
+degrees of the testbench's measurement on every run. The wall clock is only a
+guide, because it depends on the load of the shared machine. The 250 kHz runs
 take 0.57 to 0.67 million cycles and at most 96 s, so they stay in
 ``dv/tests.list`` with the others. The longest runs are one phase of the large
 build at 1 MHz, 1.07 million cycles and 162 s, because four periods of the
@@ -942,8 +961,9 @@ The candidates of each class are put in a fixed order and shuffled by
 seed, so the same RTL, table and seed always give the same draw. Lines are then
 taken in shuffled order, at most an even share per unit at first, until the
 asked number of each class is reached (15 and 15 for a first draw). A unit is
-a file, except that the five ``tvr_dpwm*`` files form the DPWM and
-``tvr_regs_read`` belongs to the register block.
+a file, except that ``tvr_dpwm`` and the six other ``tvr_dpwm_*`` files that
+are not packages form the DPWM, ``tvr_regs_read`` belongs to the register
+block, and the four ``tvr_tune*`` files form the tuner.
 
 Each drawn line gets the first operator of its class list that changes it:
 
@@ -998,7 +1018,7 @@ Each drawn line gets the first operator of its class list that changes it:
 Operators skip cast widths and replication counts, and an enum target takes
 no operator that would write a plain number to it.
 
-Each row names up to three tests that must catch its fault, and any one
+Each row names one to five tests that must catch its fault, and any one
 failing kills it. They are the unit's own test or top-level tests with status
 ``pass`` on both builds that drive the unit. Of the phase manager rows only M32
 and M33 name ``phase_mgr_unit``.
@@ -1019,6 +1039,9 @@ and M33 name ``phase_mgr_unit``.
      - ``prot_cal_wait``, ``ref_edge_ol_frac``
    * - DPWM
      - ``dpwm_unit``
+   * - tuner
+     - ``tune_meas_unit``, ``tune_engine_unit``, ``tune_ctl_abort_window``,
+       ``tune_ctl_coef_sel``, ``tune_ctl_abort_limit_k``
    * - ``tvr_phase_mgr``
      - ``sys_auto_ph``, ``sys_add_drop_low``, ``phase_mgr_unit``
    * - ``tvr_protect``
@@ -1250,13 +1273,11 @@ follow the count and period in every cycle except the load cycle. The table
 then takes its first product from the inputs one cycle before the load. In
 auto mode the count changes in the load cycle, which only moves the low half of
 the running sum and so an offset by one LSB. Neither ``sys_auto_ph`` nor
-``sys_add_drop_low`` checks the offsets to the LSB, and M33 survived both while
-it named them. ``phase_mgr_unit`` compares every offset with its own model and
-fails with M33 selected (61,324 errors, the first an offset of 332650 where
-332651 was expected for P 31186 and N 3). The row now names that test, as M32
+``sys_add_drop_low`` checks the offsets to the LSB, so the row names
+``phase_mgr_unit``, which compares every offset with its own model, as M32
 does.
 
-The new tests check rules that no test checked before:
+Five tests check rules that the mutation rows reach and no other test checks:
 
 - ``main_prebias_search`` starts the rail into outputs charged to 0.6, 1.0 and
   1.6 V, records the reference code and the error samples at the ports, and
@@ -1271,8 +1292,8 @@ The new tests check rules that no test checked before:
   The mean high-side width of each phase over 128 periods, less the mean over
   the active phases, must match the trim within 4 LSB (1/16 fs) for N = 3 and
   N = ``NUM_PHASES``, with the proportional and the integral path each driven
-  into the clamp. ``sys_bal_trim`` measured a worst deviation of 0.49 LSB on
-  the small build and 0.54 LSB on the large build.
+  into the clamp. The worst deviation is 0.49 LSB on the small build and
+  0.54 LSB on the large build (``make test``).
 - ``main_pgood_window`` restarts in open loop with every error sample forced
   to +60 mV. UVP must not trip and power good must stay low until a sample
   falls inside ``PG_WIN``. Single samples at +/-25 and +/-15 mV against a
@@ -1289,77 +1310,71 @@ assertions are left out. Every input is free in every cycle. eqy compares a
 port bit wherever the original drives a defined value, and matched internal
 nets are cut points whose partitions see them as free but equal on both sides,
 which only adds behaviour. Only eqy's sby strategy with abc pdr is used,
-because with the installed Yosys the sat strategy passed a partition that
-holds a register without checking it, and so passed a fault that makes
-``PROT_EN.OTP`` read 0 after reset.
+because the sat strategy of the installed Yosys passes a partition that holds a
+register without checking it, a fault that makes ``PROT_EN.OTP`` read 0 after
+reset among them.
 
 - M25 moves the reset value of ``otp_en`` from bit 3 to bit 2 of
   ``PROT_EN_RESET``, which is 0x1F. The proof needs no assumption on the reset,
-  because after elaboration both register files hold the same logic. It fails,
-  as it must, when the reset bit is also inverted.
+  because after elaboration both register files hold the same logic. The same
+  proof fails when the reset bit is also inverted.
 - M09 flips the reset value of the OTP episode flag. A wrapper holds the unit's
   reset low in the first cycle and leaves ``i_rst_n`` free afterwards. Every
   register of ``tvr_protect`` is reset, so every port is compared from the
   second cycle on. The flag and the latch loop that reads it are left
   unmatched, and the latch is proved together with every block that reads it.
   PDR finds that the two latches agree and that the two flags agree while the
-  latch is set. The proof fails when, in addition, the flag is written only
-  while the latch is already set.
+  latch is set. The same proof fails when, in addition, the flag is written
+  only while the latch is already set.
 
-M32 sets the phase manager's table load flag in reset. eqy found it not
-equivalent at the unit's ports: the first cycle after reset starts a table
-build from that cycle's shadow inputs, with ``o_table_busy`` low, and the next
-commit takes the result. With ``i_shadow_cnt`` at 1 in that cycle and a
-commit in cycle 5, the count, reciprocal and table change to those of one
-phase with a change event, where the specification keeps the reset values
-until a request. In ``tvr_top`` the shadow still holds its reset values in
-that cycle, so a bounded check found no difference there. The unit testbench
-``phase_mgr_unit`` drives that case and random inputs from the first cycle
-after reset, and catches M32. It also found two assertions of the phase
-manager that were wrong: the change-event check compared against the count
-before a one-cycle reset, and a check that no commit arrives while busy stated
-a rule of the register block, which keeps its own check, instead of the unit's
-own rule that such a commit takes nothing. Both were rewritten.
+M32 sets the phase manager's table load flag in reset, which is not equivalent
+at the unit's ports. The first cycle after reset then starts a table build from
+that cycle's shadow inputs, with ``o_table_busy`` low, and the next commit
+takes the result. With ``i_shadow_cnt`` at 1 in that cycle and a commit in
+cycle 5, the count, reciprocal and table change to those of one phase with a
+change event, where the specification keeps the reset values until a request.
+In ``tvr_top`` the shadow still holds its reset values in that cycle, so no
+top-level test can see the difference. The unit testbench ``phase_mgr_unit``
+drives that case and random inputs from the first cycle after reset, and
+catches M32.
 
-``sys_otp_restart`` found a fault in the search on the large build. After the
-OTP latch cleared, the search judged a sample of +95 mV that had been taken
-against the run reference, because the settle count had run out during the
-fault and the reference of the search reached ``o_ref_code`` only a few cycles
-after the search began. The ramp then started from 0 into an output charged
-to 705 mV, and OVP tripped at the first code step. The settle count now starts
-at the search entry, and the test passes on both builds.
+``sys_otp_restart`` also covers the search that follows an OTP latch on the
+large build. The settle count starts at the search entry, so the search never
+judges a sample taken against the run reference during the fault.
 
-Later RTL changes removed the lines of two rows. M02 (the operation sequence
-of the compensator) and M04 (a low-side block of the DPWM edge stage) are
-``gone`` and have left the table. M05 (the valid bit of the pulse engine's
-high-side turn-off event) had left with them while its text stood on two other
-lines near its own, which makes a row ``ambiguous``, not ``gone``. The turn-off
-copy is back on the drawn line 426, so the row is back in the table unchanged.
-A second draw (seed ``tuvalu-vrc-mutants-2``, two control lines) added M31 in
-the DPWM output stage and M32 in the phase manager, and a third (seed
-``tuvalu-vrc-mutants-3``, one control line) added M33 in the phase manager, so
-the first three draws hold 16 control and 15 datapath rows. A fourth draw
-(seed ``tuvalu-vrc-mutants-4``) added four control and four datapath rows in
-the tuner (M34 to M41), and a fifth (seed ``tuvalu-vrc-mutants-5``) one of each
-in the compensator lines changed since ``56f0200`` (M42 and M43), 41 rows in
-all. The old texts of M24 and M31 are each on two lines of their files, and
-both rows give the line that holds their original statement (362 and 519). The
-rows whose text moved to a single line were set by ``--renumber``.
+The table holds 41 rows from five draws:
+
+- seed ``tuvalu-vrc-mutants-1``, 13 control and 15 datapath rows (M01 to M30).
+  The lines of M02 (the operation sequence of the compensator) and M04 (a
+  low-side block of the DPWM edge stage) are gone, so those rows have left;
+- seed ``tuvalu-vrc-mutants-2``, M31 in the DPWM output stage and M32 in the
+  phase manager, and seed ``tuvalu-vrc-mutants-3``, M33 in the phase manager,
+  all three control rows;
+- seed ``tuvalu-vrc-mutants-4``, four control and four datapath rows in the
+  tuner (M34 to M41);
+- seed ``tuvalu-vrc-mutants-5``, one control and one datapath row in the
+  compensator lines changed since ``56f0200`` (M42 and M43).
+
+The text of M05 (the valid bit of the pulse engine's high-side turn-off event)
+also stands on two other lines near its own, and the row keeps its drawn line
+426. The old texts of M24 and M31 are each on two lines of their files, and
+both rows give the line that holds their original statement (362 and 519).
+Every other row whose text has moved carries the line that ``--renumber``
+set.
 
 Sign-off flow
 -------------
 
-A release also passes ``make formal-deep``, ``make synth`` on both builds,
-``make pnr`` on both builds and ``make gls BUILD=small``. None of them runs in
-``make check``. On a shared machine at two threads a unit takes from a few
+Sign-off adds ``make formal-deep``, ``make synth`` on both builds, ``make pnr``
+on both builds and ``make gls BUILD=small``. None of them runs in ``make
+check``. On a shared machine at two threads a unit takes from a few
 minutes to over an hour, so ``make pnr`` takes many hours.
 
 Sign-off status
 ~~~~~~~~~~~~~~~
 
-The table gives what stands on this revision. Measured figures below gives
-every figure with the make target that measured it, and the README gives one
-figure per target.
+The table gives what stands on this revision. Every figure in these notes
+names the make target that measured it.
 
 .. list-table::
    :header-rows: 1
@@ -1399,7 +1414,8 @@ figure per target.
      - none
    * - Layout (``make pnr``)
      - 12 of 17 units (small) and 5 of 9 (large) pass at both corners on this
-       revision's RTL, constraints and port budgets (Unit results)
+       revision's RTL and port budgets, laid out before the port hold chain
+       of ``syn/port_pad.tcl`` (Unit results)
      - ``tvr_tune`` (small) and ``tvr_protect`` (large) fail setup, and
        ``tvr_tune`` fast hold; ``tvr_regs`` has no result on either build and
        ``tvr_adc_fe`` (large) none; ``tvr_adc_fe``, ``tvr_balance`` and

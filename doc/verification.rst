@@ -1487,6 +1487,15 @@ A small unit with many board inputs (``tvr_dl_cal``) needs more hold buffers
 than that in one call, so a repair that stops at the cap runs again from the
 cells the unit then has, up to four times. No budget is moved.
 
+Before the resize step, ``syn/port_pad.tcl`` gives every board input of a unit
+its hold delay as one buffer chain at the port. Left to the hold repair, a
+reset or bus input gets a chain at each register it reaches, and a valid input
+gets chains at every level of its enable logic, which a slow-corner path then
+crosses several times. The chain grows until the port's worst path at the fast
+corner meets the hold margin with the port margin (30 ps), and it stops where
+the worst path at the slow corner would fall below the setup margin. The hold
+repairs of the later steps take what the estimate misses.
+
 Unit port budgets
 ^^^^^^^^^^^^^^^^^
 
@@ -1572,19 +1581,18 @@ every buffer are about 2.2 times slower at the slow corner than at the fast
 one, so the hold buffers that bring a port to 100 ps at the fast corner take
 it to about 220 ps at the slow one. ``o_err_valid`` has the least room. Three
 hold buffers leave it a few ps short of hold, and four leave it 20 to 30 ps of
-setup slack.
+setup slack in ``make pnr``.
 
 The resizer inserts a hold buffer only where the setup slack, less the setup
 margin, exceeds both the hold shortfall with its margin and the delay of the
 buffer, so only the port pass of ``syn/hold_repair.tcl`` adds the fourth buffer
 of ``o_err_valid``. The setup repair of the global-route step then takes back
 whatever the port pass added past the setup margin by upsizing hold buffers.
-A larger port margin for this unit therefore left the error ports with less
-fast-corner hold after global routing, not more, and the unit takes the
-standard 25 ps like every other unit. With it the unit passes at both corners
-on both builds (Unit results). The error ports keep a window of about one hold
-buffer at the fast corner, so a change that moves their register or output
-buffer can take them out of it.
+A larger port margin for this unit therefore leaves the error ports with less
+fast-corner hold after global routing, not more, so the unit takes the
+standard 25 ps like every other unit. The error ports keep a window of about
+one hold buffer at the fast corner, and a change that moves their register or
+output buffer can take them out of it.
 
 Unit results
 ^^^^^^^^^^^^
@@ -1597,18 +1605,15 @@ negative slack at either corner and a clock tree no longer than the block's
 350 ps latency (``syn/pnr_check.py``). The trees reach from 65 ps
 (``tvr_sync``) to 185 ps (``tvr_tune``).
 
-Every unit below was laid out on this revision's RTL and constraints, with the
-port budgets that ``make pnr`` built at its start, and every routed unit was
-then timed again with ``syn/pnr_sta.tcl`` against the budgets of this
-revision's RTL, which the table gives. The layouts ran up to ten at once on
-the 8-core machine with 23 GB. The out-of-memory killer ended the first runs
-of ``tvr_tune`` (small) and ``tvr_protect`` (large), which were run again, and
-the first of ``tvr_regs`` (large) at the start of detailed routing, whose
-second run was given up for time at global routing. ``tvr_regs`` (small)
-left 6,969, 2,080 and 1,837 router violations after its first three
-iterations of about 25 minutes each and was given up for time, like
-``tvr_adc_fe`` (large) after global routing. ``tvr_adc_fe``, ``tvr_balance``
-and ``tvr_telemetry`` (small) and ``tvr_balance`` (large) were not laid out.
+Every unit below was laid out by ``make pnr`` on this revision's RTL, with the
+flow before the port hold chain of ``syn/port_pad.tcl``, and every routed unit
+was then timed again with ``syn/pnr_sta.tcl`` against the port budgets of this
+RTL, which the table gives. ``tvr_regs`` has no result on either build. Its
+small-build run was stopped in detailed routing with 1,837 router violations
+after three iterations, and its large-build run at global routing.
+``tvr_adc_fe`` (large) was stopped after global routing. ``tvr_adc_fe``,
+``tvr_balance`` and ``tvr_telemetry`` (small) and ``tvr_balance`` (large)
+have not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -1803,7 +1808,7 @@ and ``tvr_telemetry`` (small) and ``tvr_balance`` (large) were not laid out.
      -
      -
      -
-     - no result, ended by the out-of-memory killer
+     - no result, stopped at global routing
    * - ``tvr_adc_fe``
      - large
      -
@@ -1893,8 +1898,10 @@ the take of ``tvr_comp``, with logic in all three units. The budgets give the
 unit about 60 ps less than its port buffers and wires take, and the hold
 buffers of the fast corner lengthen the same path. ``tvr_protect`` (large)
 fails on the path from the board input ``i_temp_valid`` to a temperature
-register, which passes 45 hold buffers: those of the strobe and those that the
-temperature-code inputs need after the gates they share with it.
+register. In this layout the path passes 45 hold buffers that the hold repair
+placed: those of the strobe and those that the temperature-code inputs need
+after the gates they share with it. The port hold chain of
+``syn/port_pad.tcl`` gives each of these inputs its delay once, at the port.
 
 ``tvr_dl_cal`` has a board input on nearly every port, and their hold delay for
 the block's latency more than doubles its cells, so its core utilisation is
@@ -1960,11 +1967,12 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The simulation figures of this revision come from one clean-clone ``.ci/run``
-(``make check``) of its RTL, whose test logs give them, and the README gives
-them per build. The first table lists each simulation figure with its target and
-the make target and tests that measure it, and the second gives the figures
-that were measured on this revision. The layout figures are in Unit results
-above. A fine step (fs) is 1/32 of a clock, 73.5 ps at 425 MHz.
+(``make check``) of its RTL, whose test logs give them. The first table lists
+each simulation figure with its target and the make target and tests that
+measure it, and the results table of the README gives the measured values per
+build. The second table gives the proof, coverage, mutation, synthesis and
+gate-level results. The layout figures are in Unit results above. A fine step
+(fs) is 1/32 of a clock, 73.5 ps at 425 MHz.
 
 Targets are the requirements' own figures. Where the requirements give no
 figure, the row says so, and a limit that a test sets is labelled as the test's
@@ -2154,7 +2162,7 @@ limit.
      - ``make test`` (``sag_restart_ffgain0``, ``sag_target_below_output``,
        ``sys_random_faults_s25``, ``_s36``)
 
-The figures below were measured on this revision.
+The figures below stand on this revision.
 
 .. list-table::
    :header-rows: 1
@@ -2271,9 +2279,10 @@ a failing verdict of the kind that its entry under Known issues describes.
 CI run time
 ~~~~~~~~~~~
 
-``make check`` starts every step after lint. The steps of the two builds, the
-mutation check and the proofs run side by side, and every testbench compile
-draws from one pool of ``CHECK_JOBS`` make jobs, eight by default. A generated
+``make check`` starts ``make formal`` at once and every other step after the
+lint and elab of its build. The steps of the two builds, the mutation check and
+the proofs run side by side, and every testbench compile draws from one pool of
+``CHECK_JOBS`` make jobs, one per core by default. A generated
 test file takes up to 2.7 GB at -O0, so a job count per build would let three
 builds start more of them than the memory holds. The mutation check builds its
 schemata testbench without the test families that hold none of its rows'
@@ -2346,8 +2355,8 @@ corner and 10.2 ps at the fast corner, and hold by 4.8 ps at the fast corner,
 on the withdrawal path from ``i_coef_sel_due`` to ``o_tuned_new``.
 ``tvr_protect`` (large) misses setup by 41.4 ps from ``i_temp_valid``. Both
 are described under Unit results. ``tvr_regs`` has no result on either build,
-``tvr_adc_fe`` (large) has none, and four units were not laid out on this
-revision, for lack of time on a shared machine.
+``tvr_adc_fe`` (large) has none, and four units have not been laid out on
+this revision.
 
 The history product (32 by 13 bits) and ``b0*x`` (32 by 8 bits) of the
 compensator each take one stage, wider than the 16 by 16 budget. Both builds
@@ -2360,11 +2369,12 @@ every sample that can set ``acc_en_r``, and ``window_end`` reads it only with
 
 Proof depth. The one-pulse-per-period proof in ``make formal`` is bounded at
 two periods of a quarter-size period and one count change. The three-period
-tasks of ``make formal-deep`` reach a phase added back under its own dropped
-pulse, and they run outside CI because each takes over an hour. No
-unbounded one-pulse proof finished (abc pdr ran 14 minutes). The dead time at
-tap level with dual-edge dither is checked in simulation only, because abc pdr
-had no result after 25 minutes.
+tasks of ``make formal-deep`` (232 cycles) reach a phase added back under its
+own dropped pulse. They run outside CI, with a limit of two hours per task, and
+have not been run on the present RTL. The one-pulse proof has no unbounded
+form, because abc pdr does not finish on its harness. The dead time at tap
+level with dual-edge dither is checked in simulation only, because abc pdr does
+not finish on it either.
 
 Mutation scripts. The two files hold 748 lines against the aim of about 600.
 Every remaining part carries a rule of the mutation table or an option the
@@ -2387,9 +2397,9 @@ specification, not faults.
   against it ramps in run.
 - The ``resp_no_false_*`` tests check that the reset levels and rates of the
   responder give no false trigger, but they do not measure the margin to one.
-- A start from 0.95 V at ``SS_SLEW`` 100 is not in the test list. In a probe
-  run it undershot after entering run by more than the UVP level, and the
-  cause of that undershoot was not traced.
+- A start from 0.95 V at ``SS_SLEW`` 100 is not in the test list. It can
+  undershoot by more than the UVP level after entering run, and the cause is
+  not traced.
 - The compensator resumes at the end of a braking blank while a phase may stay
   tri-stated up to one period. At 250 kHz on twelve phases
   (``resp_brake_slow``) the duty can rise well above its held value after the

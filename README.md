@@ -6,11 +6,9 @@ clock and places PWM edges in 1/32-clock fine steps through per-phase delay
 lines. The large build has 12 phases and the small build has 4, both from one
 parameter set.
 
-The last release is 1.0.1. Every feature of the requirements is built, with
-the remaining known issues listed at the end. The compensator auto-tuner, the
-first item of the later work, is in the RTL, wired at the top and tested in
-simulation, proofs and synthesis. This revision is not a release, because its
-layout sign-off is not complete (Known issues).
+Every feature of the requirements is built, the compensator auto-tuner
+included, and the remaining known issues are listed at the end. Layout
+sign-off is not complete (Known issues).
 
 ```
             APB4            DVFS valid/ack
@@ -72,8 +70,8 @@ layout sign-off is not complete (Known issues).
 
 The specification is in `doc/architecture.rst` (behaviour) and
 `doc/interface.rst` (ports and registers). `doc/design_review.rst` lists the
-faults found in review, and `doc/verification.rst` holds the test plan, the
-mutation check, the sign-off flow and the detail of every measured figure.
+design faults found and their fixes, and `doc/verification.rst` holds the test
+plan, the mutation check and the sign-off flow.
 
 ## Build and test
 
@@ -98,11 +96,11 @@ make pnr BUILD=small        # place and route unit by unit, outside the reposito
 make gls BUILD=small        # the netlist of make synth in Icarus, from X
 ```
 
-`make check` is what CI runs: lint and elab on both builds, then side by side
-the large build's testbenches and tests, `make coverage BUILD=small` (which
-judges every small-build test as `make test` does and counts coverage over the
-passing ones), every mutation row of the small build and `make formal`. The
-testbench builds draw their compiles from one pool of `CHECK_JOBS` make jobs,
+`make check` is what CI runs. `make formal` starts at once. After lint and
+elab of its build, each other step runs beside it: the large build's
+testbenches and tests, `make coverage BUILD=small` (which judges every
+small-build test as `make test` does and counts coverage over the passing
+ones) and every mutation row of the small build. The testbench builds draw their compiles from one pool of `CHECK_JOBS` make jobs,
 so no more compiles run at once than there are cores, and the mutation check's
 schemata testbench leaves out the test families that hold none of its rows'
 tests. Each step prints its time and leaves its log in `build/check`. Once a step
@@ -113,8 +111,8 @@ the mutation runner starts. `make formal-deep`, `make synth`, `make pnr` and
 
 ## Results
 
-Targets are the requirements' own figures, and Sign-off flow in
-`doc/verification.rst` gives how each figure was taken. The simulation,
+Targets are the requirements' own figures, and each figure names the make
+target and tests that measured it. The simulation,
 coverage and mutation figures come from one clean-clone `.ci/run` of this RTL
 (2,351 s: small build 188 passed and 2 known, large build 187 passed and 1
 known, none failed).
@@ -123,7 +121,7 @@ gate-level simulation run on the small build.
 
 | Figure | Target | Small build | Large build | Make target (test) |
 |---|---|---|---|---|
-| Edge placement, N = 1 to 12 at 250 kHz, 1 MHz and 2 MHz, lines at 40, 63 and drifting | within 1 fine step | 0.712, 0.497, 0.668 fs over 613 edges each, spacing 0.533, 0.444, 0.659 fs | 0.738, 0.497, 0.672 fs over 2,220 edges each, spacing 0.533, 0.444, 0.602 fs | `make test` (`ref_edge_matrix_40`, `_63`, `_drift`) |
+| Edge placement, N = 1 to 4 (small) and 1, 2, 3, 4, 6, 8 and 12 (large) at 250 kHz, 1 MHz and 2 MHz, lines at 40, 63 and drifting | within 1 fine step | 0.712, 0.497, 0.668 fs over 613 edges each, spacing 0.533, 0.444, 0.659 fs | 0.738, 0.497, 0.672 fs over 2,220 edges each, spacing 0.533, 0.444, 0.602 fs | `make test` (`ref_edge_matrix_40`, `_63`, `_drift`) |
 | Error-ADC valid to duty latch | at most 16 cycles | 5 to 16 edges (unit), at most 15 (top) | 5 to 16 edges (unit), at most 15 (top) | `make test` (`comp_unit`, `ref_latency`, `ref_sample_replace`) |
 | Compensator against SciPy `lfilter`, 100,000 samples per run | at most 2 LSB | 0.532 LSB | 0.532 LSB | `make test` (`comp_unit`) |
 | Current sharing, +/-10% DCR and L mismatch | +/-5% within 200 us | in band at 40.0 us, worst 2.94% after 200 us | in band at 41.0 us, worst 1.03% after 200 us | `make test` (`sys_share`) |
@@ -139,9 +137,9 @@ gate-level simulation run on the small build.
 | Proof: the same over three periods | proof | not run on this revision | not run | `make formal-deep` |
 | RTL coverage | 90% of lines and branches, every test-plan cover point hit | lines 99.2%, branches 98.6%, 71 of 71 points | not measured | `make coverage BUILD=small` |
 | Mutation check, 41 drawn faults (31, then 10 for the tuner and the changed compensator lines) | every fault caught, a survivor proved equivalent or at most two waived | 38 killed, M09 and M25 equivalent, M37 waived | not run | `make mutants BUILD=small` |
-| Synthesis, slow corner, 425 MHz, registers at the block's 350 ps clock latency | no negative slack | 120,754 cells, WNS +423.7 ps, TNS 0 | 221,782 cells, WNS +324.6 ps, TNS 0 | `make synth` |
+| Synthesis, slow corner, 425 MHz, registers at the block's 350 ps clock latency | no negative slack | 120,754 cells, WNS +423.7 ps, TNS 0 | 221,782 cells, WNS +324.6 ps, TNS 0 | `make synth BUILD=small`, `make synth` |
 | Gate-level simulation from X | passes one top-level test, every control output known from X out of reset | pass | not run | `make gls BUILD=small` |
-| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 12 of 17 units pass, `tvr_tune` fails, `tvr_regs` has no result, 3 units not laid out | 5 of 9 units pass, `tvr_protect` fails, `tvr_regs` and `tvr_adc_fe` have no result, `tvr_balance` not laid out | `make pnr` |
+| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 12 of 17 units pass, `tvr_tune` fails, `tvr_regs` has no result, 3 units not laid out | 5 of 9 units pass, `tvr_protect` fails, `tvr_regs` and `tvr_adc_fe` have no result, `tvr_balance` not laid out | `make pnr BUILD=small`, `make pnr` |
 
 ## Layout
 
@@ -151,14 +149,16 @@ DPWM is past the 40,000 cells at which the requirements allow a block to go
 through layout unit by unit, so it is signed off by its sub-units, with one
 instance of each per-phase unit. The board ports are timed against the block's
 clock latency of 350 ps, so a unit with board inputs carries the hold buffers
-that latency needs. Every row was laid out with this revision's constraints
-and RTL and then timed against the port budgets of this revision. Slacks are in
-ps, and cells include the buffers the flow adds.
+that latency needs. The flow gives each board input that delay as one chain at
+the port before the resize step (`syn/port_pad.tcl`), and its hold repairs take
+the rest. Every row was laid out on this revision's RTL with the flow before
+that chain, and then timed against the port budgets of this revision. Slacks
+are in ps, and cells include the buffers the flow adds.
 
 | Unit | Cells | Utilisation | Setup slack, slow | Hold slack, fast | Result |
 |---|---|---|---|---|---|
 | **Small build** | | | | | |
-| `tvr_regs` | | | | | no result, detailed routing given up with 1,837 violations after three iterations |
+| `tvr_regs` | | | | | no result, detailed routing stopped with 1,837 violations after three iterations |
 | `tvr_setpoint` | 5,737 | 50% | +1.1 | +4.9 | pass |
 | `tvr_adc_fe` | | | | | not laid out on this revision |
 | `tvr_comp` | 14,253 | 49% | +70.6 | +4.6 | pass |
@@ -176,7 +176,7 @@ ps, and cells include the buffers the flow adds.
 | `tvr_dpwm_edge` | 10,818 | 50% | +211.0 | +2.3 | pass |
 | `tvr_dpwm_phase` | 3,160 | 49% | +278.9 | +4.2 | pass |
 | **Large build** | | | | | |
-| `tvr_regs` | | | | | no result, the first run ended by the out-of-memory killer, the second given up at global routing |
+| `tvr_regs` | | | | | no result, stopped at global routing |
 | `tvr_adc_fe` | | | | | no result, stopped after global routing |
 | `tvr_transient` | 4,457 | 47% | +45.4 | +5.8 | pass |
 | `tvr_protect` | 8,751 | 69% | -41.4 | +5.4 | fail, setup from the board input `i_temp_valid` |
@@ -190,13 +190,13 @@ ps, and cells include the buffers the flow adds.
 
 The detail of each is in Sign-off flow in `doc/verification.rst`.
 
-- Layout sign-off of this revision is not complete. `tvr_regs` has no result on either build, `tvr_adc_fe` (large) was stopped after global routing, and `tvr_adc_fe`, `tvr_balance` and `tvr_telemetry` (small) and `tvr_balance` (large) were not laid out, for lack of time on a machine that ran up to ten layouts at once.
+- Layout sign-off of this revision is not complete. `tvr_regs` has no result on either build, `tvr_adc_fe` (large) was stopped after global routing, and `tvr_adc_fe`, `tvr_balance` and `tvr_telemetry` (small) and `tvr_balance` (large) have not been laid out.
 - `tvr_tune` (small) misses setup by 59.0 ps (slow corner) and 10.2 ps (fast corner) and hold by 4.8 ps (fast corner) on the combinational path from `i_coef_sel_due` to `o_tuned_new`, by which a `COEF_SEL` write withdraws the pending tuned set. The path crosses the unit between two registers in other units, and its two port budgets leave the unit too little of the period.
-- `tvr_protect` (large) misses setup by 41.4 ps from the board input `i_temp_valid` to a temperature register. The block's 350 ps clock latency asks about 330 ps of hold delay of every board input at the fast corner, and this path passes the hold buffers of the strobe and those of the temperature-code inputs that the repair placed after the gates they share, 45 buffers in all.
+- `tvr_protect` (large) misses setup by 41.4 ps from the board input `i_temp_valid` to a temperature register. The block's 350 ps clock latency asks about 330 ps of hold delay of every board input at the fast corner. In this layout the path passes the hold buffers of the strobe and those of the temperature-code inputs that the hold repair placed after the gates they share, 45 buffers in all, where `syn/port_pad.tcl` gives each input its delay once at the port.
 - The compensator's history product (32 by 13 bits) and `b0*x` (32 by 8 bits) each take one stage, wider than the 16 by 16 budget. They meet timing in `make synth` on both builds.
 - Mutation row M37 (reset value of `last_r` in `tvr_tune_meas`) is waived as equivalent by construction, without a proof.
-- `resp_end_forced` (small): after a forced overlap on a saturated error, with OVP and UVP masked, the rail swings about 300 mV for over 1 ms and the responder overlaps on nearly every swing, so the next forced case cannot start. Every action matches the reference model, and the cause was not traced.
-- CI run time: the clean-clone `.ci/run` of this RTL took 2,351 s, past the half-hour aim, because the testbench builds grew with the new tests (1,461 s small, 1,764 s large) and a synthesis run shared its first minutes.
+- `resp_end_forced` (small): after a forced overlap on a saturated error, with OVP and UVP masked, the rail swings about 300 mV for over 1 ms and the responder overlaps on nearly every swing, so the next forced case cannot start. Every action matches the reference model, and the cause is not traced.
+- CI run time: the clean-clone `.ci/run` of this RTL took 2,351 s, past the half-hour aim. The large build's testbenches (1,764 s) and its tests set the total.
 - `sag_softstart`: the output lags the ramp at `RAMP_DONE` and dips below the reference shortly after, because the end of the charging current acts as a load release on the test compensators.
-- The one-pulse-per-period proof is bounded and the dead time at tap level under dual-edge dither is checked in simulation only, because abc pdr gave no result.
+- The one-pulse-per-period proof is bounded and the dead time at tap level under dual-edge dither is checked in simulation only, because abc pdr does not finish on either.
 - The mutation scripts are two files of 748 lines against the aim of about 600, because every remaining part carries a rule of the mutation table or an option the Makefile uses.

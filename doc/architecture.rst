@@ -758,10 +758,10 @@ every change of ``N``, so two changes are at least ``PH_DWELL`` periods apart. A
 step-up detected by the transient responder sets the count to ``NUM_PHASES`` at
 once, bypassing the dwell, and so does soft start, which holds the count at
 ``NUM_PHASES`` until run. The soft-start charging current says nothing about
-the load, and the loop is tuned for one error sample per built phase. With one
-phase left from the idle rail, the small build's soft start at ``SS_SLEW`` 100
-lagged its ramp by 189 mV, against 78 mV on all four phases (``make test``,
-``prot_auto_step``).
+the load, and the loop is tuned for one error sample per built phase, so a soft
+start on the one phase left from the idle rail would lag its ramp far more than
+on every phase. ``prot_auto_step`` fails an auto-mode soft start that lags its
+ramp by 127 mV, where the error ADC saturates (``make test``).
 
 Main control path
 -----------------
@@ -1683,7 +1683,7 @@ A ``CTRL.TR_EN`` write that takes effect at edge ``E`` counts for captures at
 The other rule stays disarmed and arms by its count.
 
 With ``TR_CTRL.TIMED`` set at the detecting capture the action has no ending
-rule and makes no re-arm, so it lasts its bound, as in release 1.0. The bit
+rule and makes no re-arm, so it lasts its bound. The bit
 serves tests that measure the bounds and systems that prefer a fixed charge.
 
 Body braking
@@ -1765,23 +1765,21 @@ The hold-off is there because the loop swings past the reference while it
 recovers from an action. After a full-load release in 2 us with braking off,
 the held duty and the 5.3 A/us that each phase loses through its low side
 leave an overshoot of about 175 mV. The compensator then drives the output
-below the reference. On the small build the swing reached 66 mV about 10 us
-after the blank ended, met ``TR_UP_LVL`` and drew an overlap of 17 A per
-phase into an output that needed none, which left a 47 mV overshoot behind
-it. On the large build the exchange ran to seven actions and kept the output
-outside 10 mV for the whole 60 us. With the hold-off the loop takes the swing
-alone, 74 mV deep on the small build and 84 mV deep on the large build about
-5 us after the blank. The swing moves the error at 20 to 27 mV/us, below
-the reset rates of 40 mV/us, while the load steps of the reset settings meet
+below the reference. Without the hold-off the swing would meet ``TR_UP_LVL``
+about 10 us after the blank and draw an overlap into an output that needs
+none, and on the large build the exchange would run to several actions and
+keep the output outside 10 mV for the whole 60 us. With the hold-off the loop
+takes the swing alone. The swing moves the error more slowly than the reset
+rates of 40 mV/us, while the load steps of the reset settings meet
 a rate limit at the first or second capture. So the hold-off leaves their detection as it was. A load step slow
 enough to reach a level without meeting a rate inside the hold-off is left
 to the loop and to UVP and OVP. The hold-off covers the first swing of the
 reference compensators, which ring at about 50 kHz with a damping of 0.4, so
 the next swing is about a quarter of the first.
 
-With the hold-off the release takes one action on both builds. We measured
-these with ``make test-run ONLY=prot_load_step`` (full-load release, 30 to
-5 A per phase in 2 us):
+With the hold-off the release takes one action on both builds.
+``prot_load_step`` gives these figures for a full-load release, 30 to 5 A per
+phase in 2 us (``make test``):
 
 .. list-table::
    :header-rows: 1
@@ -1791,13 +1789,13 @@ these with ``make test-run ONLY=prot_load_step`` (full-load release, 30 to
      - On, braking off
      - On, braking on
    * - small
-     - 210.7 mV, 27.03 us
-     - 175.5 mV, 25.77 us
-     - 84.1 mV, 17.96 us
+     - 210.8 mV, 27.02 us
+     - 175.5 mV, 26.02 us
+     - 83.9 mV, 17.96 us
    * - large
-     - 208.6 mV, 23.12 us
-     - 175.5 mV, 22.52 us
-     - 83.3 mV, 19.28 us
+     - 207.7 mV, 23.28 us
+     - 175.0 mV, 22.61 us
+     - 82.9 mV, 19.53 us
 
 Each entry is the overshoot and the time until the output stays within
 10 mV of its level before the release.
@@ -1883,21 +1881,17 @@ error falling, because the added current pulls the output up through the ESR
 at once. The 60 A step of ``resp_detect`` then ends after 33 cycles with the
 phase currents at 72 A against a load of 70 A.
 
-We ran the top-level tests with two candidate endings, the first capture at
-which the error has stopped growing (the rule above) and the first capture
-back inside the reference (``e[k] <= 0`` for an overlap, ``e[k] >= 0`` for a
-blank), each with the bound of release 1.0. The two gave the same deviations
-to within 0.3 mV in every case, because both end at the first capture after
-the detecting one wherever the captures lie inside the bound. We chose the
-first, because it needs no level of its own and a saturated error never ends
-an action early. Neither helped on two phases of the small build, where the
-captures lie 212 cycles apart and the bound of release 1.0 (153 cycles) ends
-the overlap first.
+An ending at the first capture back inside the reference (``e[k] <= 0`` for
+an overlap, ``e[k] >= 0`` for a blank) would end at the same capture as the
+rule above wherever the captures lie inside the bound, because both end at the
+first capture after the detecting one. The rule above is used because it needs
+no level of its own and a saturated error never ends an action early. Neither
+ending acts where the captures lie farther apart than the bound, as on two
+phases of the small build, whose captures lie 212 cycles apart.
 
-The bound then decides where the captures are sparse, and release 1.0 scaled it
-as ``1 / sqrt(n)``. With the ending rule in place no ``TR_OVL_WIDTH`` in that
-scaling served both builds (deviation with the responder on, in mV, against
-39.1 mV off for the 20 A step):
+The bound therefore decides where the captures are sparse. No bound scaled as
+``1 / sqrt(n)`` serves both builds (deviation with the responder
+on, in mV, against 39.1 mV off for the 20 A step):
 
 .. list-table::
    :header-rows: 1
@@ -1936,14 +1930,15 @@ come at the spacing of the one active phase, so the bound alone sets the
 charge there. A bound in cycles that does not fall with the count gives about
 17 A per phase in the overlap, so the charge follows the number of phases that
 carry the step, and the ending rule cuts it short where the captures are
-dense. We chose 96 cycles over 120 because the 20 to 60 A step on four phases
-of the small build deviated 47.8 mV against 55.9 mV.
+dense. The bound is 96 cycles rather than 120, because the 20 to 60 A step on
+four phases of the small build deviates 47.8 mV with it against 55.9 mV.
 
-We measured the reset settings with ``make test-run`` (``resp_detect``,
-``resp_steps`` at one, half and every built phase). Each entry gives the
-larger of dip and rise in mV, for the step-up and then for its release, with
-the responder off, with release 1.0 (``W(n) = 216 / sqrt(n)``, no ending rule)
-and with the reset settings above. Every step takes 200 cycles.
+``resp_detect`` and ``resp_steps`` at one, half and every built phase give the
+figures with the responder off and at the reset settings (``make test``). Each
+entry gives the larger of dip and rise in mV, for the step-up and then for its
+release, with the responder off, with a width of ``216 / sqrt(n)`` cycles and
+no ending rule, and with the reset settings above. Every step takes 200
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1951,7 +1946,7 @@ and with the reset settings above. Every step takes 200 cycles.
    * - Build, phases
      - Step
      - Off
-     - Release 1.0
+     - 216 / sqrt(n)
      - Reset settings
    * - large, 12
      - 60 A from 10 A
@@ -1965,7 +1960,7 @@ and with the reset settings above. Every step takes 200 cycles.
      - 20.3, 18.2
    * - large, 12
      - 60 to 180 A
-     - 59.3, 63.8
+     - 59.3, 63.9
      - 34.1, 40.3
      - 13.6, 45.8
    * - large, 6
@@ -1995,7 +1990,7 @@ and with the reset settings above. Every step takes 200 cycles.
      - 31.8, 77.0
    * - small, 4
      - 20 to 60 A
-     - 63.5, 64.4
+     - 63.5, 64.2
      - 57.6, 43.7
      - 47.8, 43.3
    * - small, 2
@@ -2005,7 +2000,7 @@ and with the reset settings above. Every step takes 200 cycles.
      - 74.1, 85.4
    * - small, 2
      - 10 to 30 A
-     - 39.1, 36.0
+     - 39.1, 35.8
      - 65.2, 28.3
      - 31.1, 28.0
    * - small, 1
@@ -2019,12 +2014,11 @@ and with the reset settings above. Every step takes 200 cycles.
      - no rule
      - no rule
 
-The full-load step in 2 us of ``prot_tr_chatter`` on twelve phases took one
-overlap of 62 cycles in release 1.0 and reached -87.1 mV. With the ending rule
-and no re-arm its overlap ended after one spacing and the output reached UVP,
-and with the re-arm it takes two overlaps and reaches -84.7 mV. In auto mode
-the full-load step from one phase of ``prot_auto_step`` reached UVP with the
-62 cycles of release 1.0 and passes with 96 on both builds.
+The full-load step in 2 us of ``prot_tr_chatter`` on twelve phases takes two
+overlaps, because the first ends by the rule after one spacing and the re-arm
+starts the second. Without the re-arm the output would reach UVP. In auto mode
+the full-load step from one phase of ``prot_auto_step`` needs the 96-cycle
+bound, and a 62-cycle overlap (``216 / sqrt(12)``) reaches UVP.
 
 Protection
 ----------
@@ -2189,6 +2183,10 @@ a run that is undecided or reaches its time-out fails. The harnesses are in
      - register block
      - abc pdr
      - unbounded
+   * - ``tvr_tune`` (``timeout``, ``timeout_one``, ``set``)
+     - tuner and compensator
+     - abc pdr
+     - unbounded
    * - ``tvr_one_pulse`` (``trail``, ``dual``)
      - time base, generation terms, edge unit and its two pulse engines
      - abc bmc3
@@ -2197,6 +2195,13 @@ a run that is undecided or reaches its time-out fails. The harnesses are in
      - time base, generation terms, edge unit and its two pulse engines
      - abc bmc3
      - bounded, 232 cycles (three periods)
+
+``make formal`` also runs the cover tasks of ``tvr_fault_off``,
+``tvr_regs_commit``, ``tvr_tune`` (``timeout_cover``, ``set_cover``) and
+``tvr_one_pulse`` (``cover``), 14 tasks in all, four at a time
+(``FORMAL_JOBS``). ``make formal-deep`` runs ``trail3``, ``dual3`` and
+``cover3`` at once. The task ``spec_no_dither`` of ``tvr_phase_interlock``,
+the ``spec`` harness with dither held off, is in neither target.
 
 One pulse per period
 ~~~~~~~~~~~~~~~~~~~~
@@ -2259,64 +2264,12 @@ engines of a phase are busy at once. The ``cover3`` task shows in addition, with
 - two count changes in a row, each at a commit, with the check at the end of
   the second period they set (``c_two_changes``, cycle 224).
 
-.. list-table::
-   :header-rows: 1
-
-   * - Task
-     - Edge mode
-     - Depth (cycles)
-     - Wall clock
-     - Process time
-     - Target
-   * - ``trail``
-     - trailing
-     - 180
-     - 74 s
-     - 56 s
-     - ``make formal``
-   * - ``dual``
-     - dual
-     - 180
-     - 78 s
-     - 47 s
-     - ``make formal``
-   * - ``cover``
-     - either
-     - 180
-     - 106 s
-     - 89 s
-     - ``make formal``
-   * - ``trail3``
-     - trailing
-     - 232
-     - 5,293 s
-     - 501 s
-     - ``make formal-deep``
-   * - ``dual3``
-     - dual
-     - 232
-     - 5,158 s
-     - 385 s
-     - ``make formal-deep``
-   * - ``cover3``
-     - either
-     - 232
-     - 6,207 s
-     - 984 s
-     - ``make formal-deep``
-
-The two-period tasks were run with ``sby`` as ``make formal`` runs it, two
-tasks at once, on a shared 8-core machine with a load average of about 15. The
-three-period tasks were run by ``make formal-deep`` on the present RTL, three at
-once, beside place-and-route runs and testbench builds at a load average of 18
-to 28, so their wall clock is mostly waiting for a core. The wall clock and
-process time are those of the sby summary. A ``cover`` task stops when every
-cover statement is reached, in cycle 171 for ``cover`` and 224 for ``cover3``.
-On a quieter machine and the RTL before, ``dual3`` took 1,394 s of wall clock, which is past the
-share of the 30-minute limit of ``make formal`` that a task gets in ``make
-check``, where the proofs run at low priority beside the builds and the
-mutation check. The three-period tasks therefore run in ``make formal-deep``,
-with a limit of two hours per task, and not in ``make check``.
+A ``cover`` task stops when every cover statement is reached, in cycle 171
+for ``cover`` and 224 for ``cover3``. The three-period tasks run in ``make
+formal-deep`` with a limit of two hours per task (``FORMAL_DEEP_TIMEOUT``),
+not in ``make check``, because each needs several minutes of process time and,
+beside the builds of a shared machine, over an hour of wall clock. ``make
+formal-deep`` has not been run on the present RTL.
 
 What the small period leaves out:
 
@@ -2334,9 +2287,9 @@ What the small period leaves out:
   rounding at the full size.
 - The output stage and the overrides, which have their own proofs.
 
-An unbounded proof was tried first. abc pdr on this harness ran for 14 minutes
-without a result, and smtbmc k-induction at depth 20 fails its induction step
-without helper invariants, so the proof is bounded.
+The proof is bounded, because abc pdr does not finish on this harness and
+smtbmc k-induction at depth 20 fails its induction step without helper
+invariants.
 
 Coverage
 --------

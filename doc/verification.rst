@@ -1065,12 +1065,12 @@ drawn again. A row leaves the table only when its fault does not build or its
 line is gone, and a later draw keeps half of the whole table in control logic.
 
 Each draw note in the table names its seed and the RTL revision it was drawn
-at. Rows M01 to M33 were drawn by the former script, which also took case
-items, one-line ``if`` statements and the lines of expressions that span
-several lines. That script as of ``68a3462``, run with ``--dry-run`` on the RTL
-of each draw note and the table as it stood before that draw, prints the same
-lines, operators and new texts as the table. The present script gives the same
-schemata rewrite as the former one for every row of the table.
+at. Rows M01 to M33 come from the draw script as of ``68a3462``, which also
+takes case items, one-line ``if`` statements and the lines of expressions that
+span several lines. That script, run with ``--dry-run`` on the RTL of each draw
+note and the table before that draw, prints the same lines, operators and new
+texts as the table. The script in the tree gives the same schemata rewrite for
+every row.
 
 When the RTL moves a row's line, ``python3 dv/mutants/run.py --renumber``
 rewrites the line column of every row whose old text it finds elsewhere, by the
@@ -1638,7 +1638,7 @@ have not been laid out.
      -
      -
      -
-     - no result, detailed routing given up
+     - no result, detailed routing stopped
    * - ``tvr_setpoint``
      - small
      - 5,737

@@ -51,8 +51,8 @@ TBS := top dpwm phase_mgr
 all: check
 
 # CONTINUOUS INTEGRATION
-# make check runs every CI step, each with its output in $(CHECK_LOGS). Every step starts after
-# lint, and the steps of the two builds, the mutation check and the proofs run side by side.
+# make check runs every CI step, each with its output in $(CHECK_LOGS). The proofs start at once,
+# every other step starts after the lint of its build, and all of them run side by side.
 # The small build's tests run once, on the coverage testbench, and are judged there as make
 # test judges them. BUILD_JOBS is left empty, so every testbench compile draws from the one
 # pool of CHECK_JOBS jobs. A generated test file takes up to 2.7 GB at -O0, and a core count
@@ -212,8 +212,8 @@ formal:
 	mkdir -p $(FORMAL_DIR)
 	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(addprefix formal-,$(subst :,.,$(FORMAL_RUNS)))
 
-# The one-pulse proof over three periods, outside make check because each of its tasks takes
-# 20 to 50 minutes on a shared machine
+# The one-pulse proof over three periods, outside make check because of its run time, which
+# FORMAL_DEEP_TIMEOUT bounds
 FORMAL_DEEP_RUNS := tvr_one_pulse:cover3 tvr_one_pulse:trail3 tvr_one_pulse:dual3
 FORMAL_DEEP_TIMEOUT ?= 7200
 

@@ -2200,8 +2200,7 @@ a run that is undecided or reaches its time-out fails. The harnesses are in
 ``tvr_regs_commit``, ``tvr_tune`` (``timeout_cover``, ``set_cover``) and
 ``tvr_one_pulse`` (``cover``), 14 tasks in all, four at a time
 (``FORMAL_JOBS``). ``make formal-deep`` runs ``trail3``, ``dual3`` and
-``cover3`` at once. The task ``spec_no_dither`` of ``tvr_phase_interlock``,
-the ``spec`` harness with dither held off, is in neither target.
+``cover3`` at once.
 
 One pulse per period
 ~~~~~~~~~~~~~~~~~~~~

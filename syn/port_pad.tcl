@@ -85,9 +85,6 @@ proc port_pad {} {
             [port_pad_slack $port min BC]]
   }
   estimate_parasitics -placement
-  if {$buffers > 0} {
-    set_dont_touch [get_cells port_pad_*]
-  }
   puts "port padding: $buffers buffers on $padded board inputs"
 }
 

@@ -1084,9 +1084,13 @@ compensator returns to the bank that ``COEF_SEL`` selects at its next partial
 sum start, between two samples. After a ``COEF_SEL`` write that is the written
 bank, as for any bank switch. A partial sum that starts at the edge of an abort
 can still take a complete pending copy, and its sample then uses that copy.
-A ``COEF_SEL`` write is known from its access phase, so it withdraws the copy
-before its own edge. The withdrawal never depends on an abort cause, which
-keeps the APB inputs and the error port off the compensator's products.
+A ``COEF_SEL`` write drops a pending copy at the edge that ends its access
+phase, and the compensator refuses a take during that access phase, so the
+copy is never taken. The compensator reads the access phase from a flop of the
+register block directly, not through the tuner, because the tuner's layout
+cannot fit the crossing of its die into the period. The withdrawal never
+depends on an abort cause, which keeps the APB inputs and the error port off
+the compensator's products.
 
 While a run is busy, and while the tuned set is selected or in use, the banks
 it was built from are locked against writes. In gain mode that is the start
@@ -1127,6 +1131,11 @@ Types are those of ``tvr_pkg``. Pulses last one cycle. Every unit has
      - in
      - 1
      - the tuned set is selected, sampled when a partial sum starts
+   * - ``i_coef_sel_due``
+     - in
+     - 1
+     - an accepted ``COEF_SEL`` write is in its access phase, from a flop of
+       its setup phase in ``tvr_regs``
    * - ``i_inj``
      - in
      - ``tune_inj_t``
@@ -1153,10 +1162,10 @@ Types are those of ``tvr_pkg``. Pulses last one cycle. Every unit has
      - pulse at the edge where a partial sum starts with a newly taken copy
 
 The compensator takes the pending copy at a partial sum start when
-``i_tuned_sel`` and ``i_tuned_new`` are high, and raises ``o_tuned_taken`` at
-that edge. A partial sum also starts, with no sample in progress, when the
-selection (``i_tuned_sel``, or else ``COEF_SEL``) differs from the current
-set or a new copy is waiting.
+``i_tuned_sel`` and ``i_tuned_new`` are high and ``i_coef_sel_due`` is low,
+and raises ``o_tuned_taken`` at that edge. A partial sum also starts, with no
+sample in progress, when the selection (``i_tuned_sel``, or else
+``COEF_SEL``) differs from the current set or a new copy can be taken.
 
 .. list-table:: ``tvr_tune``, ports to the rest of the block
    :header-rows: 1
@@ -1179,11 +1188,6 @@ set or a new copy is waiting.
      - in
      - 1
      - pulse of an accepted ``COEF_SEL`` write
-   * - ``i_coef_sel_due``
-     - in
-     - 1
-     - an accepted ``COEF_SEL`` write is in its access phase, from a flop of
-       its setup phase
    * - ``i_coef_sel``
      - in
      - 1

@@ -15,6 +15,7 @@ module tvr_comp
     input  coef_bank_t i_tuned,
     input  logic       i_tuned_new,
     input  logic       i_tuned_sel,
+    input  logic       i_coef_sel_due,
     input  tune_inj_t  i_inj,
     output logic       o_duty_valid,
     output duty_t      o_duty,
@@ -197,6 +198,7 @@ module tvr_comp
   coef_set_e                      set_r;
   coef_set_e                      set_sel;
   coef_bank_t                     tuned_r;  // tuned copy in use
+  logic                           offered;  // pending copy that a start may take
   logic                           take_ready;  // a start takes the pending tuned copy
   logic                           take;
   logic                           taken_r;
@@ -250,7 +252,12 @@ module tvr_comp
   assign accept = i_err_valid && !i_hold && !i_clear;
   assign in_progress = wait_valid_r || head_valid_r || sum_valid_r;
   assign set_sel = i_tuned_sel ? SET_TUNED : (i_cfg.coef_sel ? SET_BANK1 : SET_BANK0);
-  assign take_ready = i_tuned_sel && i_tuned_new && !taken_r;
+
+  // The tuner drops its copy at the edge that ends a COEF_SEL write, so the copy is refused
+  // during the access phase. The flag is a register block flop, which keeps the APB inputs
+  // off the take and the operand select.
+  assign offered = i_tuned_new && !i_coef_sel_due;
+  assign take_ready = i_tuned_sel && offered && !taken_r;
   assign restart = !out_valid_r && !in_progress && !accept && ((set_sel != set_r) || take_ready);
   assign warm_start = clear_d_r && !i_clear;
   assign start_held = out_valid_r || warm_start;
@@ -947,11 +954,14 @@ module tvr_comp
 
   a_tuned_take_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_of_reset_r && o_tuned_taken |-> $past(
-      start && i_tuned_sel && i_tuned_new
+      start && i_tuned_sel && i_tuned_new && !i_coef_sel_due
   ) && o_set_active == SET_TUNED);
 
   a_tuned_take_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tuned_taken |-> !take);
+
+  a_no_take_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_coef_sel_due |-> !take);
 
   a_no_injection :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_of_reset_r && o_duty_valid && $past(

@@ -13,7 +13,6 @@ module tvr_tune_ctrl
     input  logic                         i_start,
     input  logic                         i_abort,
     input  logic                         i_coef_sel_wr,
-    input  logic                         i_coef_sel_due,
     input  logic                         i_coef_sel,
     input  coef_bank_t                   i_bank0,
     input  coef_bank_t                   i_bank1,
@@ -611,11 +610,9 @@ module tvr_tune_ctrl
 
   assign o_run = run_r;
   assign o_restart = restart_r;
-  // An abort withdraws the offer in its own cycle, so a copy cannot be taken at the edge where
-  // the run ends.
-  // A COEF_SEL write drops a pending copy even at its own edge. Its access phase is known
-  // from a flop, so no APB input or abort cause reaches the compensator's take and products.
-  assign o_tuned_new = new_r && !i_coef_sel_due;
+  // The COEF_SEL access phase is masked in the compensator, not here, because a path from the
+  // register block through this unit to the take cannot meet timing.
+  assign o_tuned_new = new_r;
   assign o_tuned_sel = sel_r;
   assign o_done_evt = done_evt_r;
   assign o_abort_evt = abort_evt_r;

@@ -41,6 +41,7 @@ module tvr_formal_tune
     input coef_bank_t i_tuned,
     input logic       i_tuned_new,
     input logic       i_tuned_sel,
+    input logic       i_coef_sel_due,
     input tune_inj_t  i_inj
 );
 
@@ -165,29 +166,33 @@ module tvr_formal_tune
     logic output_followed_r;  // the output of a followed sample was in the last cycle
     coef_set_e set_r;
     logic [AGE_W-1:0] age_r;  // 0 while no sample is followed
+    logic access_r;  // COEF_SEL access phase in the last cycle
+    logic access_offer_r;  // a copy was offered and selected during it
+    logic access_offer_d_r;
 
     tvr_comp u_comp (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_cfg        (i_comp_cfg),
-        .i_bank0      (i_bank0),
-        .i_bank1      (i_bank1),
-        .i_err_valid  (i_err_valid),
-        .i_err        (i_err),
-        .i_hold       (i_hold),
-        .i_clear      (i_clear),
-        .i_preload    (i_preload),
-        .i_tuned      (i_tuned),
-        .i_tuned_new  (i_tuned_new),
-        .i_tuned_sel  (i_tuned_sel),
-        .i_inj        (i_inj),
-        .o_duty_valid (duty_valid),
-        .o_duty       (duty),
-        .o_duty_u     (duty_u),
-        .o_duty_clamp (duty_clamp),
-        .o_set_active (set_active),
-        .o_tuned_taken(tuned_taken),
-        .o_drop_evt   (drop_evt)
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_cfg         (i_comp_cfg),
+        .i_bank0       (i_bank0),
+        .i_bank1       (i_bank1),
+        .i_err_valid   (i_err_valid),
+        .i_err         (i_err),
+        .i_hold        (i_hold),
+        .i_clear       (i_clear),
+        .i_preload     (i_preload),
+        .i_tuned       (i_tuned),
+        .i_tuned_new   (i_tuned_new),
+        .i_tuned_sel   (i_tuned_sel),
+        .i_coef_sel_due(i_coef_sel_due),
+        .i_inj         (i_inj),
+        .o_duty_valid  (duty_valid),
+        .o_duty        (duty),
+        .o_duty_u      (duty_u),
+        .o_duty_clamp  (duty_clamp),
+        .o_set_active  (set_active),
+        .o_tuned_taken (tuned_taken),
+        .o_drop_evt    (drop_evt)
     );
 
     assign accept = i_err_valid && !i_hold && !i_clear;
@@ -198,6 +203,9 @@ module tvr_formal_tune
       settled_r         <= i_rst_n && !comp_init_r;
       accept_r          <= accept && i_rst_n;
       output_followed_r <= duty_valid && (age_r != '0);
+      access_r          <= i_coef_sel_due && i_rst_n;
+      access_offer_r    <= i_coef_sel_due && i_tuned_new && i_tuned_sel && i_rst_n;
+      access_offer_d_r  <= access_offer_r && i_rst_n;
       if (!i_rst_n || duty_valid || i_clear || (age_r == AGE_W'(SAMPLE_AGE))) begin
         age_r <= '0;
       end else if (age_r != '0) begin
@@ -218,6 +226,7 @@ module tvr_formal_tune
         a_set_between_samples : assert ((set_active == set_r) || (age_r == '0) || duty_valid);
         a_set_legal : assert (set_active != 2'd3);
         a_sample_output : assert (age_r != AGE_W'(SAMPLE_AGE));
+        a_no_take_in_access : assert (!(tuned_taken && access_r));
       end
     end
 
@@ -228,6 +237,7 @@ module tvr_formal_tune
         c_change_to_tuned : cover ((set_active != set_r) && (set_active == SET_TUNED) && settled_r);
         c_change_from_tuned : cover ((set_active != set_r) && (set_r == SET_TUNED) && settled_r);
         c_sample_followed : cover ((age_r == AGE_W'(12)) && (set_active == SET_TUNED));
+        c_take_after_access : cover (tuned_taken && access_offer_d_r && settled_r);
       end
     end
   end

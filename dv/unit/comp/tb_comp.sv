@@ -28,6 +28,7 @@ module tb_comp;
   coef_bank_t tuned;
   logic       tuned_new;
   logic       tuned_sel;
+  logic       coef_sel_due;
   tune_inj_t  inj;
   logic       duty_valid;
   duty_t      duty;
@@ -38,27 +39,28 @@ module tb_comp;
   logic       drop_evt;
 
   tvr_comp u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_cfg        (cfg),
-      .i_bank0      (bank0),
-      .i_bank1      (bank1),
-      .i_err_valid  (err_valid),
-      .i_err        (err),
-      .i_hold       (hold),
-      .i_clear      (clear),
-      .i_preload    (preload),
-      .i_tuned      (tuned),
-      .i_tuned_new  (tuned_new),
-      .i_tuned_sel  (tuned_sel),
-      .i_inj        (inj),
-      .o_duty_valid (duty_valid),
-      .o_duty       (duty),
-      .o_duty_u     (duty_u),
-      .o_duty_clamp (duty_clamp),
-      .o_set_active (set_active),
-      .o_tuned_taken(tuned_taken),
-      .o_drop_evt   (drop_evt)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_bank0       (bank0),
+      .i_bank1       (bank1),
+      .i_err_valid   (err_valid),
+      .i_err         (err),
+      .i_hold        (hold),
+      .i_clear       (clear),
+      .i_preload     (preload),
+      .i_tuned       (tuned),
+      .i_tuned_new   (tuned_new),
+      .i_tuned_sel   (tuned_sel),
+      .i_coef_sel_due(coef_sel_due),
+      .i_inj         (inj),
+      .o_duty_valid  (duty_valid),
+      .o_duty        (duty),
+      .o_duty_u      (duty_u),
+      .o_duty_clamp  (duty_clamp),
+      .o_set_active  (set_active),
+      .o_tuned_taken (tuned_taken),
+      .o_drop_evt    (drop_evt)
   );
 
   initial clk = 1'b0;
@@ -135,6 +137,8 @@ module tb_comp;
   int         run_err_d_idx;
   real        err_all_max;
   int         cov_takes;
+  int         cov_access_refused;
+  int         cov_access_taken;
   int         cov_tuned_outputs;
   int         cov_inj_clamp;
   int         cov_tuned_sat;
@@ -271,9 +275,14 @@ module tb_comp;
     return cfg.coef_sel ? SET_BANK1 : SET_BANK0;
   endfunction
 
+  // A pending copy is refused while a COEF_SEL write is in its access phase.
+  function automatic logic copy_waiting(input logic taken_now);
+    return tuned_sel && tuned_new && !coef_sel_due && !taken_now;
+  endfunction
+
   // Partial sum start: the selection is sampled and a pending tuned copy taken.
   function automatic void model_start(input logic taken_now);
-    if (tuned_sel && tuned_new && !taken_now) begin
+    if (copy_waiting(taken_now)) begin
       m_tuned = tuned;
       m_taken_due = 1'b1;
       cov_takes++;
@@ -473,7 +482,9 @@ module tb_comp;
           m_wait_idx = run >= 0 ? outputs_expected_idx : -1;
         end
       end else if (!m_proc_vld && !m_wait_vld && !duty_valid &&
-                   (selection() != m_set || (tuned_sel && tuned_new && !taken_now))) begin
+                   (selection() != m_set || copy_waiting(
+              taken_now
+          ))) begin
         model_start(taken_now);
       end
     end
@@ -494,6 +505,7 @@ module tb_comp;
     @(negedge clk);
     cycle++;
     err_valid = 1'b0;
+    coef_sel_due = 1'b0;
     if (taken_seen) begin
       tuned_new = 1'b0;
       tb_taken_copy = tb_pending_copy;
@@ -846,12 +858,50 @@ module tb_comp;
         if (!tuned_sel) tuned_new = 1'b0;
       end
       if ($urandom_range(31) == 0) cfg.coef_sel = ~cfg.coef_sel;
+      if ($urandom_range(23) == 0) coef_sel_due = 1'b1;
       if ($urandom_range(i % 3000 < 1500 ? 6 : 20) == 0) sample (rand_err(60), -1);
       else idle(1);
     end
     tuned_sel = 1'b0;
     tuned_new = 1'b0;
     inj = '0;
+    idle(DRAIN_CYCLES);
+  endtask
+
+  // New copy offered during an access phase of 1 to 3 cycles. No take may follow an edge of
+  // the access phase, and the copy is taken at the first edge after it.
+  task automatic access_offer(input int cycles);
+    tuned = random_copy();
+    tuned_new = 1'b1;
+    tb_pending_copy = -2;
+    for (int k = 0; k < cycles; k++) begin
+      coef_sel_due = 1'b1;
+      tick(-1);
+      if (tuned_taken) fail($sformatf("take at edge %0d of a COEF_SEL access phase", k + 1));
+    end
+    cov_access_refused++;
+    tick(-1);
+    if (tuned_taken) cov_access_taken++;
+    else fail("copy not taken at the first edge after the access phase");
+  endtask
+
+  // Takes refused while a COEF_SEL write is in its access phase, with no sample in progress
+  // and at an output, where the partial sum of the next sample starts.
+  task automatic access_cases();
+    clear_pulse(CLEAR_CYCLES);
+    tuned_sel = 1'b1;
+    idle(COMP_INTERVAL + 2);
+    for (int i = 0; i < STEP_TRIALS; i++) begin
+      access_offer(1 + $urandom_range(2));
+      idle(COMP_INTERVAL + 2);
+
+      sample (rand_err(30), -1);
+      while (duty_valid !== 1'b1) idle(1);
+      access_offer(1 + $urandom_range(2));
+      idle(COMP_INTERVAL + 2);
+    end
+    tuned_sel = 1'b0;
+    tuned_new = 1'b0;
     idle(DRAIN_CYCLES);
   endtask
 
@@ -893,6 +943,7 @@ module tb_comp;
     tuned = '0;
     tuned_new = 1'b0;
     tuned_sel = 1'b0;
+    coef_sel_due = 1'b0;
     inj = '0;
     tb_pending_copy = -1;
     tb_taken_copy = -1;
@@ -919,6 +970,8 @@ module tb_comp;
     cov_preload = 0;
     cov_windup_steps = 0;
     cov_takes = 0;
+    cov_access_refused = 0;
+    cov_access_taken = 0;
     cov_tuned_outputs = 0;
     cov_inj_clamp = 0;
     cov_tuned_sat = 0;
@@ -959,6 +1012,7 @@ module tb_comp;
     cfg.duty_min = 16'h0800;
     cfg.duty_max = 16'hA000;
     tuned_cases();
+    access_cases();
     cap_cases();
 
     $display("outputs %0d, drops %0d, waits promoted %0d, waits expired %0d", outputs, drops_seen,
@@ -973,10 +1027,13 @@ module tb_comp;
     $display(
         "tuned set: %0d copies taken, %0d outputs on the tuned set, %0d of them saturated, %0d outputs clamped by the injection alone",
         cov_takes, cov_tuned_outputs, cov_tuned_sat, cov_inj_clamp);
+    $display("COEF_SEL access: %0d copies refused, %0d of them taken at the next edge",
+             cov_access_refused, cov_access_taken);
     $display("injection: %0d outputs at the upper limit without saturation and with a nonzero p",
              cov_top_inj);
     $display("worst |duty - reference| over the vector runs: %.3f LSB", err_all_max);
     if (cov_takes == 0) fail("no tuned copy taken");
+    if (cov_access_refused == 0) fail("no copy offered during a COEF_SEL access phase");
     if (cov_tuned_sat == 0) fail("no saturated output on the tuned set");
     if (cov_inj_clamp == 0) fail("no duty clamped by the injection");
     if (cov_top_inj == 0) fail("no injection on an output held at the limit by the rounding");

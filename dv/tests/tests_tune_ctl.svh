@@ -38,6 +38,8 @@ int ctl_monitor_errors;
 int ctl_followed;  // samples followed by the monitor
 int ctl_changes;  // changes of o_set_active
 int ctl_takes;
+int ctl_strobe_edge[$];  // accepted error samples
+int ctl_output_edge[$];
 
 always @(posedge clk) begin
   logic [1:0] set_now;
@@ -91,6 +93,8 @@ always @(posedge clk) begin
       ctl_monitor_errors++;
     end
     if (new_now && !ctl_new_q) ctl_new_edge.push_back(int'(cycle) - 1);
+    if (accept_now) ctl_strobe_edge.push_back(int'(cycle) - 1);
+    if (out_now === 1'b1) ctl_output_edge.push_back(int'(cycle) - 1);
 
     // takes
     if (taken_now === 1'b1) begin
@@ -142,6 +146,8 @@ function automatic void ctl_run_clear();
   ctl_new_edge.delete();
   ctl_out_edge.delete();
   ctl_boundary_edge.delete();
+  ctl_strobe_edge.delete();
+  ctl_output_edge.delete();
   ctl_numbering = 0;
   ctl_phi = 0;
   ctl_irq_edge = -1;
@@ -986,6 +992,272 @@ task automatic test_tune_ctl_coef_sel_knob();
   end
 endtask
 
+// COEF_SEL SWEEP AROUND A TAKE
+// The take edge of a copy is measured in a run without a write. A sweep run aims its write
+// from that run and is judged only if the copy completes and the samples arrive at the same
+// edges from its anchor, because either one moves the take.
+localparam int CTL_SWEEP_REACH = 3;  // edges before and after the take
+localparam int CTL_SWEEP_TRIES = 8;
+localparam int CTL_SWEEP_SPAN = 20;  // edges before the copy completes that set the take
+
+int ctl_sweep_new[2];  // i_tuned_new rises, edges from the anchor
+int ctl_sweep_take[2];
+string ctl_sweep_pattern[2];
+
+function automatic string ctl_strobe_pattern(input int anchor, input bit stepped);
+  string text;
+  text = "";
+  foreach (ctl_strobe_edge[i])
+  if (ctl_strobe_edge[i] >= anchor + ctl_sweep_new[stepped] - CTL_SWEEP_SPAN &&
+      ctl_strobe_edge[i] <= anchor + ctl_sweep_take[stepped] + CTL_SWEEP_REACH + 1)
+    text = {text, $sformatf(" %0d", ctl_strobe_edge[i] - anchor)};
+  return text;
+endfunction
+
+// The run starts right after an accepted sample, so its first copy meets the samples at about
+// the same edges in every run. The anchor of the first copy is the start edge and that of a
+// stepped copy the last output of the first window.
+task automatic ctl_sweep_start(input bit stepped, output int anchor, output bit ok);
+  int seen;
+  ok   = 0;
+  seen = ctl_strobe_edge.size();
+  for (int i = 0; i < 2000 && ctl_strobe_edge.size() == seen; i++) @(posedge clk);
+  ctl_start(0, 0);
+  anchor = int'(u_apb.last_end);
+  if (stepped) begin
+    int index;
+    index = CTL_SETTLE + (1 << CTL_AVG);
+    for (int i = 0; i < CTL_RUN_WAIT && ctl_boundary_edge.size() <= index; i++) @(posedge clk);
+    if (ctl_boundary_edge.size() <= index) begin
+      tb_error("first window never ended");
+      return;
+    end
+    anchor = ctl_boundary_edge[index];
+  end
+  ok = 1;
+endtask
+
+task automatic ctl_sweep_reference(output bit ok);
+  int start_edge;
+  int boundary;
+  ctl_sweep_start(0, start_edge, ok);
+  if (!ok) return;
+  for (int i = 0; i < CTL_RUN_WAIT && ctl_take_edge.size() < 2; i++) @(posedge clk);
+  if (ctl_take_edge.size() < 2 || ctl_new_edge.size() < 2) begin
+    tb_error("reference run: no stepped copy taken");
+    ok = 0;
+    return;
+  end
+  boundary = ctl_boundary_edge[CTL_SETTLE+(1<<CTL_AVG)];
+  ctl_sweep_new[0] = ctl_new_edge[0] - start_edge;
+  ctl_sweep_take[0] = ctl_take_edge[0] - start_edge;
+  ctl_sweep_new[1] = ctl_new_edge[1] - boundary;
+  ctl_sweep_take[1] = ctl_take_edge[1] - boundary;
+  ctl_sweep_pattern[0] = ctl_strobe_pattern(start_edge, 0);
+  ctl_sweep_pattern[1] = ctl_strobe_pattern(boundary, 1);
+  for (int c = 0; c < 2; c++)
+    tb_info($sformatf(
+            "reference run, %s copy: complete at %0d, taken at %0d, samples at%s",
+            c ? "stepped" : "first",
+            ctl_sweep_new[c],
+            ctl_sweep_take[c],
+            ctl_sweep_pattern[c]
+            ));
+  wr_expect(ADDR_TUNE_CTRL, 32'h2, 0, "TUNE_CTRL ABORT");
+  ctl_expect_end(TUNE_ABORT_REQUEST, int'(ctl_coef_sel), "reference run");
+  ok = ctl_sweep_take[0] >= CTL_SWEEP_REACH + 6 && ctl_sweep_take[1] >= CTL_SWEEP_REACH + 3;
+  if (!ok) tb_error("reference run: take too early to aim a write at");
+endtask
+
+// Takes, set changes and the status of a run that a COEF_SEL write ended at the given edge.
+// A copy is taken only at the measured edge and only if that edge comes before the write
+// edge. After the write the written bank comes into use within one sample.
+task automatic ctl_sweep_judge(input bit stepped, input int anchor, input int abort_edge,
+                               input int written, input bit matched, input string what);
+  int take_edge;
+  int takes;
+  int first;
+  int change_edge;
+  int change_value;
+  int stale_edge;
+  string note;
+  logic [31:0] data;
+  logic [31:0] k;
+  logic [31:0] b;
+  bit complete;
+
+  // takes of this copy
+  take_edge = anchor + ctl_sweep_take[stepped];
+  first = stepped ? 1 : 0;
+  takes = ctl_take_edge.size() - first;
+  ctl_expect_no_take(abort_edge, 1, what);
+  if (stepped && (ctl_take_edge.size() == 0 || ctl_take_edge[0] >= anchor))
+    tb_error($sformatf("%s: first copy not taken before the first window ended", what));
+  if (matched) begin
+    if (take_edge < abort_edge) begin
+      if (takes != 1 || ctl_take_edge[first] != take_edge)
+        tb_error($sformatf(
+                 "%s: %0d takes, expected one at edge %0d (write at %0d)",
+                 what,
+                 takes,
+                 take_edge,
+                 abort_edge
+                 ));
+    end else if (takes != 0) begin
+      tb_error($sformatf(
+               "%s: copy taken at edge %0d, withdrawn by the write at %0d",
+               what,
+               ctl_take_edge[first],
+               abort_edge
+               ));
+    end
+  end
+
+  // set in use around the write
+  // A partial sum that starts at the write edge still samples the tuned selection, so with a
+  // first copy withdrawn there it runs on the copy left in the compensator. That is accepted
+  // only if no output comes before the written bank replaces it.
+  change_edge = -1;
+  stale_edge  = -1;
+  foreach (ctl_set_edge[i]) begin
+    if (ctl_set_edge[i] < anchor) continue;
+    if (ctl_set_edge[i] < abort_edge) begin
+      if (stepped || ctl_set_value[i] != int'(SET_TUNED) || ctl_set_edge[i] != take_edge)
+        tb_error($sformatf(
+                 "%s: set %0d came into use at edge %0d, before the write at %0d",
+                 what,
+                 ctl_set_value[i],
+                 ctl_set_edge[i],
+                 abort_edge
+                 ));
+    end else if (change_edge < 0 && stale_edge < 0 && !stepped && takes == 0 &&
+                 ctl_set_edge[i] == abort_edge && take_edge == abort_edge &&
+                 ctl_set_value[i] == int'(SET_TUNED)) begin
+      stale_edge = ctl_set_edge[i];
+    end else if (change_edge < 0) begin
+      change_edge  = ctl_set_edge[i];
+      change_value = ctl_set_value[i];
+    end else begin
+      tb_error($sformatf(
+               "%s: set %0d came into use at edge %0d after bank %0d",
+               what,
+               ctl_set_value[i],
+               ctl_set_edge[i],
+               written
+               ));
+    end
+  end
+  if (change_edge < 0) tb_error($sformatf("%s: set in use unchanged after the write", what));
+  else if (change_value != written || change_edge == abort_edge ||
+           change_edge > abort_edge + CTL_SAMPLE_AGE)
+    tb_error($sformatf(
+             "%s: set %0d came into use at edge %0d, expected bank %0d after edge %0d",
+             what,
+             change_value,
+             change_edge,
+             written,
+             abort_edge
+             ));
+  if (stale_edge >= 0)
+    foreach (ctl_output_edge[i])
+      if (ctl_output_edge[i] > stale_edge && ctl_output_edge[i] <= change_edge)
+        tb_error($sformatf(
+                 "%s: output at edge %0d from the tuned set that no take of the run gave",
+                 what,
+                 ctl_output_edge[i]
+                 ));
+
+  // interrupt from the abort edge
+  if (ctl_irq_edge < abort_edge + 1 || ctl_irq_edge > abort_edge + 5)
+    tb_error($sformatf(
+             "%s: o_irq at edge %0d, the write ended at %0d", what, ctl_irq_edge, abort_edge));
+
+  // status, interrupts and the set in use once settled
+  ctl_expect_end(TUNE_ABORT_COEF_SEL, written, what);
+  rd_expect(ADDR_TUNE_STATUS, 32'(stepped) << TUNE_STATUS_ITER_LSB, 32'hFF00, 0, {what, ", ITER"});
+  rd_expect(ADDR_IRQ_STATUS, 0, CTL_IRQS | (32'h1 << IRQ_SAMPLE_DROP) | (32'h1 << IRQ_FAULT), 0, {
+            what, ", IRQ_STATUS"});
+  rd_expect(ADDR_SAMPLE_DROP_CNT, 0, 32'hFFFF, 0, {what, ", SAMPLE_DROP_CNT"});
+
+  // knob and numerator of a copy that was complete before the write
+  complete = ctl_new_edge.size() > first && ctl_new_edge[first] < abort_edge;
+  if (complete) begin
+    ctl_rd(ADDR_TUNE_K, k);
+    if (!stepped && k != 4096) tb_error($sformatf("%s: TUNE_K %0d, expected 4096", what, k));
+    if (stepped && k == 4096) tb_error($sformatf("%s: TUNE_K still 4096 after a step", what));
+    for (int i = 0; i < 4; i++) begin
+      ctl_rd(addr_t'(32'(ADDR_TUNE_B_BASE) + 32'(4 * i)), b);
+      if (b != ctl_tuned_b(longint'(k[15:0]), 256 * longint'(1 - written), COEF_B0 + i))
+        tb_error($sformatf("%s: TUNE_B%0d 0x%08h does not follow TUNE_K %0d", what, i, b, k));
+      if (ctl_take_edge.size() > first && ctl_copy_coef(ctl_take_copy[first], COEF_B0 + i) != b)
+        tb_error($sformatf("%s: taken copy b%0d differs from TUNE_B%0d", what, i, i));
+    end
+  end
+  ctl_lock_check(written == 0, written == 1, what);
+  note = ctl_take_edge.size() > first ? "taken" : "withdrawn";
+  if (stale_edge >= 0) note = {note, ", tuned set for one partial sum"};
+  if (!matched) note = {note, ", samples off the reference"};
+  tb_info($sformatf(
+          "%s: write at %0d, %s, bank %0d from edge %0d",
+          what,
+          abort_edge - take_edge,
+          note,
+          written,
+          change_edge - abort_edge
+          ));
+endtask
+
+task automatic test_tune_ctl_coef_sel_sweep();
+  bit ok;
+  int judged;
+  ctl_bring_up(ok);
+  if (!ok) return;
+  u_apb.gap = 0;
+  ctl_sweep_reference(ok);
+  if (!ok) return;
+
+  // first copy, then a copy after a gain step
+  judged = 0;
+  for (int stepped = 0; stepped < 2; stepped++)
+    for (int offset = -CTL_SWEEP_REACH; offset <= CTL_SWEEP_REACH; offset++) begin
+      bit matched;
+      matched = 0;
+      for (int attempt = 0; attempt < CTL_SWEEP_TRIES && !matched; attempt++) begin
+        int anchor;
+        int target;
+        int written;
+        string what;
+        written = 1 - int'(ctl_coef_sel);
+        what = $sformatf("%s copy, write %0d from the take", stepped ? "stepped" : "first", offset);
+        ctl_sweep_start(stepped[0], anchor, ok);
+        if (!ok) return;
+        target = anchor + ctl_sweep_take[stepped] + offset;
+        if (int'(cycle) > target - 2) begin
+          tb_error($sformatf("%s: edge %0d already passed", what, target));
+          return;
+        end
+        while (int'(cycle) < target - 2) @(posedge clk);
+        ctl_coef_sel_write(written[0]);
+        if (int'(u_apb.last_end) != target)
+          tb_error($sformatf(
+                   "%s: write ended at edge %0d, aimed at %0d", what, u_apb.last_end, target));
+        wait_cycles(2 * CTL_SWEEP_REACH + 2);
+
+        // aim holds if the copy completed and the samples came where the reference saw them
+        matched = ctl_strobe_pattern(anchor, stepped[0]) == ctl_sweep_pattern[stepped];
+        // a copy completed at the setup edge is hidden by the write and never seen to rise
+        if (target > anchor + ctl_sweep_new[stepped] + 1)
+          matched &= ctl_new_edge.size() > stepped &&
+              ctl_new_edge[stepped] == anchor + ctl_sweep_new[stepped];
+        ctl_sweep_judge(stepped[0], anchor, target, written, matched, what);
+        if (matched) judged++;
+      end
+      if (!matched)
+        tb_error($sformatf("offset %0d: no run met the samples of the reference", offset));
+    end
+  tb_info($sformatf("%0d runs judged", judged));
+endtask
+
 // BANK LOCK AND THE TUNED SET
 task automatic test_tune_ctl_lock();
   bit ok;
@@ -1252,6 +1524,7 @@ task automatic run_tune_ctl_test(input string name, output bit found);
     "tune_ctl_abort_limit_k": test_tune_ctl_abort_limit_k();
     "tune_ctl_coef_sel": test_tune_ctl_coef_sel();
     "tune_ctl_coef_sel_knob": test_tune_ctl_coef_sel_knob();
+    "tune_ctl_coef_sel_sweep": test_tune_ctl_coef_sel_sweep();
     "tune_ctl_lock": test_tune_ctl_lock();
     "tune_ctl_pslverr": test_tune_ctl_pslverr();
     "tune_ctl_reset": test_tune_ctl_reset();

@@ -200,6 +200,7 @@ module tvr_comp
   coef_bank_t                     tuned_r;  // tuned copy in use
   logic                           offered;  // pending copy that a start may take
   logic                           take_ready;  // a start takes the pending tuned copy
+  logic                           tuned_ready;  // the tuned set has a copy to run on
   logic                           take;
   logic                           taken_r;
   logic                           clear_d_r;
@@ -251,13 +252,18 @@ module tvr_comp
   // the take is masked then to avoid a second restart on the same copy.
   assign accept = i_err_valid && !i_hold && !i_clear;
   assign in_progress = wait_valid_r || head_valid_r || sum_valid_r;
-  assign set_sel = i_tuned_sel ? SET_TUNED : (i_cfg.coef_sel ? SET_BANK1 : SET_BANK0);
 
   // The tuner drops its copy at the edge that ends a COEF_SEL write, so the copy is refused
   // during the access phase. The flag is a register block flop, which keeps the APB inputs
   // off the take and the operand select.
   assign offered = i_tuned_new && !i_coef_sel_due;
   assign take_ready = i_tuned_sel && offered && !taken_r;
+
+  // The tuned set comes into use only with a take, so a copy withdrawn at its take edge never
+  // leaves a partial sum on the copy of an earlier run.
+  assign tuned_ready = (set_r == SET_TUNED) || (take_ready && !i_clear);
+  assign set_sel = (i_tuned_sel && tuned_ready) ? SET_TUNED :
+      (i_cfg.coef_sel ? SET_BANK1 : SET_BANK0);
   assign restart = !out_valid_r && !in_progress && !accept && ((set_sel != set_r) || take_ready);
   assign warm_start = clear_d_r && !i_clear;
   assign start_held = out_valid_r || warm_start;
@@ -956,6 +962,14 @@ module tvr_comp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_of_reset_r && o_tuned_taken |-> $past(
       start && i_tuned_sel && i_tuned_new && !i_coef_sel_due
   ) && o_set_active == SET_TUNED);
+
+  a_tuned_only_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_of_reset_r &&
+    set_r == SET_TUNED && $past(
+      set_r
+  ) != SET_TUNED |-> $past(
+      take
+  ));
 
   a_tuned_take_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tuned_taken |-> !take);

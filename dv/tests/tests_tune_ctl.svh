@@ -39,7 +39,6 @@ int ctl_followed;  // samples followed by the monitor
 int ctl_changes;  // changes of o_set_active
 int ctl_takes;
 int ctl_strobe_edge[$];  // accepted error samples
-int ctl_output_edge[$];
 
 always @(posedge clk) begin
   logic [1:0] set_now;
@@ -94,7 +93,6 @@ always @(posedge clk) begin
     end
     if (new_now && !ctl_new_q) ctl_new_edge.push_back(int'(cycle) - 1);
     if (accept_now) ctl_strobe_edge.push_back(int'(cycle) - 1);
-    if (out_now === 1'b1) ctl_output_edge.push_back(int'(cycle) - 1);
 
     // takes
     if (taken_now === 1'b1) begin
@@ -147,7 +145,6 @@ function automatic void ctl_run_clear();
   ctl_out_edge.delete();
   ctl_boundary_edge.delete();
   ctl_strobe_edge.delete();
-  ctl_output_edge.delete();
   ctl_numbering = 0;
   ctl_phi = 0;
   ctl_irq_edge = -1;
@@ -1079,7 +1076,6 @@ task automatic ctl_sweep_judge(input bit stepped, input int anchor, input int ab
   int first;
   int change_edge;
   int change_value;
-  int stale_edge;
   string note;
   logic [31:0] data;
   logic [31:0] k;
@@ -1114,11 +1110,8 @@ task automatic ctl_sweep_judge(input bit stepped, input int anchor, input int ab
   end
 
   // set in use around the write
-  // A partial sum that starts at the write edge still samples the tuned selection, so with a
-  // first copy withdrawn there it runs on the copy left in the compensator. That is accepted
-  // only if no output comes before the written bank replaces it.
+  // A withdrawn copy never brings the tuned set into use, so the first change is the bank.
   change_edge = -1;
-  stale_edge  = -1;
   foreach (ctl_set_edge[i]) begin
     if (ctl_set_edge[i] < anchor) continue;
     if (ctl_set_edge[i] < abort_edge) begin
@@ -1130,10 +1123,6 @@ task automatic ctl_sweep_judge(input bit stepped, input int anchor, input int ab
                  ctl_set_edge[i],
                  abort_edge
                  ));
-    end else if (change_edge < 0 && stale_edge < 0 && !stepped && takes == 0 &&
-                 ctl_set_edge[i] == abort_edge && take_edge == abort_edge &&
-                 ctl_set_value[i] == int'(SET_TUNED)) begin
-      stale_edge = ctl_set_edge[i];
     end else if (change_edge < 0) begin
       change_edge  = ctl_set_edge[i];
       change_value = ctl_set_value[i];
@@ -1158,14 +1147,6 @@ task automatic ctl_sweep_judge(input bit stepped, input int anchor, input int ab
              written,
              abort_edge
              ));
-  if (stale_edge >= 0)
-    foreach (ctl_output_edge[i])
-      if (ctl_output_edge[i] > stale_edge && ctl_output_edge[i] <= change_edge)
-        tb_error($sformatf(
-                 "%s: output at edge %0d from the tuned set that no take of the run gave",
-                 what,
-                 ctl_output_edge[i]
-                 ));
 
   // interrupt from the abort edge
   if (ctl_irq_edge < abort_edge + 1 || ctl_irq_edge > abort_edge + 5)
@@ -1195,7 +1176,6 @@ task automatic ctl_sweep_judge(input bit stepped, input int anchor, input int ab
   end
   ctl_lock_check(written == 0, written == 1, what);
   note = ctl_take_edge.size() > first ? "taken" : "withdrawn";
-  if (stale_edge >= 0) note = {note, ", tuned set for one partial sum"};
   if (!matched) note = {note, ", samples off the reference"};
   tb_info($sformatf(
           "%s: write at %0d, %s, bank %0d from edge %0d",

@@ -1086,9 +1086,11 @@ bank, as for any bank switch. A partial sum that starts at the edge of an abort
 can still take a complete pending copy, and its sample then uses that copy.
 A ``COEF_SEL`` write drops a pending copy at the edge that ends its access
 phase, and the compensator refuses a take during that access phase, so the
-copy is never taken. The compensator reads the access phase from a flop of the
-register block directly, not through the tuner, because the tuner's layout
-cannot fit the crossing of its die into the period. The withdrawal never
+copy is never taken. The tuned set comes into use only with a take, so a
+selection whose copy is refused leaves the compensator on its bank. The
+compensator reads the access phase from a flop of the register block directly,
+not through the tuner, because a path through the tuner cannot fit the
+crossing of its die into the period. The withdrawal never
 depends on an abort cause, which keeps the APB inputs and the error port off
 the compensator's products.
 

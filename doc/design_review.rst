@@ -433,7 +433,8 @@ and the RTL.
        set actually in use.
      - ``tune_ctl_coef_sel`` (writes in mid-run in both modes, then to both
        banks), ``tune_ctl_coef_sel_knob`` (writes from 2 edges before to 2
-       edges after the knob update)
-     - pass. The controller withdraws the pending copy in the cycle of an
-       abort, so a write one edge after the copy completes is not followed by
-       a take at the abort edge
+       edges after the knob update), ``tune_ctl_coef_sel_sweep`` (writes
+       from 3 edges before to 3 after the take of a first and a stepped copy)
+     - pass. The compensator refuses a take while the write is in its access
+       phase, and the tuned set comes into use only with a take, so neither a
+       withdrawn copy nor an earlier one is used at the abort edge

@@ -174,7 +174,8 @@ lists them all). "All" means every test that brings the rail up.
      - ``tune_ctl_abort_window``, ``tune_ctl_abort_limit_k`` (limit)
    * - ``c_tune_abort_coef_sel``
      - a ``COEF_SEL`` write aborts a run
-     - ``tune_ctl_coef_sel``, ``tune_ctl_coef_sel_knob``
+     - ``tune_ctl_coef_sel``, ``tune_ctl_coef_sel_knob``,
+       ``tune_ctl_coef_sel_sweep``
    * - ``c_rail_off``
      - the rail returns to off
      - ``main_reg_irq``, ``prot_fault_log``
@@ -486,6 +487,13 @@ them, which catch mutation rows, are described further in Mutation testing.
        from 2 edges before to 2 edges after a knob update, located from the
        window's last output. The coefficient writes to both banks that follow
        are judged from the set in use at their setup edge
+   * -
+     - ``tune_ctl_coef_sel_sweep``
+     - ``COEF_SEL`` written with its access phase ending from 3 edges before
+       to 3 edges after the take of a run's first copy and of a stepped copy.
+       A copy is taken only before the write edge, the tuned set never comes
+       into use without a take, and the written bank, status, interrupts and
+       bank locks follow
    * -
      - ``tune_ctl_lock``, ``tune_ctl_pslverr``
      - the bank lock before, during and after gain-mode runs on each bank with

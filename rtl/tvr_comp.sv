@@ -284,7 +284,7 @@ module tvr_comp
   end
 
   always_comb begin
-    if (i_tuned_sel) begin
+    if (i_tuned_sel && tuned_ready) begin
       next_a1 = take_ready ? i_tuned.a1 : tuned_r.a1;
       next_b0 = take_ready ? i_tuned.b0 : tuned_r.b0;
     end else if (i_cfg.coef_sel) begin

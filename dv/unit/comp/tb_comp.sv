@@ -270,24 +270,27 @@ module tb_comp;
     return duty_t'(d);
   endfunction
 
-  function automatic coef_set_e selection();
-    if (tuned_sel) return SET_TUNED;
-    return cfg.coef_sel ? SET_BANK1 : SET_BANK0;
-  endfunction
-
   // A pending copy is refused while a COEF_SEL write is in its access phase.
   function automatic logic copy_waiting(input logic taken_now);
     return tuned_sel && tuned_new && !coef_sel_due && !taken_now;
   endfunction
 
+  // The tuned set comes into use only with a take.
+  function automatic coef_set_e selection(input logic take_now);
+    if (tuned_sel && (m_set == SET_TUNED || take_now)) return SET_TUNED;
+    return cfg.coef_sel ? SET_BANK1 : SET_BANK0;
+  endfunction
+
   // Partial sum start: the selection is sampled and a pending tuned copy taken.
   function automatic void model_start(input logic taken_now);
-    if (copy_waiting(taken_now)) begin
+    logic take_now;
+    take_now = copy_waiting(taken_now);
+    if (take_now) begin
       m_tuned = tuned;
       m_taken_due = 1'b1;
       cov_takes++;
     end
-    m_set = selection();
+    m_set = selection(take_now);
     unique case (m_set)
       SET_BANK1: m_cur = bank1;
       SET_TUNED: m_cur = m_tuned;
@@ -461,7 +464,7 @@ module tb_comp;
     // new sample or set restart
     if (clear) begin
       if (m_proc_vld || m_wait_vld) cov_clear_in_flight++;
-      model_reset(selection());
+      model_reset(selection(1'b0));
     end else begin
       // the partial sum of the start-up history starts in the first cycle after a clear
       if (m_clear_prev) model_start(taken_now);
@@ -481,8 +484,9 @@ module tb_comp;
           m_wait_t   = cycle;
           m_wait_idx = run >= 0 ? outputs_expected_idx : -1;
         end
-      end else if (!m_proc_vld && !m_wait_vld && !duty_valid &&
-                   (selection() != m_set || copy_waiting(
+      end else if (!m_proc_vld && !m_wait_vld && !duty_valid && (selection(
+              copy_waiting(taken_now)
+          ) != m_set || copy_waiting(
               taken_now
           ))) begin
         model_start(taken_now);
@@ -513,14 +517,15 @@ module tb_comp;
   endtask
 
   // Selection request of a tuned run: a bank, or a tuned copy that is pending until taken.
+  // As from the tuner, a selection always comes with an offer, even of the copy taken before.
   task automatic request(input int set, input int copy);
     if (set == 2) begin
-      tuned_sel = 1'b1;
-      if (copy != tb_taken_copy) begin
+      if (copy != tb_taken_copy || !tuned_sel) begin
         tuned = copies[copy];
         tuned_new = 1'b1;
         tb_pending_copy = copy;
       end
+      tuned_sel = 1'b1;
     end else begin
       tuned_sel = 1'b0;
       tuned_new = 1'b0;

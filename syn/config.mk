@@ -60,6 +60,10 @@ else ifeq ($(UNIT)-$(BUILD),tvr_regs-small)
 # The four-phase register block carries the hold buffers of its bus inputs, which the
 # global router cannot pass at a 45% core.
 export CORE_UTILIZATION = 30
+else ifeq ($(UNIT)-$(BUILD),tvr_adc_fe-large)
+# The hold chains of the twelve-phase converter inputs congest the global router at a 45%
+# core.
+export CORE_UTILIZATION = 25
 else ifeq ($(UNIT)-$(BUILD),tvr_regs-large)
 # The twelve-phase register block has 3,041 ports, which the die perimeter of a 45% core
 # cannot place (a 30% core gives 3,020 pin positions), so its core is spread thinner.

@@ -1563,11 +1563,8 @@ budget file or for a port without a budget. The budgets are rebuilt whenever
 the RTL or the constraint files are newer than they are.
 
 The kept-hierarchy netlist behind the budgets of this revision has a setup WNS
-of -27.3 ps (small build, TNS -54.3 ps) and +145.9 ps (large build) at the slow
-corner before placement. The pins on the failing paths of the small build
-split a negative slack between their two sides, so those budgets cannot all be
-met. The flat netlist of ``make synth`` meets setup on both builds
-(Synthesis).
+of +157.9 ps (small build) and +122.7 ps (large build), TNS 0, at the slow
+corner before placement (``sta.log`` of the budgets in ``make pnr``).
 
 ``tvr_comp`` selects the b0 of a head load without the bank restart and muxes
 the start operands of the shared multiplier in last. A restart needs an idle
@@ -1958,18 +1955,18 @@ board ports at the controller's clock pin. The cell count, the flop count and
 the setup WNS are printed at the end of its timing step. Both builds meet
 setup on this revision:
 
-- small build: 120,754 cells, 13,321 flops, setup WNS +423.7 ps, TNS 0;
-- large build: 221,782 cells, 26,282 flops, setup WNS +324.6 ps, TNS 0.
+- small build: 120,396 cells, 13,321 flops, setup WNS +423.7 ps, TNS 0;
+- large build: 222,031 cells, 26,282 flops, setup WNS +337.4 ps, TNS 0.
 
 On the small build the worst setup path is the route of an ``i_ocp_flag`` to
-its first synchronizer flop against its 470.6 ps bound, followed by
-register-to-register paths in ``tvr_transient`` (the rate tests of the release
-rule, +482.6 ps) and from the error register of ``tvr_adc_fe`` into the
-compensator's products (+488.7 ps). On the large build the worst paths are the
-trim products of ``tvr_balance`` (+324.6 ps) and the compensator's products
-(+327.9 ps). The hold WNS that ``make synth`` prints with an ideal clock,
--335.2 ps (small) and -336.7 ps (large), lies on the board inputs, whose hold
-delay for the block's latency comes from the hold repair of layout.
+its first synchronizer flop against its 470.6 ps bound, followed by paths from
+the rail state of ``tvr_setpoint`` into the compensator's products (+426.3 ps)
+and register-to-register paths in ``tvr_transient`` (the rate tests of the
+release rule, +449.2 ps). On the large build the worst paths run from the error
+register of ``tvr_adc_fe`` into the compensator's products (+337.4 ps), and the
+trim products of ``tvr_balance`` follow (+421.6 ps). The hold WNS that ``make
+synth`` prints with an ideal clock, -334.1 ps on both builds, lies on the board
+inputs, whose hold delay for the block's latency comes from layout.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -2236,12 +2233,12 @@ The figures below stand on this revision.
      - ``make mutants BUILD=small``
    * - Synthesis, large build, slow corner, 425 MHz
      - no negative slack
-     - 221,782 cells (26,282 flops), setup WNS +324.6 ps, TNS 0, worst path
-       into the trim products of ``tvr_balance``
+     - 222,031 cells (26,282 flops), setup WNS +337.4 ps, TNS 0, worst path
+       from the error register into the compensator's products
      - ``make synth``
    * - Synthesis, small build, slow corner, 425 MHz
      - no negative slack
-     - 120,754 cells (13,321 flops), setup WNS +423.7 ps, TNS 0, worst path
+     - 120,396 cells (13,321 flops), setup WNS +423.7 ps, TNS 0, worst path
        the route of ``i_ocp_flag`` against its bound
      - ``make synth BUILD=small``
    * - Gate-level simulation of the small-build netlist

@@ -137,7 +137,7 @@ gate-level simulation run on the small build.
 | Proof: the same over three periods | proof | not run on this revision | not run | `make formal-deep` |
 | RTL coverage | 90% of lines and branches, every test-plan cover point hit | lines 99.2%, branches 98.6%, 71 of 71 points | not measured | `make coverage BUILD=small` |
 | Mutation check, 41 drawn faults (31, then 10 for the tuner and the changed compensator lines) | every fault caught, a survivor proved equivalent or at most two waived | 38 killed, M09 and M25 equivalent, M37 waived | not run | `make mutants BUILD=small` |
-| Synthesis, slow corner, 425 MHz, registers at the block's 350 ps clock latency | no negative slack | 120,754 cells, WNS +423.7 ps, TNS 0 | 221,782 cells, WNS +324.6 ps, TNS 0 | `make synth BUILD=small`, `make synth` |
+| Synthesis, slow corner, 425 MHz, registers at the block's 350 ps clock latency | no negative slack | 120,396 cells, WNS +423.7 ps, TNS 0 | 222,031 cells, WNS +337.4 ps, TNS 0 | `make synth BUILD=small`, `make synth` |
 | Gate-level simulation from X | passes one top-level test, every control output known from X out of reset | pass | not run | `make gls BUILD=small` |
 | Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 12 of 17 units pass, `tvr_tune` fails, `tvr_regs` has no result, 3 units not laid out | 5 of 9 units pass, `tvr_protect` fails, `tvr_regs` and `tvr_adc_fe` have no result, `tvr_balance` not laid out | `make pnr BUILD=small`, `make pnr` |
 

@@ -1584,20 +1584,10 @@ slow corner they must be done about 260 ps after the clock at the unit's
 registers, and at the fast corner they must hold for 100 ps. The register and
 every buffer are about 2.2 times slower at the slow corner than at the fast
 one, so the hold buffers that bring a port to 100 ps at the fast corner take
-it to about 220 ps at the slow one. ``o_err_valid`` has the least room. Three
-hold buffers leave it a few ps short of hold, and four leave it 20 to 30 ps of
-setup slack in ``make pnr``.
-
-The resizer inserts a hold buffer only where the setup slack, less the setup
-margin, exceeds both the hold shortfall with its margin and the delay of the
-buffer, so only the port pass of ``syn/hold_repair.tcl`` adds the fourth buffer
-of ``o_err_valid``. The setup repair of the global-route step then takes back
-whatever the port pass added past the setup margin by upsizing hold buffers.
-A larger port margin for this unit therefore leaves the error ports with less
-fast-corner hold after global routing, not more, so the unit takes the
-standard 25 ps like every other unit. The error ports keep a window of about
-one hold buffer at the fast corner, and a change that moves their register or
-output buffer can take them out of it.
+it to about 220 ps at the slow one, and the port keeps a window of about one
+hold buffer. The resizer inserts a hold buffer only where the setup slack, less
+the setup margin, exceeds both the hold shortfall with its margin and the delay
+of the buffer, so a port at the edge of the window is left short of hold.
 
 Unit results
 ^^^^^^^^^^^^
@@ -1610,15 +1600,18 @@ negative slack at either corner and a clock tree no longer than the block's
 350 ps latency (``syn/pnr_check.py``). The trees reach from 65 ps
 (``tvr_sync``) to 185 ps (``tvr_tune``).
 
-Every unit below was laid out by ``make pnr`` on this revision's RTL, with the
-flow before the port hold chain of ``syn/port_pad.tcl``, and every routed unit
-was then timed again with ``syn/pnr_sta.tcl`` against the port budgets of this
-RTL, which the table gives. ``tvr_regs`` has no result on either build. Its
-small-build run was stopped in detailed routing with 1,837 router violations
-after three iterations, and its large-build run at global routing.
-``tvr_adc_fe`` (large) was stopped after global routing. ``tvr_adc_fe``,
-``tvr_balance`` and ``tvr_telemetry`` (small) and ``tvr_balance`` (large)
-have not been laid out.
+Every unit below was laid out by ``make pnr`` on the RTL of this revision and
+then timed again with ``syn/pnr_sta.tcl`` against the port budgets of this
+revision, which the table gives. The units whose RTL changed since the flow of
+commit ``cd8e4b0`` and the units without a result there were laid out with the
+port hold chain of ``syn/port_pad.tcl``: ``tvr_comp``, ``tvr_tune``,
+``tvr_regs``, ``tvr_adc_fe``, ``tvr_balance`` and ``tvr_telemetry`` of the
+small build and ``tvr_regs``, ``tvr_adc_fe``, ``tvr_protect`` and
+``tvr_balance`` of the large build. ``tvr_protect`` (large) was laid out at
+commit ``6616253``, where the chain was still held fixed against the repairs.
+The other units were laid out with the flow of commit ``cd8e4b0``, before the
+chain, on the same RTL, and their board inputs got their hold delay from the
+hold repair alone.
 
 .. list-table::
    :header-rows: 1
@@ -1896,21 +1889,22 @@ have not been laid out.
      - pass
 
 
-``tvr_tune`` (small) fails on one path, the withdrawal of the pending tuned set
-by a ``COEF_SEL`` write. It runs from the flop of the access phase in
-``tvr_regs`` through ``i_coef_sel_due`` and ``o_tuned_new`` of ``tvr_tune`` to
-the take of ``tvr_comp``, with logic in all three units. The budgets give the
-unit about 60 ps less than its port buffers and wires take, and the hold
-buffers of the fast corner lengthen the same path. ``tvr_protect`` (large)
-fails on the path from the board input ``i_temp_valid`` to a temperature
-register. In this layout the path passes 45 hold buffers that the hold repair
-placed: those of the strobe and those that the temperature-code inputs need
-after the gates they share with it. The port hold chain of
-``syn/port_pad.tcl`` gives each of these inputs its delay once, at the port.
+``tvr_adc_fe`` (small) fails fast-corner hold on its error ports by the window
+described above (Error ports of the front end). ``tvr_regs`` (small) fails on
+its bus feedthroughs to ``tvr_setpoint``. ``o_vid_wdata`` is ``i_pwdata`` and
+``o_vid_wr`` is decoded from the APB inputs, both without a register, so a board
+input crosses the unit to a register in another unit. Its hold needs the
+delay of the block's latency, about 350 ps at the fast corner and over 900 ps
+at the slow one, while the slow-corner budget of the feedthrough leaves the
+unit about 890 ps, so the port chain stops at the setup margin and the hold at
+these outputs cannot be met. REGS_RESULT
 
 ``tvr_dl_cal`` has a board input on nearly every port, and their hold delay for
 the block's latency more than doubles its cells, so its core utilisation is
-20% (``syn/config.mk``). The twelve-phase ``tvr_regs`` keeps its 28% core.
+20%. The hold buffers of the bus inputs of the four-phase ``tvr_regs`` and the
+chains of the twelve-phase converter inputs of ``tvr_adc_fe`` congest the
+global router at a 45% core, so these units get 30% and 25%, and the
+twelve-phase ``tvr_regs`` keeps its 28% core for its pins (``syn/config.mk``).
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

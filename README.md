@@ -148,12 +148,14 @@ of the whole block and times it at the slow and fast corners. The four-phase
 DPWM is past the 40,000 cells at which the requirements allow a block to go
 through layout unit by unit, so it is signed off by its sub-units, with one
 instance of each per-phase unit. The board ports are timed against the block's
-clock latency of 350 ps, so a unit with board inputs carries the hold buffers
-that latency needs. The flow gives each board input that delay as one chain at
-the port before the resize step (`syn/port_pad.tcl`), and its hold repairs take
-the rest. Every row was laid out on this revision's RTL with the flow before
-that chain, and then timed against the port budgets of this revision. Slacks
-are in ps, and cells include the buffers the flow adds.
+clock latency of 350 ps, and the flow gives each board input that hold delay
+as one chain at the port before the resize step (`syn/port_pad.tcl`). Every
+row is a layout of this revision's RTL, timed again against the port budgets
+of this revision. The units laid out before the port chain (at commit
+`cd8e4b0`, RTL unchanged since) and the one laid out with the chain held fixed
+(`tvr_protect` large, at `6616253`) are named in Unit results in
+`doc/verification.rst`. Slacks are in ps, and cells include the buffers the
+flow adds.
 
 | Unit | Cells | Utilisation | Setup slack, slow | Hold slack, fast | Result |
 |---|---|---|---|---|---|

@@ -1271,10 +1271,8 @@ not run.
      - waived
      - equivalent by construction, not proved (see Known issues)
 
-The step took 798 s. The schemata testbenches were built one after another in
-637 s, 513 s of them for the top testbench without the ten test families that
-no row names, and the baselines, the rows and the two eqy proofs took the
-rest. The rows took 1,264 s in sum.
+The step took 707 s in the clean-clone ``.ci/run`` of this RTL, and the rows
+took 1,154 s in sum.
 
 M33 inverts the load condition of the phase manager's table registers, so they
 follow the count and period in every cycle except the load cycle. The table
@@ -1404,12 +1402,12 @@ names the make target that measured it.
    * - Simulation (``make test``, both builds)
      - every test of ``dv/tests.list`` with the assertions on, the reference
        model and the checkers, in a clean-clone ``.ci/run`` of this RTL
-       (2,351 s): 188 passed and 2 known on the small build, 187 passed and 1
+       (2,163 s): 189 passed and 2 known on the small build, 188 passed and 1
        known on the large build, none failed
      - closed-loop duty steps are not checked edge by edge against the
        reference model
    * - Coverage (``make coverage BUILD=small``)
-     - lines 99.2% (3,235 of 3,260) and branches 98.6% (1,053 of 1,068) after
+     - lines 99.2% (3,236 of 3,261) and branches 98.6% (1,053 of 1,068) after
        the listed exclusions, 71 of 71 cover points hit and 1 excluded, in the
        same run
      - the large build is not measured
@@ -1421,13 +1419,10 @@ names the make target that measured it.
      - both builds meet setup at the slow corner
      - none
    * - Layout (``make pnr``)
-     - 12 of 17 units (small) and 5 of 9 (large) pass at both corners on this
-       revision's RTL and port budgets, laid out before the port hold chain
-       of ``syn/port_pad.tcl`` (Unit results)
-     - ``tvr_tune`` (small) and ``tvr_protect`` (large) fail setup, and
-       ``tvr_tune`` fast hold; ``tvr_regs`` has no result on either build and
-       ``tvr_adc_fe`` (large) none; ``tvr_adc_fe``, ``tvr_balance`` and
-       ``tvr_telemetry`` (small) and ``tvr_balance`` (large) were not laid out
+     - 15 of 17 units (small) and 7 of 9 (large) pass at both corners against
+       this revision's port budgets (Unit results)
+     - ``tvr_regs`` fails slow setup and fast hold on its bus crossings and
+       ``tvr_adc_fe`` fails fast hold on its error ports, on both builds
    * - Gate-level simulation (``make gls BUILD=small``)
      - passes on the netlist of this revision
      - the large build's netlist
@@ -1598,13 +1593,12 @@ the core area as the final report gives it. WC is the slow corner and BC the
 fast one. A unit passes with every net routed, no router violation, no
 negative slack at either corner and a clock tree no longer than the block's
 350 ps latency (``syn/pnr_check.py``). The trees reach from 65 ps
-(``tvr_sync``) to 185 ps (``tvr_tune``).
+(``tvr_sync``) to 186 ps (``tvr_regs``, large).
 
 Every unit below was laid out by ``make pnr`` on the RTL of this revision and
 then timed again with ``syn/pnr_sta.tcl`` against the port budgets of this
-revision, which the table gives. The units whose RTL changed since the flow of
-commit ``cd8e4b0`` and the units without a result there were laid out with the
-port hold chain of ``syn/port_pad.tcl``: ``tvr_comp``, ``tvr_tune``,
+revision, which the table gives. These units were laid out with the port hold
+chain of ``syn/port_pad.tcl``: ``tvr_comp``, ``tvr_tune``, ``tvr_setpoint``,
 ``tvr_regs``, ``tvr_adc_fe``, ``tvr_balance`` and ``tvr_telemetry`` of the
 small build and ``tvr_regs``, ``tvr_adc_fe``, ``tvr_protect`` and
 ``tvr_balance`` of the large build. ``tvr_protect`` (large) was laid out at
@@ -1615,12 +1609,11 @@ hold repair alone.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 6 8 9 7 13 11 13 11 6
+   :widths: 18 7 8 7 14 12 14 12 8
 
    * - Unit
      - Build
      - Cells
-     - Core um2
      - Util.
      - WC setup
      - WC hold
@@ -1629,108 +1622,97 @@ hold repair alone.
      - Result
    * - ``tvr_regs``
      - small
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - no result, detailed routing stopped
+     - 20,139
+     - 51%
+     - -16.8 (+1253.2)
+     - +61.8 (+76.9)
+     - +118.3 (+1820.1)
+     - -44.5 (+12.6)
+     - fail, slow setup and fast hold
    * - ``tvr_setpoint``
      - small
-     - 5,737
-     - 1,346.0
+     - 5,697
      - 50%
-     - +1.1 (+839.6)
-     - +62.6 (+62.6)
-     - +365.5 (+1598.9)
-     - +4.9 (+4.9)
+     - +24.3 (+829.2)
+     - +60.6 (+60.6)
+     - +345.6 (+1589.3)
+     - +5.6 (+5.6)
      - pass
    * - ``tvr_adc_fe``
      - small
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - 6,614
+     - 64%
+     - +17.9 (+959.2)
+     - +33.3 (+56.3)
+     - +122.5 (+1668.5)
+     - -34.6 (+4.4)
+     - fail, fast hold
    * - ``tvr_comp``
      - small
-     - 14,253
-     - 3,616.3
-     - 49%
-     - +70.6 (+327.1)
-     - +58.5 (+59.1)
-     - +595.5 (+1343.8)
-     - +4.6 (+4.6)
+     - 15,138
+     - 50%
+     - +18.8 (+419.5)
+     - +59.2 (+59.2)
+     - +590.0 (+1382.3)
+     - +4.9 (+4.9)
      - pass
    * - ``tvr_tune``
      - small
-     - 24,877
-     - 6,014.0
+     - 24,814
      - 50%
-     - -59.0 (+545.0)
-     - +40.8 (+57.8)
-     - -10.2 (+1434.3)
-     - -4.8 (+3.2)
-     - fail, WC setup, BC setup, BC hold
+     - +32.4 (+467.4)
+     - +49.9 (+49.9)
+     - +107.2 (+1415.1)
+     - +0.3 (+0.3)
+     - pass
    * - ``tvr_transient``
      - small
      - 4,614
-     - 1,255.3
      - 47%
-     - +46.3 (+358.4)
+     - +36.3 (+358.4)
      - +50.7 (+69.0)
-     - +221.2 (+1359.1)
+     - +198.2 (+1359.1)
      - +7.7 (+7.7)
      - pass
    * - ``tvr_protect``
      - small
      - 4,271
-     - 720.3
      - 64%
-     - +190.2 (+1237.2)
+     - +191.7 (+1237.2)
      - +61.6 (+62.1)
      - +367.5 (+1802.7)
      - +5.7 (+5.7)
      - pass
    * - ``tvr_balance``
      - small
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - 6,423
+     - 49%
+     - +17.7 (+694.8)
+     - +58.7 (+59.1)
+     - +138.1 (+1535.1)
+     - +4.4 (+4.4)
+     - pass
    * - ``tvr_phase_mgr``
      - small
      - 6,159
-     - 1,511.8
      - 51%
      - +394.0 (+1055.0)
      - +58.7 (+58.7)
-     - +744.5 (+1695.9)
+     - +746.8 (+1695.9)
      - +5.0 (+5.0)
      - pass
    * - ``tvr_telemetry``
      - small
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - 9,474
+     - 54%
+     - +258.0 (+1230.5)
+     - +58.0 (+58.0)
+     - +894.9 (+1771.2)
+     - +4.9 (+4.9)
+     - pass
    * - ``tvr_dl_cal``
      - small
      - 1,587
-     - 360.5
      - 43%
      - +50.3 (+582.4)
      - +65.7 (+65.7)
@@ -1740,7 +1722,6 @@ hold repair alone.
    * - ``tvr_sync``
      - small
      - 90
-     - 200.0
      - 6%
      - +375.6 (+2127.7)
      - +74.3 (+74.3)
@@ -1750,7 +1731,6 @@ hold repair alone.
    * - ``tvr_dpwm_ontime``
      - small
      - 1,995
-     - 488.2
      - 51%
      - +406.1 (+1135.8)
      - +70.2 (+71.8)
@@ -1760,107 +1740,96 @@ hold repair alone.
    * - ``tvr_dpwm_timebase``
      - small
      - 1,433
-     - 284.4
      - 64%
      - +547.0 (+1602.2)
      - +56.3 (+56.3)
-     - +728.4 (+1968.5)
+     - +733.9 (+1968.5)
      - +4.2 (+4.2)
      - pass
    * - ``tvr_dpwm_terms``
      - small
      - 3,984
-     - 730.0
      - 70%
-     - +503.6 (+1550.8)
+     - +502.0 (+1550.8)
      - +57.1 (+57.1)
-     - +670.6 (+1939.8)
+     - +669.0 (+1939.8)
      - +3.9 (+3.9)
      - pass
    * - ``tvr_dpwm_edge``
      - small
      - 10,818
-     - 2,852.0
      - 50%
-     - +211.0 (+739.2)
+     - +210.8 (+739.2)
      - +59.1 (+59.4)
-     - +577.8 (+1529.0)
+     - +548.4 (+1529.0)
      - +2.3 (+2.3)
      - pass
    * - ``tvr_dpwm_phase``
      - small
      - 3,160
-     - 846.9
      - 49%
-     - +278.9 (+993.2)
+     - +272.7 (+993.2)
      - +57.6 (+57.6)
      - +362.4 (+1672.8)
      - +4.2 (+4.2)
      - pass
    * - ``tvr_regs``
      - large
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - no result, stopped at global routing
+     - 24,354
+     - 46%
+     - -128.6 (+1334.6)
+     - +66.9 (+66.9)
+     - +145.8 (+1823.9)
+     - -34.9 (+6.7)
+     - fail, slow setup and fast hold
    * - ``tvr_adc_fe``
      - large
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - no result, stopped after global routing
+     - 14,968
+     - 38%
+     - +19.5 (+746.3)
+     - +34.1 (+60.6)
+     - +100.5 (+1547.6)
+     - -35.2 (+5.3)
+     - fail, fast hold
    * - ``tvr_transient``
      - large
      - 4,457
-     - 1,219.1
      - 47%
-     - +45.4 (+467.7)
+     - +49.5 (+467.7)
      - +56.6 (+59.9)
-     - +201.9 (+1433.5)
+     - +205.7 (+1433.5)
      - +5.8 (+5.8)
      - pass
    * - ``tvr_protect``
      - large
-     - 8,751
-     - 1,300.0
-     - 69%
-     - -41.4 (+1245.8)
-     - +59.7 (+61.6)
-     - +355.7 (+1800.0)
-     - +5.4 (+5.4)
-     - fail, WC setup
+     - 8,547
+     - 68%
+     - +143.2 (+1237.4)
+     - +61.6 (+61.6)
+     - +351.5 (+1785.6)
+     - +6.0 (+6.0)
+     - pass
    * - ``tvr_balance``
      - large
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - 9,632
+     - 52%
+     - +27.5 (+460.3)
+     - +59.5 (+59.5)
+     - +172.2 (+1414.6)
+     - +3.4 (+3.4)
+     - pass
    * - ``tvr_phase_mgr``
      - large
      - 8,786
-     - 2,014.8
      - 54%
      - +382.7 (+1054.8)
      - +58.3 (+58.3)
-     - +739.7 (+1708.7)
+     - +730.1 (+1708.7)
      - +2.7 (+2.7)
      - pass
    * - ``tvr_telemetry``
      - large
      - 17,056
-     - 3,894.6
      - 56%
      - +177.7 (+848.2)
      - +61.0 (+61.0)
@@ -1870,7 +1839,6 @@ hold repair alone.
    * - ``tvr_dl_cal``
      - large
      - 3,080
-     - 757.1
      - 42%
      - +73.2 (+585.2)
      - +62.4 (+62.4)
@@ -1880,7 +1848,6 @@ hold repair alone.
    * - ``tvr_sync``
      - large
      - 193
-     - 208.3
      - 12%
      - +380.9 (+2121.9)
      - +74.1 (+74.1)
@@ -1888,16 +1855,23 @@ hold repair alone.
      - +10.0 (+10.0)
      - pass
 
+``tvr_adc_fe`` fails fast-corner hold on its error ports on both builds, by
+the window described above (Error ports of the front end).
 
-``tvr_adc_fe`` (small) fails fast-corner hold on its error ports by the window
-described above (Error ports of the front end). ``tvr_regs`` (small) fails on
-its bus feedthroughs to ``tvr_setpoint``. ``o_vid_wdata`` is ``i_pwdata`` and
-``o_vid_wr`` is decoded from the APB inputs, both without a register, so a board
-input crosses the unit to a register in another unit. Its hold needs the
-delay of the block's latency, about 350 ps at the fast corner and over 900 ps
-at the slow one, while the slow-corner budget of the feedthrough leaves the
-unit about 890 ps, so the port chain stops at the setup margin and the hold at
-these outputs cannot be met. REGS_RESULT
+``tvr_regs`` fails on the paths of its bus inputs. ``o_vid_wdata`` is
+``i_pwdata``, ``o_vid_wr`` is decoded from the APB inputs, and the fields of
+``o_tune_cfg`` written by ``TUNE_CTRL`` come from ``i_pwdata`` in the cycle of
+the write, all without a register, so a board input crosses the unit to a
+register in another unit. Its hold needs the delay of the block's latency,
+about 350 ps at the fast corner and over 900 ps at the slow one, while the
+slow-corner budget of the crossing leaves the unit less than that. The port
+chain stops at the setup margin, so the fast-corner hold at ``o_vid_wdata``
+fails (-44.5 ps small, -34.9 ps large), and on the large build the slow-corner
+setup to ``o_tune_cfg`` fails (-128.6 ps). On the small build the read path
+from ``i_paddr`` to ``o_prdata`` misses slow-corner setup by 16.8 ps behind
+its chain. A register stage on these crossings, or the bus inputs wired
+straight to the units that hold the registers, would remove the conflict. It
+changes the cycle of a write or the unit ports and is not made here.
 
 ``tvr_dl_cal`` has a board input on nearly every port, and their hold delay for
 the block's latency more than doubles its cells, so its core utilisation is
@@ -2247,8 +2221,8 @@ Test counts
 ~~~~~~~~~~~
 
 A known issue in ``dv/tests.list`` runs but does not fail ``make test``, unless
-it crashes, times out or ends without a verdict. ``dv/tests.list`` holds 190
-rows for the small build and 188 for the large build. Of these,
+it crashes, times out or ends without a verdict. ``dv/tests.list`` holds 191
+rows for the small build and 189 for the large build. Of these,
 ``sag_softstart`` is a known issue on both builds and ``resp_end_forced`` on
 the small build. In ``make check`` the small build's tests run on the
 testbenches of ``make coverage``, which judge them as ``make test`` does. The
@@ -2265,13 +2239,13 @@ a failing verdict of the kind that its entry under Known issues describes.
      - Failed
      - Known
    * - small
-     - 190
-     - 188
+     - 191
+     - 189
      - 0
      - 2
    * - large
+     - 189
      - 188
-     - 187
      - 0
      - 1
 
@@ -2290,10 +2264,10 @@ tests, and each row starts as soon as the baselines of its own tests are in.
 reaches the builds that the mutation runner starts from Python.
 
 A clean-clone ``.ci/run`` of this RTL with an empty ``HOME`` passed in
-2,351 s on the shared 8-core machine. The table gives the time of each step and
+2,163 s on the shared 8-core machine. The table gives the time of each step and
 the time from the start at which it ended. The large build's testbenches, ready
-1,772 s after the start, and its tests set the total, so the run misses the
-half-hour aim by 551 s and the ten-minute aim.
+1,649 s after the start, and its tests set the total, so the run misses the
+half-hour aim by 363 s and the ten-minute aim.
 
 .. list-table::
    :header-rows: 1
@@ -2306,26 +2280,26 @@ half-hour aim by 551 s and the ten-minute aim.
      - 3
      - 3
    * - Lint and elab, large build
-     - 6
-     - 6
+     - 5
+     - 5
    * - ``make formal``
-     - 170
-     - 170
+     - 135
+     - 135
    * - Mutation check
-     - 798
-     - 801
+     - 707
+     - 710
    * - Small build's testbenches, with coverage counters
-     - 1,461
-     - 1,464
+     - 1,266
+     - 1,269
    * - Large build's testbenches
-     - 1,764
-     - 1,772
+     - 1,644
+     - 1,649
    * - Small build's tests and coverage report
-     - 293
-     - 1,796
+     - 284
+     - 1,558
    * - Large build's tests
-     - 579
-     - 2,351
+     - 514
+     - 2,163
 
 Known issues
 ~~~~~~~~~~~~
@@ -2349,13 +2323,15 @@ finds both rules armed and cannot start. Every action up to that case matches
 the reference model. The swing was not traced to an RTL departure, and the
 specification does not say whether the rules may sustain it.
 
-Layout sign-off. ``tvr_tune`` (small) misses setup by 59.0 ps at the slow
-corner and 10.2 ps at the fast corner, and hold by 4.8 ps at the fast corner,
-on the withdrawal path from ``i_coef_sel_due`` to ``o_tuned_new``.
-``tvr_protect`` (large) misses setup by 41.4 ps from ``i_temp_valid``. Both
-are described under Unit results. ``tvr_regs`` has no result on either build,
-``tvr_adc_fe`` (large) has none, and four units have not been laid out on
-this revision.
+Layout sign-off. ``tvr_regs`` misses fast-corner hold at ``o_vid_wdata``
+(-44.5 ps small, -34.9 ps large) and slow-corner setup (-16.8 ps small at
+``o_prdata``, -128.6 ps large at ``o_tune_cfg``), because its bus inputs cross
+the unit without a register and their hold delay for the block's latency does
+not fit the slow-corner budget of the crossing. ``tvr_adc_fe`` misses
+fast-corner hold on its error ports (-34.6 ps small, -35.2 ps large), whose
+budget window is narrower than the spread between the corners. Both are
+described under Unit results. These are the best figures of two layouts of
+each unit.
 
 The history product (32 by 13 bits) and ``b0*x`` (32 by 8 bits) of the
 compensator each take one stage, wider than the 16 by 16 budget. Both builds

@@ -7,8 +7,8 @@ lines. The large build has 12 phases and the small build has 4, both from one
 parameter set.
 
 Every feature of the requirements is built, the compensator auto-tuner
-included, and the remaining known issues are listed at the end. Layout
-sign-off is not complete (Known issues).
+included, and the remaining known issues are listed at the end. Two units
+miss timing in layout on both builds (Known issues).
 
 ```
             APB4            DVFS valid/ack
@@ -114,7 +114,7 @@ the mutation runner starts. `make formal-deep`, `make synth`, `make pnr` and
 Targets are the requirements' own figures, and each figure names the make
 target and tests that measured it. The simulation,
 coverage and mutation figures come from one clean-clone `.ci/run` of this RTL
-(2,351 s: small build 188 passed and 2 known, large build 187 passed and 1
+(2,163 s: small build 189 passed and 2 known, large build 188 passed and 1
 known, none failed).
 A fine step (fs) is 1/32 of a clock. The proofs, coverage, mutation check and
 gate-level simulation run on the small build.
@@ -139,7 +139,7 @@ gate-level simulation run on the small build.
 | Mutation check, 41 drawn faults (31, then 10 for the tuner and the changed compensator lines) | every fault caught, a survivor proved equivalent or at most two waived | 38 killed, M09 and M25 equivalent, M37 waived | not run | `make mutants BUILD=small` |
 | Synthesis, slow corner, 425 MHz, registers at the block's 350 ps clock latency | no negative slack | 120,396 cells, WNS +423.7 ps, TNS 0 | 222,031 cells, WNS +337.4 ps, TNS 0 | `make synth BUILD=small`, `make synth` |
 | Gate-level simulation from X | passes one top-level test, every control output known from X out of reset | pass | not run | `make gls BUILD=small` |
-| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 12 of 17 units pass, `tvr_tune` fails, `tvr_regs` has no result, 3 units not laid out | 5 of 9 units pass, `tvr_protect` fails, `tvr_regs` and `tvr_adc_fe` have no result, `tvr_balance` not laid out | `make pnr BUILD=small`, `make pnr` |
+| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 15 of 17 units pass, `tvr_regs` and `tvr_adc_fe` fail | 7 of 9 units pass, `tvr_regs` and `tvr_adc_fe` fail | `make pnr BUILD=small`, `make pnr` |
 
 ## Layout
 
@@ -160,29 +160,29 @@ flow adds.
 | Unit | Cells | Utilisation | Setup slack, slow | Hold slack, fast | Result |
 |---|---|---|---|---|---|
 | **Small build** | | | | | |
-| `tvr_regs` | | | | | no result, detailed routing stopped with 1,837 violations after three iterations |
-| `tvr_setpoint` | 5,737 | 50% | +1.1 | +4.9 | pass |
-| `tvr_adc_fe` | | | | | not laid out on this revision |
-| `tvr_comp` | 14,253 | 49% | +70.6 | +4.6 | pass |
-| `tvr_tune` | 24,877 | 50% | -59.0 | -4.8 | fail, setup at both corners and fast hold on the path from `i_coef_sel_due` to `o_tuned_new` |
-| `tvr_transient` | 4,614 | 47% | +46.3 | +7.7 | pass |
-| `tvr_protect` | 4,271 | 64% | +190.2 | +5.7 | pass |
-| `tvr_balance` | | | | | not laid out on this revision |
+| `tvr_regs` | 20,139 | 51% | -16.8 | -44.5 | fail, slow setup and fast hold|
+| `tvr_setpoint` | 5,697 | 50% | +24.3 | +5.6 | pass |
+| `tvr_adc_fe` | 6,614 | 64% | +17.9 | -34.6 | fail, fast hold|
+| `tvr_comp` | 15,138 | 50% | +18.8 | +4.9 | pass |
+| `tvr_tune` | 24,814 | 50% | +32.4 | +0.3 | pass |
+| `tvr_transient` | 4,614 | 47% | +36.3 | +7.7 | pass |
+| `tvr_protect` | 4,271 | 64% | +191.7 | +5.7 | pass |
+| `tvr_balance` | 6,423 | 49% | +17.7 | +4.4 | pass |
 | `tvr_phase_mgr` | 6,159 | 51% | +394.0 | +5.0 | pass |
-| `tvr_telemetry` | | | | | not laid out on this revision |
+| `tvr_telemetry` | 9,474 | 54% | +258.0 | +4.9 | pass |
 | `tvr_dl_cal` | 1,587 | 43% | +50.3 | +6.3 | pass |
 | `tvr_sync` | 90 | 6% | +375.6 | +11.0 | pass |
 | `tvr_dpwm_ontime` | 1,995 | 51% | +406.1 | +5.6 | pass |
 | `tvr_dpwm_timebase` | 1,433 | 64% | +547.0 | +4.2 | pass |
-| `tvr_dpwm_terms` | 3,984 | 70% | +503.6 | +3.9 | pass |
-| `tvr_dpwm_edge` | 10,818 | 50% | +211.0 | +2.3 | pass |
-| `tvr_dpwm_phase` | 3,160 | 49% | +278.9 | +4.2 | pass |
+| `tvr_dpwm_terms` | 3,984 | 70% | +502.0 | +3.9 | pass |
+| `tvr_dpwm_edge` | 10,818 | 50% | +210.8 | +2.3 | pass |
+| `tvr_dpwm_phase` | 3,160 | 49% | +272.7 | +4.2 | pass |
 | **Large build** | | | | | |
-| `tvr_regs` | | | | | no result, stopped at global routing |
-| `tvr_adc_fe` | | | | | no result, stopped after global routing |
-| `tvr_transient` | 4,457 | 47% | +45.4 | +5.8 | pass |
-| `tvr_protect` | 8,751 | 69% | -41.4 | +5.4 | fail, setup from the board input `i_temp_valid` |
-| `tvr_balance` | | | | | not laid out on this revision |
+| `tvr_regs` | 24,354 | 46% | -128.6 | -34.9 | fail, slow setup and fast hold|
+| `tvr_adc_fe` | 14,968 | 38% | +19.5 | -35.2 | fail, fast hold|
+| `tvr_transient` | 4,457 | 47% | +49.5 | +5.8 | pass |
+| `tvr_protect` | 8,547 | 68% | +143.2 | +6.0 | pass |
+| `tvr_balance` | 9,632 | 52% | +27.5 | +3.4 | pass |
 | `tvr_phase_mgr` | 8,786 | 54% | +382.7 | +2.7 | pass |
 | `tvr_telemetry` | 17,056 | 56% | +177.7 | +5.1 | pass |
 | `tvr_dl_cal` | 3,080 | 42% | +73.2 | +5.1 | pass |
@@ -192,13 +192,12 @@ flow adds.
 
 The detail of each is in Sign-off flow in `doc/verification.rst`.
 
-- Layout sign-off of this revision is not complete. `tvr_regs` has no result on either build, `tvr_adc_fe` (large) was stopped after global routing, and `tvr_adc_fe`, `tvr_balance` and `tvr_telemetry` (small) and `tvr_balance` (large) have not been laid out.
-- `tvr_tune` (small) misses setup by 59.0 ps (slow corner) and 10.2 ps (fast corner) and hold by 4.8 ps (fast corner) on the combinational path from `i_coef_sel_due` to `o_tuned_new`, by which a `COEF_SEL` write withdraws the pending tuned set. The path crosses the unit between two registers in other units, and its two port budgets leave the unit too little of the period.
-- `tvr_protect` (large) misses setup by 41.4 ps from the board input `i_temp_valid` to a temperature register. The block's 350 ps clock latency asks about 330 ps of hold delay of every board input at the fast corner. In this layout the path passes the hold buffers of the strobe and those of the temperature-code inputs that the hold repair placed after the gates they share, 45 buffers in all, where `syn/port_pad.tcl` gives each input its delay once at the port.
+- `tvr_regs` misses fast-corner hold at `o_vid_wdata` (-44.5 ps small, -34.9 ps large) and slow-corner setup (-16.8 ps small, -128.6 ps large), because its bus inputs cross the unit to registers in other units without a register, and their hold delay for the block's 350 ps latency does not fit the slow-corner budget of the crossing.
+- `tvr_adc_fe` misses fast-corner hold on its error ports (-34.6 ps small, -35.2 ps large), because their budget window is narrower than the spread between the slow and fast corners.
 - The compensator's history product (32 by 13 bits) and `b0*x` (32 by 8 bits) each take one stage, wider than the 16 by 16 budget. They meet timing in `make synth` on both builds.
 - Mutation row M37 (reset value of `last_r` in `tvr_tune_meas`) is waived as equivalent by construction, without a proof.
 - `resp_end_forced` (small): after a forced overlap on a saturated error, with OVP and UVP masked, the rail swings about 300 mV for over 1 ms and the responder overlaps on nearly every swing, so the next forced case cannot start. Every action matches the reference model, and the cause is not traced.
-- CI run time: the clean-clone `.ci/run` of this RTL took 2,351 s, past the half-hour aim. The large build's testbenches (1,764 s) and its tests set the total.
+- CI run time: the clean-clone `.ci/run` of this RTL took 2,163 s, past the half-hour aim. The large build's testbenches (1,644 s) and its tests set the total.
 - `sag_softstart`: the output lags the ramp at `RAMP_DONE` and dips below the reference shortly after, because the end of the charging current acts as a load release on the test compensators.
 - The one-pulse-per-period proof is bounded and the dead time at tap level under dual-edge dither is checked in simulation only, because abc pdr does not finish on either.
 - The mutation scripts are two files of 748 lines against the aim of about 600, because every remaining part carries a rule of the mutation table or an option the Makefile uses.

@@ -89,6 +89,7 @@ module tvr_dpwm_phase
   logic ls_tap_ok_r;
   logic hs_def_r;  // scheduled transition moved one edge by a rounded-up tap
   logic ls_def_r;
+  pos_t hs_def_pos_r;  // committed position of a moved high-side transition
   logic hs_def_on_r;
   logic ls_def_on_r;
   logic def_lead_r;
@@ -104,7 +105,7 @@ module tvr_dpwm_phase
   pulse_cfg_t cfg_use;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [AGE_W-1:0] hs_age_r;  // edges since the last low-side turn-off
-  logic [AGE_W-1:0] ls_age_r;  // edges since the last high-side turn-off
+  logic [AGE_W-1:0] ls_age_r;  // edges since the last high-side turn-off, as committed
   logic [OFF_AT_W-1:0] hs_off_at_r;  // position of the last turn-off, a full clock for an override
   logic [OFF_AT_W-1:0] ls_off_at_r;
   logic trunc_done_r;
@@ -158,6 +159,7 @@ module tvr_dpwm_phase
   logic hs_nxt;
   logic hs_off_now;
   logic hs_off_sched;
+  logic [GAP_W-1:0] hs_off_back;
   logic ls_pair;
   logic ls_sched_on;
   pos_t ls_on_pos;
@@ -299,9 +301,10 @@ module tvr_dpwm_phase
   always_ff @(posedge i_clk) begin
     hs1_prod_r  <= PROD_W'(i_hs_evt.pos) * PROD_W'(i_scale);
     ls1_prod_r  <= PROD_W'(i_ls_evt.pos) * PROD_W'(i_scale);
-    ls1_scale_r <= i_scale;
-    hs2_tap_r   <= tap_t'(hs_taps);
-    ls2_tap_r   <= ls_code;
+    ls1_scale_r  <= i_scale;
+    hs2_tap_r    <= tap_t'(hs_taps);
+    ls2_tap_r    <= ls_code;
+    hs_def_pos_r <= hs3_r.pos;
   end
 
   // SCHEDULE AT THIS EDGE
@@ -390,6 +393,12 @@ module tvr_dpwm_phase
   // which the tap it happens to hold can only delay. The high side wins a conflicting request,
   // so the two enables are never high together.
   //
+  // A high-side turn-off moved one edge by a code of 64 is recorded at its committed time, the
+  // edge before at its own position. Only the dither tap makes such a turn-off, on a line of
+  // more than 63 taps per clock, so its pin edge lies under half a fine step later. The paired
+  // low-side turn-on takes the same extra tap, and a turn-on at position 0 lies on the fine-step
+  // grid of the dead time, so both keep their dead time at the pins.
+  //
   // TWO-EDGE RULE
   // An output that changed at the last edge does not change at this one, except for a
   // turn-off under a fault, a stopped rail, OCP or a blank. A held change is made at the next
@@ -414,11 +423,12 @@ module tvr_dpwm_phase
 
   assign hs_off_now = hs_en_r && !hs_nxt;
   assign hs_off_sched = hs_off_now && ev_hs && !ev_hs_on && hs_tap_ok_r;
-  assign hs_off_pos = hs_def_r ? pos_t'(0) : hs3_r.pos;
+  assign hs_off_pos = hs_def_r ? hs_def_pos_r : hs3_r.pos;
+  assign hs_off_back = hs_def_r ? GAP_W'(1 << POS_W) : '0;
   assign ls_sched_on = ev_ls_use && ev_ls_on && ls_tap_ok_r;
   assign ls_on_pos = (ls_sched_on && !ls_def_r) ? ls3_r.pos : pos_t'(0);
   assign ls_dead = GAP_W'({cfg_use.dt_fall, {SUB_W{1'b0}}});
-  assign ls_gap = hs_off_now ? (GAP_W'(ls_on_pos) - GAP_W'(hs_off_pos)) :
+  assign ls_gap = hs_off_now ? (GAP_W'(ls_on_pos) + hs_off_back - GAP_W'(hs_off_pos)) :
       ((GAP_W'(ls_age_r) << POS_W) + GAP_W'(ls_on_pos) - GAP_W'(hs_off_at_r));
   assign ls_gap_ok = (hs_off_now ? hs_off_sched : !hs_en_r) && (ls_gap >= ls_dead);
   assign ls_pair = ls_sched_on && ls_gap_ok;
@@ -523,7 +533,7 @@ module tvr_dpwm_phase
         hs_age_r <= hs_age_r + AGE_W'(1);
       end
       if (hs_off_now) begin
-        ls_age_r    <= AGE_W'(1);
+        ls_age_r    <= (hs_off_sched && hs_def_r) ? AGE_W'(2) : AGE_W'(1);
         hs_off_at_r <= hs_off_sched ? OFF_AT_W'(hs_off_pos) : OFF_AT_NEXT;
       end else if (ls_age_r != AGE_MAX) begin
         ls_age_r <= ls_age_r + AGE_W'(1);
@@ -555,7 +565,8 @@ module tvr_dpwm_phase
   localparam int unsigned ATIME_W = COARSE_W + POS_W;
   typedef logic [ATIME_W-1:0] atime_t;
 
-  atime_t hs_off_time_r;
+  atime_t hs_off_time_r;  // committed
+  atime_t hs_off_edge_r;  // at the edge where the enable fell
   atime_t ls_off_time_r;
   atime_t hs_on_at;
   atime_t ls_on_at;
@@ -587,6 +598,7 @@ module tvr_dpwm_phase
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hs_off_time_r   <= '0;
+      hs_off_edge_r   <= '0;
       ls_off_time_r   <= '0;
       hs_on_cycles_r  <= '0;
       max_on_cycles_r <= '0;
@@ -600,7 +612,10 @@ module tvr_dpwm_phase
       target2_r <= target1_r;
       target3_r <= target2_r;
       if (hs_off_now) begin
-        hs_off_time_r <= hs_off_sched ? {i_now, hs_off_pos} : {i_now + coarse_t'(1), pos_t'(0)};
+        hs_off_time_r <= hs_off_sched ? {i_now - coarse_t'(hs_def_r), hs_off_pos} :
+            {i_now + coarse_t'(1), pos_t'(0)};
+        hs_off_edge_r <= (hs_off_sched && !hs_def_r) ? {i_now, hs_off_pos} :
+            {i_now + coarse_t'(!hs_off_sched), pos_t'(0)};
       end
       if (ls_off_now) begin
         ls_off_time_r <= ls_off_sched ? {i_now, ls_off_pos} : {i_now + coarse_t'(1), pos_t'(0)};
@@ -651,10 +666,13 @@ module tvr_dpwm_phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (hs_nxt && !hs_en_r && !ls_off_now) |->
       ((hs_on_at - ls_off_time_r) >= atime_t'({cfg_use.dt_rise, {SUB_W{1'b0}}})));
+  // A scheduled low-side turn-on takes the extra tap of a turn-off moved by a code of 64, so
+  // it is measured from the committed turn-off, any other from the edge where the enable fell.
   a_dead_time_fall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (ls_nxt && !ls_en_r && !hs_off_now) |->
-      ((ls_on_at - hs_off_time_r) >= atime_t'({cfg_use.dt_fall, {SUB_W{1'b0}}})));
+      ((ls_on_at - (ls_pair ? hs_off_time_r : hs_off_edge_r)) >=
+       atime_t'({cfg_use.dt_fall, {SUB_W{1'b0}}})));
   // high side never on past the maximum on-time unless an overlap holds it
   a_max_on :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -732,8 +750,7 @@ module tvr_dpwm_phase
   ivl_cfg_t cfg_before_r;  // settings in force before the last leading edge
   /* verilator lint_on UNUSEDSIGNAL */
   logic hs_before_r;  // the high side has been on since before the last leading edge
-  pos_t hs_def_pos_r;  // committed position of an event that a code of 64 moved
-  pos_t ls_def_pos_r;
+  pos_t ls_def_pos_r;  // committed position of an event that a code of 64 moved
   ivl_cfg_t cfg_now;
   logic hs_son_now;
   logic hs_soff_now;
@@ -792,7 +809,6 @@ module tvr_dpwm_phase
       ls_iage_r      <= IAGE_SAT;
       hs_before_r    <= 1'b0;
     end else begin
-      hs_def_pos_r <= hs3_r.pos;
       ls_def_pos_r <= ls3_r.pos;
 
       // A dual-edge leading edge can come before the high-side turn-off of the trailing-edge

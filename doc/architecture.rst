@@ -423,6 +423,13 @@ clock edge of that low-side turn-off, so a low side that an override turned off
 at an earlier edge, which the interlock records at the next edge with fine code
 0, keeps its dead time as well.
 
+A high-side turn-off that the extra tap carries to code 64 goes out as code 0
+at the next edge, less than half a fine step after its committed time (see Tap
+codes). The interlock records it at that committed time, on the edge before
+and at its own fine code. The paired low-side turn-on takes the same extra tap,
+and a low-side turn-on at fine 0 (an override or a held change) lies on the
+whole-fine-step grid of ``DT_FALL``, so both keep the dead time at the pins.
+
 Diode emulation (``PWM_MODE.DIODE_EMU``, and forced during soft start): after
 the high side turns off, the low side turns off when a corrected current sample
 of that phase is below ``DE_THR``, and the phase stays tri-stated until its next
@@ -441,10 +448,9 @@ settings of the pulse that the edge belongs to, and one clock is 512.
 
 **The change edge.** A gate event changes its enable at one clock edge, its
 *change edge*: the coarse cycle of its committed time, or the next edge when its
-rounded tap code is 64 (see Tap codes; the pin time is the same). An override
-changes its enable at the output register edge at which it acts. A change at
-edge ``c`` with tap code ``t`` reaches the pin at ``t(c)`` plus the delay of
-``t`` taps.
+tap code is above 63 (see Tap codes). An override changes its enable at the
+output register edge at which it acts. A change at edge ``c`` with tap code
+``t`` reaches the pin at ``t(c)`` plus the delay of ``t`` taps.
 
 **The two-edge rule.** After an enable changes at edge ``c``, it does not change
 again before edge ``c + 2``. The only exception is an *immediate turn-off*: a
@@ -698,11 +704,18 @@ part of an edge in 1/16 fs (0 to 511) and ``s`` the line's scale,
    tap = ceil(x * s / 2^15)    turn-on edges
    tap = floor(x * s / 2^15)   turn-off edges
 
-A rounded-up code of 64 is issued as code 0 one edge later. A tap code never
-changes at an edge at which its own output changes, so a transition is never in
-flight while its code moves. The code for a transition at edge ``c`` is set at
-an earlier edge. A new scale from calibration is used only for transitions
-whose code is loaded after it arrives.
+A tap code above 63 is issued at the next edge. A rounded-up code of 64, and a
+turn-off's code of 63 with the extra dither tap, go out there as code 0. Only a
+line of more than 63 taps per clock reaches them, so that edge lies less than
+half a fine step after the committed time. A low-side turn-on that the extra
+dither tap carries past 63 takes there the code rounded up from one tap past
+its unrounded time less one clock, so it lands one to two taps after its
+unrounded time like any other low-side turn-on with the extra tap.
+
+A tap code never changes at an edge at which its own output changes, so a
+transition is never in flight while its code moves. The code for a transition
+at edge ``c`` is set at an earlier edge. A new scale from calibration is used
+only for transitions whose code is loaded after it arrives.
 
 Dither (``PWM_MODE.DITHER``) applies a first-order sigma-delta to the modulated
 high-side edges, so the average edge lands on the unrounded time. Each phase

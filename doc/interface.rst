@@ -553,7 +553,7 @@ left out and no edge held by the two-edge rule, when, in fine steps,
                                       dual-edge mode
 
 65 fine steps are two clocks and one fine step: two edges plus the margin for
-an edge whose rounded tap code of 64 moves it one edge later. A ``PERIOD``
+an edge whose tap code of 64 moves it one edge later. A ``PERIOD``
 shrink or an earlier offset in dual-edge mode can cut a high-side pulse to
 fewer than two edges with any values (see On-time). Outside these bounds the
 block does the following, and the reference model does the same:

@@ -355,6 +355,24 @@ them, which catch mutation rows, are described further in Mutation testing.
        on-time must lie within two taps below the committed one, and a line
        with enough taps to reach code 64 must give turn-ons at code 64 on
        both switches
+   * -
+     - ``dither_carry_dead_time``
+     - trailing edge with dither in open loop on line counts of about 4040 to
+       4095, with a duty sweep at which many high-side turn-offs round down
+       to code 63 and take the extra tap, so they go out as code 0 at the next
+       edge. Each paired low-side turn-on must come at its rounded time with
+       the extra tap, edge and code, and its dead time at the pins must be at
+       least ``DT_FALL``. The large build starts with ``PERIOD`` 9466,
+       ``PHASE_CNT`` 8, ``DT_RISE`` 73, ``DT_FALL`` 119, ``TON_MIN`` 382,
+       ``TOFF_MIN`` 406 and ``DUTY_OL`` 57703, with line 4086 on phase 1
+   * -
+     - ``dither_carry_pairs``
+     - dual edge with dither on the same line counts, and short ``DT_FALL``
+       (down to 0) in both modes, so that the paired low-side turn-on shares
+       the change edge of the moved turn-off or follows at the next one. OCP
+       flags and transient blanks turn the low side on right after a moved
+       turn-off. Every dead time at the pins must be at least the programmed
+       one
    * - calibration
      - ``sys_cal_drift``
      - lines drifting by 20 taps per clock per million cycles over 30 rounds
@@ -2151,9 +2169,11 @@ The figures below stand on this revision.
      - proved (abc pdr, unbounded, small build): the high-side and low-side
        enables are never high together, and each turn-on comes at least the
        programmed dead time after the other switch's turn-off, measured in fine
-       time before tap conversion. The whole taps that dual-edge dither adds are
-       not in that measure, so the dead time at tap level under dither is
-       checked in simulation only
+       time before tap conversion. A scheduled low-side turn-on is measured
+       from the committed high-side turn-off, and any other low-side turn-on
+       from the edge where the high-side enable fell. The whole taps that
+       dual-edge dither adds are not in that measure, so the dead time at tap
+       level under dither is checked in simulation only
      - ``make formal``
    * - Fault drives every phase off within 4 cycles and holds
      - proof

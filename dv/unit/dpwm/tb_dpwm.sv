@@ -88,7 +88,6 @@ module tb_dpwm;
   real worst_err = 0.0;  // fine steps
   real off_err_sum[NP];  // high-side turn-off error in taps, summed over a section
   int off_err_cnt;
-  bit rolled[NP];  // the last dithered turn-off rolled over to the next edge
   bit strict = 1'b0;
   longint n = -1;  // edges since edge 0
   string phase_name = "reset";
@@ -447,6 +446,106 @@ module tb_dpwm;
     end
   endfunction
 
+  // DITHER CODES
+  // Exact codes of the dithered edges under the model's committed times. A high-side turn-off
+  // takes its rounded-down code or one tap more, and the low-side turn-on after it takes its
+  // rounded-up code plus the same step. A code past 63 moves the turn-on to the next edge, with
+  // the smallest code there whose pin is not before the unrounded time plus that step. In
+  // dual-edge mode a turn-on takes one tap off exactly when the leading low-side turn-off
+  // before it did, unless its own code is 0.
+  int hs_off_step[NP];  // step of the last high-side turn-off, -1 unknown
+  int ls_off_step[NP];  // step taken off the last low-side turn-off, -1 unknown
+  bit hs_off_moved[NP];  // and that turn-off went out at the next edge as code 0
+  int code64_offs = 0;  // high-side turn-offs moved so
+  int code64_pairs = 0;  // low-side turn-ons checked after one
+  int dither_codes = 0;  // transitions checked
+  int dither_code_errors = 0;
+  real code64_margin = 1.0e9;  // least pin dead time over DT_FALL after one, fine steps
+
+  function automatic longint floor_tap(input int k, input longint t);
+    return ((t & 511) * longint'(scale[k])) >>> 15;
+  endfunction
+
+  task automatic code_error(input int k, input string what, input longint t,
+                            input longint want_edge, input longint want_tap, input int tap);
+    dither_code_errors++;
+    fail($sformatf(
+         "phase %0d %s committed at %0d + %0d/512: edge %0d code %0d, expected edge %0d code %0d",
+         k,
+         what,
+         cyc_of(
+             t
+         ),
+         t & 511,
+         n,
+         tap,
+         want_edge,
+         want_tap
+         ));
+  endtask
+
+  task automatic check_dither_code(input int k, input int side, input bit en, input int tap,
+                                   input longint t, input real pin);
+    longint c = cyc_of(t);
+    longint up = ceil_tap(k, t);
+    longint down = floor_tap(k, t);
+    dither_codes++;
+
+    // high-side turn-off
+    if (side == 1 && !en) begin
+      hs_off_moved[k] = 1'b0;
+      if (n == c && tap == down) hs_off_step[k] = 0;
+      else if (n == c && tap == down + 1 && down < 63) hs_off_step[k] = 1;
+      else if (n == c + 1 && tap == 0 && down == 63) begin
+        hs_off_step[k]  = 1;
+        hs_off_moved[k] = 1'b1;
+        code64_offs++;
+      end else begin
+        hs_off_step[k] = -1;
+        code_error(k, "high-side turn-off", t, c, down, tap);
+      end
+    end
+
+    // low-side turn-on after it
+    if (side == 0 && en && hs_off_step[k] >= 0) begin
+      longint want_edge = c;
+      longint want_tap = up + hs_off_step[k];
+      if (want_tap >= 64) begin
+        longint rest = (t & 511) * longint'(scale[k]) + (longint'(hs_off_step[k]) << 15) -
+            512 * longint'(scale[k]);
+        want_edge = c + 1;
+        want_tap  = (rest > 0) ? (rest + 32767) >>> 15 : 0;
+      end
+      if (n != want_edge || tap != want_tap)
+        code_error(k, "low-side turn-on", t, want_edge, want_tap, tap);
+      if (hs_off_moved[k]) begin
+        real margin = (pin - last_fall[k][1]) * 32.0 - real'(cur_set[k].dt_fall);
+        code64_pairs++;
+        if (margin < code64_margin) code64_margin = margin;
+      end
+      hs_off_step[k]  = -1;
+      hs_off_moved[k] = 1'b0;
+    end
+
+    // dual-edge turn-on step
+    if (side == 0 && !en) begin
+      ls_off_step[k] = -1;
+      if (n == c && tap == down) ls_off_step[k] = 0;
+      else if (n == c && tap == down - 1 && down >= 1 && cur_set[k].dual) ls_off_step[k] = 1;
+      else code_error(k, "low-side turn-off", t, c, down, tap);
+    end
+    if (side == 1 && en && cur_set[k].dual) begin
+      int step = -1;
+      if (n == c && tap == up) step = 0;
+      else if (n == c && tap == up - 1 && up >= 1) step = 1;
+      else if (n == c + 1 && tap == 0 && up == 64) step = 0;
+      if (step < 0 || (ls_off_step[k] >= 0 && step != ((ls_off_step[k] == 1 && up != 0) ? 1 : 0)))
+        code_error(k, "high-side turn-on", t, c, up - ((ls_off_step[k] == 1 && up != 0) ? 1 : 0),
+                   tap);
+      ls_off_step[k] = -1;
+    end
+  endtask
+
   // OBSERVATION
   bit prev_en[NP][2];
   longint chg_edge[NP][2];  // edge of the last change of each enable
@@ -481,8 +580,19 @@ module tb_dpwm;
   task automatic observe();
     bit changed[NP];
     bit ls_chg_before[NP];
+    bit code_due[2];  // dithered transition at this edge, matched to the model
+    int code_tap[2];
+    longint code_t[2];
+    real code_pin[2];
     for (int k = 0; k < NP; k++) begin
       changed[k] = 1'b0;
+      code_due   = '{default: 1'b0};
+      // A turn-on at the edge of the other switch's turn-off lies after it, so the turn-offs are
+      // recorded first.
+      for (int side = 0; side < 2; side++) begin
+        if (prev_en[k][side] && !(side ? hs_en[k] : ls_en[k]))
+          last_fall[k][side] = real'(n) + real'(side ? hs_tap[k] : ls_tap[k]) / tpc(k);
+      end
       ls_chg_before[k] = (chg_edge[k][0] == n - 1);
       prune_runts(k);
       lead_now[k] = lead_next[k];
@@ -601,19 +711,13 @@ module tb_dpwm;
             end else begin
               real ideal = real'(xq[k][side][0].t) / real'(CYC);
               real err = (pin - ideal) * 32.0;
-              // A low-side turn-on after a dithered turn-off carries the extra tap. Where that tap
-              // rolled the turn-off over to the next edge, the interlock may hold the turn-on
-              // to the edge after the dead time.
-              // In dual-edge mode a dithered turn-on and the low-side turn-off before it may
-              // both take one tap off their codes.
+              // A low-side turn-on after a dithered turn-off carries the extra tap. In dual-edge
+              // mode a dithered turn-on and the low-side turn-off before it may both take one tap
+              // off their codes.
               bit on_step = cur_set[k].dither && cur_set[k].dual && side == 1 && en;
               real tol = (side == 0 && cur_set[k].dither && (en || cur_set[k].dual)) ? 64.0 / tpc(
                   k
               ) : 1.0;
-              if (side == 0 && en && rolled[k]) begin
-                real limit = real'($ceil(last_fall[k][1] + real'(cur_set[k].dt_fall) / 32.0));
-                if ((limit - ideal) * 32.0 > tol) tol = (limit - ideal) * 32.0;
-              end
               if (err < 0) err = -err;
               if (err > worst_err && tol == 1.0) worst_err = err;
               if (err > tol + EPS)
@@ -633,8 +737,12 @@ module tb_dpwm;
                   ) : 0.0) + EPS))
                 fail($sformatf(
                      "phase %0d side %0d edge on the unsafe side of its ideal time", k, side));
-              if (side == 1 && !en)
-                rolled[k] = cur_set[k].dither && (tap == 0) && (pin > ideal + EPS);
+              if (cur_set[k].dither) begin
+                code_due[side] = 1'b1;
+                code_tap[side] = tap;
+                code_t[side]   = xq[k][side][0].t;
+                code_pin[side] = pin;
+              end
               // turn-ons moved to the next edge by a code of 64
               if (en && n == cyc_of(xq[k][side][0].t) + 1) begin
                 if (side == 1) hs_moved_ons++;
@@ -668,6 +776,13 @@ module tb_dpwm;
         end
         prev_en[k][side]  = en;
         prev_tap[k][side] = tap;
+      end
+      // turn-offs before turn-ons, as at the pins
+      for (int level = 0; level < 2; level++) begin
+        for (int side = 1; side >= 0; side--) begin
+          if (code_due[side] && prev_en[k][side] == level[0])
+            check_dither_code(k, side, level[0], code_tap[side], code_t[side], code_pin[side]);
+        end
       end
       if (edge_evt[k] != changed[k])
         fail($sformatf("phase %0d edge event %0d, enable change %0d", k, edge_evt[k], changed[k]));
@@ -908,6 +1023,11 @@ module tb_dpwm;
 
   task automatic loose();
     strict = 1'b0;
+    for (int k = 0; k < NP; k++) begin
+      hs_off_step[k]  = -1;
+      ls_off_step[k]  = -1;
+      hs_off_moved[k] = 1'b0;
+    end
   endtask
 
   // A line that jumps speed under codes already loaded would break the dead time, so the
@@ -939,6 +1059,19 @@ module tb_dpwm;
     longint base = t0_next + 16 * (s.dt_rise + s.dt_fall);
     for (int d = 16'h0800; d <= 16'h3000; d++) begin
       if (((base + ((longint'(d) * s.period) >>> 12)) & 511) == x) return d;
+    end
+    return -1;
+  endfunction
+
+  // The same for the high-side turn-off of phase 0, in either edge mode, within the on-time
+  // bounds.
+  function automatic int duty_for_hs_off(input set_t s, input int x);
+    for (int d = 16'h0800; d <= 16'h3000; d++) begin
+      longint ton = (longint'(d) * s.period) >>> 12;
+      longint t;
+      if (ton < 16 * s.ton_min || ton > 16 * (s.period - s.toff_min)) continue;
+      t = s.dual ? t0_next + 8 * s.period + ton - (ton >>> 1) : t0_next + 16 * s.dt_rise + ton;
+      if ((t & 511) == x) return d;
     end
     return -1;
   endfunction
@@ -1027,6 +1160,9 @@ module tb_dpwm;
       readd_first_on[k] = -1;
       off_err_sum[k] = 0.0;
       off_err_cnt = 0;
+      hs_off_step[k] = -1;
+      ls_off_step[k] = -1;
+      hs_off_moved[k] = 1'b0;
       cur_set[k] = act;
     end
     strict = 1'b1;
@@ -1222,6 +1358,53 @@ module tb_dpwm;
       resume_defaults();
       $display("dithered low-side turn-ons moved to the next edge: %0d", ls_spills - spills_before);
       if (ls_spills - spills_before < 10) fail("too few dithered low-side turn-ons at code 64");
+    end
+
+    // Dithered pulses in both edge modes on lines of 63.3 to 64 taps per clock, with the
+    // high-side turn-off of phase 0 where its rounded-down code is 63. A turn-off that takes the
+    // extra tap goes out as code 0 at the next edge, and its low-side turn-on must still come at
+    // its own edge with the extra tap. DT_FALL 0 and 8 put that turn-on on the edge of the moved
+    // turn-off, and 0 and 96 take its code past 64, to the next edge.
+    phase_name = "dither, turn-off at code 64";
+    begin
+      int lines[3];
+      int falls[6];
+      int offs_before;
+      int pairs_before;
+      int code_errors_before;
+      int d;
+      lines = '{4050, 4086, 4095};
+      falls = '{119, 73, 0, 8, 96, 200};
+      offs_before = code64_offs;
+      pairs_before = code64_pairs;
+      code_errors_before = dither_code_errors;
+      code64_margin = 1.0e9;
+      for (int i = 0; i < 3; i++) begin
+        int low;  // first position at code 63
+        low = (63 * 32768 + lines[i] - 1) / lines[i];
+        restart_at_scale(lines[i]);
+        for (int j = 0; j < 12; j++) begin
+          s = defaults();
+          s.dither = 1'b1;
+          s.dual = j[0];
+          s.dt_rise = 73;
+          s.dt_fall = falls[j/2];
+          new_settings(s);
+          d = duty_for_hs_off(s, (j % 4 < 2) ? 511 : ((low > 507) ? low : 507));
+          if (d < 0) fail("no duty places the high-side turn-off");
+          duty_ol = duty_t'(d);
+          if (j == 0) resync();
+          periods(4);
+        end
+      end
+      restart_at_scale(3224);
+      resume_defaults();
+      $display(
+          "high-side turn-offs moved to the next edge as code 0: %0d, low-side turn-ons after them %0d, least dead time over DT_FALL %f fs, code errors %0d",
+          code64_offs - offs_before, code64_pairs - pairs_before, code64_margin,
+          dither_code_errors - code_errors_before);
+      if (code64_pairs - pairs_before < 40)
+        fail("too few low-side turn-ons after a high-side turn-off at code 64");
     end
 
     // Every pulse at TON_MIN on a line of almost 64 taps, with DT_RISE chosen so that the
@@ -1665,8 +1848,9 @@ module tb_dpwm;
     $display(
         "override releases inside a pulse %0d, OCP truncations %0d, diode-emulation turn-offs %0d",
         locks_seen, truncs_seen, de_trips);
-    $display("edges checked %0d, worst edge error %f fine steps, pulses skipped %0d",
-             checked_edges, worst_err, skips_seen);
+    $display(
+        "edges checked %0d, worst edge error %f fine steps, pulses skipped %0d, dithered codes checked %0d",
+        checked_edges, worst_err, skips_seen, dither_codes);
     if (errors == 0) begin
       $display("TEST PASSED");
       tvr_tb_exit(0);

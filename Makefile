@@ -198,11 +198,11 @@ coverage-run:
 
 # FORMAL, small build
 # longest first
-FORMAL_RUNS := tvr_one_pulse:cover tvr_one_pulse:trail tvr_one_pulse:dual \
-	tvr_phase_interlock:pins tvr_phase_interlock:spec tvr_phase_interlock:free \
-	tvr_fault_off:prove tvr_fault_off:cover tvr_regs_commit:prove tvr_regs_commit:cover \
-	tvr_tune:timeout_cover tvr_tune:timeout tvr_tune:timeout_one tvr_tune:set_cover \
-	tvr_tune:set tvr_phase_interlock:cover
+FORMAL_RUNS := tvr_phase_interlock:pins tvr_one_pulse:cover tvr_one_pulse:trail \
+	tvr_one_pulse:dual tvr_phase_interlock:spec tvr_phase_interlock:free tvr_fault_off:prove \
+	tvr_fault_off:cover tvr_regs_commit:prove tvr_regs_commit:cover tvr_tune:timeout_cover \
+	tvr_tune:timeout tvr_tune:timeout_one tvr_tune:set_cover tvr_tune:set \
+	tvr_phase_interlock:cover
 FORMAL_DIR ?= build/small/formal
 
 FORMAL_JOBS ?= 4

@@ -2194,6 +2194,10 @@ a run that is undecided or reaches its time-out fails. The harnesses are in
      - output stage
      - abc pdr
      - unbounded
+   * - ``tvr_phase_interlock`` (``pins``)
+     - output stage, dead time at the pins in taps after a moved turn-off
+     - smtbmc yices
+     - bounded, 30 cycles
    * - ``tvr_fault_off`` (``prove``)
      - protection and every output stage
      - abc pdr
@@ -2215,9 +2219,10 @@ a run that is undecided or reaches its time-out fails. The harnesses are in
      - abc bmc3
      - bounded, 232 cycles (three periods)
 
-``make formal`` also runs the cover tasks of ``tvr_fault_off``,
-``tvr_regs_commit``, ``tvr_tune`` (``timeout_cover``, ``set_cover``) and
-``tvr_one_pulse`` (``cover``), 14 tasks in all, four at a time
+``make formal`` also runs the cover tasks of ``tvr_phase_interlock``
+(``cover``), ``tvr_fault_off``, ``tvr_regs_commit``, ``tvr_tune``
+(``timeout_cover``, ``set_cover``) and ``tvr_one_pulse`` (``cover``), 16 tasks
+in all, four at a time
 (``FORMAL_JOBS``). ``make formal-deep`` runs ``trail3``, ``dual3`` and
 ``cover3`` at once.
 

@@ -2171,9 +2171,16 @@ The figures below stand on this revision.
        programmed dead time after the other switch's turn-off, measured in fine
        time before tap conversion. A scheduled low-side turn-on is measured
        from the committed high-side turn-off, and any other low-side turn-on
-       from the edge where the high-side enable fell. The whole taps that
-       dual-edge dither adds are not in that measure, so the dead time at tap
-       level under dither is checked in simulation only
+       from the edge where the high-side enable fell. A scheduled low-side
+       turn-on whose gap covers ``DT_FALL`` is made at its own edge
+       (``a_ls_on_when_due``), a moved high-side turn-off comes only with the
+       dither carry on a line above 63 taps per clock, and a low-side
+       turn-off is never moved. The ``cover`` task reaches a paired turn-on
+       after a moved turn-off. The ``pins`` task checks the dead time in taps
+       after a moved turn-off, bounded to 30 cycles (smtbmc), because pdr does
+       not finish on it. The whole taps that dual-edge dither adds are not in
+       the unbounded measure, so the dead time at tap level under dual-edge
+       dither is checked in simulation only
      - ``make formal``
    * - Fault drives every phase off within 4 cycles and holds
      - proof

@@ -1411,12 +1411,13 @@ names the make target that measured it.
      - every task of ``make formal`` passes: interlock and dead time of the
        output stage, fault to every phase off within 4 cycles, atomic shadow
        commits, the tuning run's timeout and the compensator's set changing
-       only between samples unbounded (abc pdr); one pulse per period through
-       add and drop bounded to 180 cycles (two periods, one count change),
-       every cover reached
-     - ``make formal-deep`` was not run on this revision; no unbounded
-       one-pulse proof; the dead time at tap level under dual-edge dither only
-       in simulation
+       only between samples unbounded (abc pdr); the dead time at the pins
+       after a moved turn-off bounded to 30 cycles; one pulse per period
+       through add and drop bounded to 180 cycles (two periods, one count
+       change), every cover reached. ``make formal-deep`` passes, bounded to
+       232 cycles (three periods)
+     - no unbounded one-pulse proof; the dead time at tap level under
+       dual-edge dither only in simulation
    * - Simulation (``make test``, both builds)
      - every test of ``dv/tests.list`` with the assertions on, the reference
        model and the checkers, in a clean-clone ``.ci/run`` of this RTL
@@ -1437,10 +1438,14 @@ names the make target that measured it.
      - both builds meet setup at the slow corner
      - none
    * - Layout (``make pnr``)
-     - 15 of 17 units (small) and 7 of 9 (large) pass at both corners against
-       this revision's port budgets (Unit results)
+     - 15 of 17 units (small) and 7 of 9 (large) pass at both corners. The
+       changed output stage and the units whose budgets moved by more than a
+       small part of their slack were laid out again on this revision, the
+       rest pass this revision's budgets by the bound of Unit results
      - ``tvr_regs`` fails slow setup and fast hold on its bus crossings and
-       ``tvr_adc_fe`` fails fast hold on its error ports, on both builds
+       ``tvr_adc_fe`` fails fast hold on its error ports, on both builds.
+       ``tvr_regs`` was not laid out again, and this revision's budgets
+       tighten its ports by up to 26.5 ps
    * - Gate-level simulation (``make gls BUILD=small``)
      - passes on the netlist of this revision
      - the large build's netlist
@@ -1613,15 +1618,43 @@ negative slack at either corner and a clock tree no longer than the block's
 350 ps latency (``syn/pnr_check.py``). The trees reach from 65 ps
 (``tvr_sync``) to 186 ps (``tvr_regs``, large).
 
-Every unit below was laid out by ``make pnr`` on the RTL of this revision and
-then timed again with ``syn/pnr_sta.tcl`` against the port budgets of this
-revision, which the table gives. These units were laid out with the port hold
-chain of ``syn/port_pad.tcl``: ``tvr_comp``, ``tvr_tune``, ``tvr_setpoint``,
-``tvr_regs``, ``tvr_adc_fe``, ``tvr_balance`` and ``tvr_telemetry`` of the
-small build and ``tvr_regs``, ``tvr_adc_fe``, ``tvr_protect`` and
-``tvr_balance`` of the large build. ``tvr_protect`` (large) was laid out at
-commit ``6616253``, where the chain was still held fixed against the repairs.
-The other units were laid out with the flow of commit ``cd8e4b0``, before the
+Every unit below is a layout of the RTL of this revision, and the table gives
+its timing at both corners. We laid out these units by ``make pnr`` on this
+revision and timed them against its port budgets:
+
+- small build: ``tvr_dpwm_phase``, ``tvr_comp``, ``tvr_tune``,
+  ``tvr_transient``, ``tvr_dl_cal`` and ``tvr_adc_fe``;
+- large build: ``tvr_transient`` and ``tvr_adc_fe``.
+
+The output stage is the same in both builds and is laid out once. Timed
+against the large build's budgets, its layout has a slow setup slack of
++270.1 ps and a fast hold slack of +4.3 ps.
+
+The other units have the same RTL as at commit ``c5ad319``, and their layouts
+were timed with ``syn/pnr_sta.tcl`` against the port budgets of that commit.
+The port budgets of this revision come from a new synthesis of the whole block,
+which places its logic differently. Their minimum delays are unchanged, so the
+fast-corner hold figures of these units stand. Their maximum delays move later
+by at most the amounts below, which bounds the setup slack each unit can lose,
+and every passing unit has more slack than that:
+
+- small build: ``tvr_dpwm_edge`` 80.9 ps (slack +210.8 ps), ``tvr_sync`` 21.0
+  ps, ``tvr_dpwm_ontime`` 1.4 ps, ``tvr_setpoint``, ``tvr_phase_mgr`` and
+  ``tvr_dpwm_timebase`` 0.1 ps, ``tvr_protect``, ``tvr_balance``,
+  ``tvr_telemetry`` and ``tvr_dpwm_terms`` 0;
+- large build: ``tvr_dl_cal`` 70.5 ps (slack +73.2 ps), ``tvr_sync`` 37.0 ps,
+  ``tvr_protect`` 16.5 ps, ``tvr_telemetry`` 0.1 ps, ``tvr_balance`` and
+  ``tvr_phase_mgr`` 0;
+- ``tvr_regs``, which fails in both builds, 26.5 ps (small) and 2.9 ps
+  (large), so its setup miss on this revision's budgets can be that much
+  larger than the table gives.
+
+The units laid out on this revision and ``tvr_setpoint``, ``tvr_regs``,
+``tvr_balance`` and ``tvr_telemetry`` (small) and ``tvr_regs``,
+``tvr_protect`` and ``tvr_balance`` (large) were laid out with the port hold
+chain of ``syn/port_pad.tcl``. ``tvr_protect`` (large) was laid out at commit
+``6616253``, where the chain was still held fixed against the repairs. The
+other units were laid out with the flow of commit ``cd8e4b0``, before the
 chain, on the same RTL, and their board inputs got their hold delay from the
 hold repair alone.
 
@@ -1658,39 +1691,39 @@ hold repair alone.
      - pass
    * - ``tvr_adc_fe``
      - small
-     - 6,614
+     - 6,633
      - 64%
-     - +17.9 (+959.2)
-     - +33.3 (+56.3)
-     - +122.5 (+1668.5)
-     - -34.6 (+4.4)
+     - +17.4 (+973.8)
+     - +34.6 (+57.3)
+     - +124.2 (+1673.3)
+     - -35.9 (+5.3)
      - fail, fast hold
    * - ``tvr_comp``
      - small
-     - 15,138
-     - 50%
-     - +18.8 (+419.5)
-     - +59.2 (+59.2)
-     - +590.0 (+1382.3)
-     - +4.9 (+4.9)
+     - 13,790
+     - 48%
+     - +69.3 (+367.8)
+     - +59.6 (+59.6)
+     - +581.3 (+1310.5)
+     - +5.2 (+5.2)
      - pass
    * - ``tvr_tune``
      - small
-     - 24,814
+     - 24,813
      - 50%
-     - +32.4 (+467.4)
-     - +49.9 (+49.9)
-     - +107.2 (+1415.1)
-     - +0.3 (+0.3)
+     - +32.4 (+566.6)
+     - +59.1 (+59.1)
+     - +107.1 (+1451.5)
+     - +4.8 (+4.8)
      - pass
    * - ``tvr_transient``
      - small
-     - 4,614
+     - 4,622
      - 47%
-     - +36.3 (+358.4)
-     - +50.7 (+69.0)
-     - +198.2 (+1359.1)
-     - +7.7 (+7.7)
+     - +44.9 (+297.8)
+     - +50.8 (+67.2)
+     - +196.7 (+1338.7)
+     - +7.5 (+7.5)
      - pass
    * - ``tvr_protect``
      - small
@@ -1730,12 +1763,12 @@ hold repair alone.
      - pass
    * - ``tvr_dl_cal``
      - small
-     - 1,587
-     - 43%
-     - +50.3 (+582.4)
-     - +65.7 (+65.7)
-     - +363.4 (+1465.2)
-     - +6.3 (+6.3)
+     - 2,413
+     - 60%
+     - +273.7 (+1659.3)
+     - +61.6 (+62.6)
+     - +360.2 (+1984.6)
+     - +5.1 (+5.1)
      - pass
    * - ``tvr_sync``
      - small
@@ -1784,12 +1817,12 @@ hold repair alone.
      - pass
    * - ``tvr_dpwm_phase``
      - small
-     - 3,160
-     - 49%
-     - +272.7 (+993.2)
-     - +57.6 (+57.6)
-     - +362.4 (+1672.8)
-     - +4.2 (+4.2)
+     - 3,208
+     - 48%
+     - +268.6 (+863.9)
+     - +55.7 (+56.1)
+     - +359.4 (+1619.7)
+     - +4.3 (+4.3)
      - pass
    * - ``tvr_regs``
      - large
@@ -1802,21 +1835,21 @@ hold repair alone.
      - fail, slow setup and fast hold
    * - ``tvr_adc_fe``
      - large
-     - 14,968
+     - 15,036
      - 38%
-     - +19.5 (+746.3)
-     - +34.1 (+60.6)
-     - +100.5 (+1547.6)
-     - -35.2 (+5.3)
+     - +20.4 (+642.1)
+     - +34.3 (+60.4)
+     - +99.6 (+1505.0)
+     - -33.2 (+5.2)
      - fail, fast hold
    * - ``tvr_transient``
      - large
-     - 4,457
+     - 4,451
      - 47%
-     - +49.5 (+467.7)
-     - +56.6 (+59.9)
-     - +205.7 (+1433.5)
-     - +5.8 (+5.8)
+     - +40.3 (+454.3)
+     - +50.3 (+59.2)
+     - +201.0 (+1415.9)
+     - +5.3 (+5.3)
      - pass
    * - ``tvr_protect``
      - large
@@ -1941,18 +1974,18 @@ board ports at the controller's clock pin. The cell count, the flop count and
 the setup WNS are printed at the end of its timing step. Both builds meet
 setup on this revision:
 
-- small build: 120,396 cells, 13,321 flops, setup WNS +423.7 ps, TNS 0;
-- large build: 222,031 cells, 26,282 flops, setup WNS +337.4 ps, TNS 0.
+- small build: 121,093 cells, 13,357 flops, setup WNS +423.7 ps, TNS 0;
+- large build: 222,044 cells, 26,390 flops, setup WNS +359.3 ps, TNS 0.
 
 On the small build the worst setup path is the route of an ``i_ocp_flag`` to
 its first synchronizer flop against its 470.6 ps bound, followed by paths from
-the rail state of ``tvr_setpoint`` into the compensator's products (+426.3 ps)
-and register-to-register paths in ``tvr_transient`` (the rate tests of the
-release rule, +449.2 ps). On the large build the worst paths run from the error
-register of ``tvr_adc_fe`` into the compensator's products (+337.4 ps), and the
-trim products of ``tvr_balance`` follow (+421.6 ps). The hold WNS that ``make
-synth`` prints with an ideal clock, -334.1 ps on both builds, lies on the board
-inputs, whose hold delay for the block's latency comes from layout.
+the error register of ``tvr_adc_fe`` and the bank select of the compensator
+into its products (+447.9 ps) and the trim products of ``tvr_balance``
+(+474.7 ps). On the large build the worst paths run from the compensator's
+bank select into its products (+359.3 ps), and the trim products of
+``tvr_balance`` follow (+361.3 ps). The hold WNS that ``make synth`` prints
+with an ideal clock, -334.1 ps (small) and -334.8 ps (large), lies on the
+board inputs, whose hold delay for the block's latency comes from layout.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -2214,8 +2247,8 @@ The figures below stand on this revision.
      - ``make formal``
    * - The same over three periods, with a phase added back under its own
        dropped pulse and two count changes in a row
-     - proof
-     - not run on this revision
+     - proof, depth stated
+     - bounded, 232 cycles (three periods), every cover reached
      - ``make formal-deep``
    * - RTL coverage, small build
      - 90% of lines and branches, every test-plan cover point hit
@@ -2228,12 +2261,12 @@ The figures below stand on this revision.
      - ``make mutants BUILD=small``
    * - Synthesis, large build, slow corner, 425 MHz
      - no negative slack
-     - 222,031 cells (26,282 flops), setup WNS +337.4 ps, TNS 0, worst path
-       from the error register into the compensator's products
+     - 222,044 cells (26,390 flops), setup WNS +359.3 ps, TNS 0, worst path
+       from the compensator's bank select into its products
      - ``make synth``
    * - Synthesis, small build, slow corner, 425 MHz
      - no negative slack
-     - 120,396 cells (13,321 flops), setup WNS +423.7 ps, TNS 0, worst path
+     - 121,093 cells (13,357 flops), setup WNS +423.7 ps, TNS 0, worst path
        the route of ``i_ocp_flag`` against its bound
      - ``make synth BUILD=small``
    * - Gate-level simulation of the small-build netlist
@@ -2355,10 +2388,11 @@ Layout sign-off. ``tvr_regs`` misses fast-corner hold at ``o_vid_wdata``
 ``o_prdata``, -128.6 ps large at ``o_tune_cfg``), because its bus inputs cross
 the unit without a register and their hold delay for the block's latency does
 not fit the slow-corner budget of the crossing. ``tvr_adc_fe`` misses
-fast-corner hold on its error ports (-34.6 ps small, -35.2 ps large), whose
+fast-corner hold on its error ports (-35.9 ps small, -33.2 ps large), whose
 budget window is narrower than the spread between the corners. Both are
-described under Unit results. These are the best figures of two layouts of
-each unit.
+described under Unit results. The ``tvr_regs`` figures are the best of two
+layouts, timed against the budgets of commit ``c5ad319``, and the
+``tvr_adc_fe`` figures are of its layout on this revision.
 
 The history product (32 by 13 bits) and ``b0*x`` (32 by 8 bits) of the
 compensator each take one stage, wider than the 16 by 16 budget. Both builds

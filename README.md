@@ -134,10 +134,10 @@ gate-level simulation run on the small build.
 | Load step of 5 A per phase at 1 MHz, responder off, dip before and after tuning | none in the requirements | 63.8 and 48.5 mV | 60.8 and 45.3 mV | `make test` (`tune_load_step`) |
 | Proofs: interlock and dead time, fault to every phase off, atomic commits, tuning timeout, tuned set between samples | proof | proved, unbounded | not run | `make formal` |
 | Proof: one pulse per period through add and drop | proof, depth stated | bounded, 180 cycles | not run | `make formal` |
-| Proof: the same over three periods | proof | not run on this revision | not run | `make formal-deep` |
+| Proof: the same over three periods | proof, depth stated | bounded, 232 cycles | not run | `make formal-deep` |
 | RTL coverage | 90% of lines and branches, every test-plan cover point hit | lines 99.2%, branches 98.6%, 71 of 71 points | not measured | `make coverage BUILD=small` |
 | Mutation check, 41 drawn faults (31, then 10 for the tuner and the changed compensator lines) | every fault caught, a survivor proved equivalent or at most two waived | 38 killed, M09 and M25 equivalent, M37 waived | not run | `make mutants BUILD=small` |
-| Synthesis, slow corner, 425 MHz, registers at the block's 350 ps clock latency | no negative slack | 120,396 cells, WNS +423.7 ps, TNS 0 | 222,031 cells, WNS +337.4 ps, TNS 0 | `make synth BUILD=small`, `make synth` |
+| Synthesis, slow corner, 425 MHz, registers at the block's 350 ps clock latency | no negative slack | 121,093 cells, WNS +423.7 ps, TNS 0 | 222,044 cells, WNS +359.3 ps, TNS 0 | `make synth BUILD=small`, `make synth` |
 | Gate-level simulation from X | passes one top-level test, every control output known from X out of reset | pass | not run | `make gls BUILD=small` |
 | Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 15 of 17 units pass, `tvr_regs` and `tvr_adc_fe` fail | 7 of 9 units pass, `tvr_regs` and `tvr_adc_fe` fail | `make pnr BUILD=small`, `make pnr` |
 
@@ -150,11 +150,15 @@ through layout unit by unit, so it is signed off by its sub-units, with one
 instance of each per-phase unit. The board ports are timed against the block's
 clock latency of 350 ps, and the flow gives each board input that hold delay
 as one chain at the port before the resize step (`syn/port_pad.tcl`). Every
-row is a layout of this revision's RTL, timed again against the port budgets
-of this revision. The units laid out before the port chain (at commit
-`cd8e4b0`, RTL unchanged since) and the one laid out with the chain held fixed
-(`tvr_protect` large, at `6616253`) are named in Unit results in
-`doc/verification.rst`. Slacks are in ps, and cells include the buffers the
+row is a layout of this revision's RTL. The output stage (`tvr_dpwm_phase`)
+and the units whose port budgets moved by more than a small part of their
+slack were laid out again on this revision and timed against its budgets. The
+rest keep their layouts timed against the budgets of commit `c5ad319`, and
+Unit results in `doc/verification.rst` gives the bound by which this
+revision's budgets move each of them, with the units laid out before the port
+chain (at commit `cd8e4b0`) and with the chain held fixed (`tvr_protect`
+large, at `6616253`). The output stage's layout also meets the large build's
+budgets (slow setup +270.1 ps, fast hold +4.3 ps). Slacks are in ps, and cells include the buffers the
 flow adds.
 
 | Unit | Cells | Utilisation | Setup slack, slow | Hold slack, fast | Result |
@@ -162,25 +166,25 @@ flow adds.
 | **Small build** | | | | | |
 | `tvr_regs` | 20,139 | 51% | -16.8 | -44.5 | fail, slow setup and fast hold|
 | `tvr_setpoint` | 5,697 | 50% | +24.3 | +5.6 | pass |
-| `tvr_adc_fe` | 6,614 | 64% | +17.9 | -34.6 | fail, fast hold|
-| `tvr_comp` | 15,138 | 50% | +18.8 | +4.9 | pass |
-| `tvr_tune` | 24,814 | 50% | +32.4 | +0.3 | pass |
-| `tvr_transient` | 4,614 | 47% | +36.3 | +7.7 | pass |
+| `tvr_adc_fe` | 6,633 | 64% | +17.4 | -35.9 | fail, fast hold |
+| `tvr_comp` | 13,790 | 48% | +69.3 | +5.2 | pass |
+| `tvr_tune` | 24,813 | 50% | +32.4 | +4.8 | pass |
+| `tvr_transient` | 4,622 | 47% | +44.9 | +7.5 | pass |
 | `tvr_protect` | 4,271 | 64% | +191.7 | +5.7 | pass |
 | `tvr_balance` | 6,423 | 49% | +17.7 | +4.4 | pass |
 | `tvr_phase_mgr` | 6,159 | 51% | +394.0 | +5.0 | pass |
 | `tvr_telemetry` | 9,474 | 54% | +258.0 | +4.9 | pass |
-| `tvr_dl_cal` | 1,587 | 43% | +50.3 | +6.3 | pass |
+| `tvr_dl_cal` | 2,413 | 60% | +273.7 | +5.1 | pass |
 | `tvr_sync` | 90 | 6% | +375.6 | +11.0 | pass |
 | `tvr_dpwm_ontime` | 1,995 | 51% | +406.1 | +5.6 | pass |
 | `tvr_dpwm_timebase` | 1,433 | 64% | +547.0 | +4.2 | pass |
 | `tvr_dpwm_terms` | 3,984 | 70% | +502.0 | +3.9 | pass |
 | `tvr_dpwm_edge` | 10,818 | 50% | +210.8 | +2.3 | pass |
-| `tvr_dpwm_phase` | 3,160 | 49% | +272.7 | +4.2 | pass |
+| `tvr_dpwm_phase` | 3,208 | 48% | +268.6 | +4.3 | pass |
 | **Large build** | | | | | |
 | `tvr_regs` | 24,354 | 46% | -128.6 | -34.9 | fail, slow setup and fast hold|
-| `tvr_adc_fe` | 14,968 | 38% | +19.5 | -35.2 | fail, fast hold|
-| `tvr_transient` | 4,457 | 47% | +49.5 | +5.8 | pass |
+| `tvr_adc_fe` | 15,036 | 38% | +20.4 | -33.2 | fail, fast hold |
+| `tvr_transient` | 4,451 | 47% | +40.3 | +5.3 | pass |
 | `tvr_protect` | 8,547 | 68% | +143.2 | +6.0 | pass |
 | `tvr_balance` | 9,632 | 52% | +27.5 | +3.4 | pass |
 | `tvr_phase_mgr` | 8,786 | 54% | +382.7 | +2.7 | pass |
@@ -192,8 +196,8 @@ flow adds.
 
 The detail of each is in Sign-off flow in `doc/verification.rst`.
 
-- `tvr_regs` misses fast-corner hold at `o_vid_wdata` (-44.5 ps small, -34.9 ps large) and slow-corner setup (-16.8 ps small, -128.6 ps large), because its bus inputs cross the unit to registers in other units without a register, and their hold delay for the block's 350 ps latency does not fit the slow-corner budget of the crossing.
-- `tvr_adc_fe` misses fast-corner hold on its error ports (-34.6 ps small, -35.2 ps large), because their budget window is narrower than the spread between the slow and fast corners.
+- `tvr_regs` misses fast-corner hold at `o_vid_wdata` (-44.5 ps small, -34.9 ps large) and slow-corner setup (-16.8 ps small, -128.6 ps large, against the budgets of commit `c5ad319`, which this revision's tighten by up to 26.5 ps), because its bus inputs cross the unit to registers in other units without a register, and their hold delay for the block's 350 ps latency does not fit the slow-corner budget of the crossing.
+- `tvr_adc_fe` misses fast-corner hold on its error ports (-35.9 ps small, -33.2 ps large), because their budget window is narrower than the spread between the slow and fast corners.
 - The compensator's history product (32 by 13 bits) and `b0*x` (32 by 8 bits) each take one stage, wider than the 16 by 16 budget. They meet timing in `make synth` on both builds.
 - Mutation row M37 (reset value of `last_r` in `tvr_tune_meas`) is waived as equivalent by construction, without a proof.
 - `resp_end_forced` (small): after a forced overlap on a saturated error, with OVP and UVP masked, the rail swings about 300 mV for over 1 ms and the responder overlaps on nearly every swing, so the next forced case cannot start. Every action matches the reference model, and the cause is not traced.

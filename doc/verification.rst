@@ -300,7 +300,14 @@ them, which catch mutation rows, are described further in Mutation testing.
      - the unit against an edge model written from the specification, 250 kHz
        to 2 MHz, with period changes, drops and adds at high duty, override
        releases, OCP truncation, diode emulation, dither and changes from
-       trailing to dual edge
+       trailing to dual edge. Every dithered edge is checked for its exact
+       change edge and code. A section on lines of 4050, 4086 and 4095 places
+       high-side turn-offs at codes of 63 that take the extra tap, in both
+       modes with ``DT_FALL`` 0, 8, 73, 96, 119 and 200, and checks each
+       paired low-side turn-on at its own edge, the same edge as the moved
+       turn-off or the next one, with its pin dead time. The bench's model
+       would drop a dithered high-side pulse of under two clocks whose
+       turn-off a code of 64 moves, which the bench does not drive
    * - edge placement
      - ``ref_edge_ol_40``, ``ref_edge_ol_63``, ``ref_edge_ol_frac``,
        ``ref_edge_ol_mixed``

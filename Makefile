@@ -198,7 +198,7 @@ coverage-run:
 
 # FORMAL, small build
 # longest first
-FORMAL_RUNS := tvr_phase_interlock:pins tvr_one_pulse:cover tvr_one_pulse:trail \
+FORMAL_RUNS := tvr_one_pulse:cover tvr_one_pulse:trail \
 	tvr_one_pulse:dual tvr_phase_interlock:spec tvr_phase_interlock:free tvr_fault_off:prove \
 	tvr_fault_off:cover tvr_regs_commit:prove tvr_regs_commit:cover tvr_tune:timeout_cover \
 	tvr_tune:timeout tvr_tune:timeout_one tvr_tune:set_cover tvr_tune:set \
@@ -213,9 +213,10 @@ formal:
 	mkdir -p $(FORMAL_DIR)
 	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(addprefix formal-,$(subst :,.,$(FORMAL_RUNS)))
 
-# The one-pulse proof over three periods, outside make check because of its run time, which
-# FORMAL_DEEP_TIMEOUT bounds
-FORMAL_DEEP_RUNS := tvr_one_pulse:cover3 tvr_one_pulse:trail3 tvr_one_pulse:dual3
+# The one-pulse proof over three periods and the bounded pin check of the output stage,
+# outside make check because of their run time, which FORMAL_DEEP_TIMEOUT bounds
+FORMAL_DEEP_RUNS := tvr_one_pulse:cover3 tvr_one_pulse:trail3 tvr_one_pulse:dual3 \
+	tvr_phase_interlock:pins
 FORMAL_DEEP_TIMEOUT ?= 7200
 
 .PHONY: formal-deep

@@ -2194,10 +2194,6 @@ a run that is undecided or reaches its time-out fails. The harnesses are in
      - output stage
      - abc pdr
      - unbounded
-   * - ``tvr_phase_interlock`` (``pins``)
-     - output stage, dead time at the pins in taps after a moved turn-off
-     - smtbmc yices
-     - bounded, 30 cycles
    * - ``tvr_fault_off`` (``prove``)
      - protection and every output stage
      - abc pdr
@@ -2218,13 +2214,17 @@ a run that is undecided or reaches its time-out fails. The harnesses are in
      - time base, generation terms, edge unit and its two pulse engines
      - abc bmc3
      - bounded, 232 cycles (three periods)
+   * - ``tvr_phase_interlock`` (``pins``), in ``make formal-deep``
+     - output stage, dead time at the pins in taps after a moved turn-off
+     - smtbmc yices
+     - bounded, 30 cycles
 
 ``make formal`` also runs the cover tasks of ``tvr_phase_interlock``
 (``cover``), ``tvr_fault_off``, ``tvr_regs_commit``, ``tvr_tune``
-(``timeout_cover``, ``set_cover``) and ``tvr_one_pulse`` (``cover``), 16 tasks
+(``timeout_cover``, ``set_cover``) and ``tvr_one_pulse`` (``cover``), 15 tasks
 in all, four at a time
-(``FORMAL_JOBS``). ``make formal-deep`` runs ``trail3``, ``dual3`` and
-``cover3`` at once.
+(``FORMAL_JOBS``). ``make formal-deep`` runs ``trail3``, ``dual3``,
+``cover3`` and ``pins`` at once.
 
 One pulse per period
 ~~~~~~~~~~~~~~~~~~~~

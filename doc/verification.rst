@@ -362,24 +362,6 @@ them, which catch mutation rows, are described further in Mutation testing.
        on-time must lie within two taps below the committed one, and a line
        with enough taps to reach code 64 must give turn-ons at code 64 on
        both switches
-   * -
-     - ``dither_carry_dead_time``
-     - trailing edge with dither in open loop on line counts of about 4040 to
-       4095, with a duty sweep at which many high-side turn-offs round down
-       to code 63 and take the extra tap, so they go out as code 0 at the next
-       edge. Each paired low-side turn-on must come at its rounded time with
-       the extra tap, edge and code, and its dead time at the pins must be at
-       least ``DT_FALL``. The large build starts with ``PERIOD`` 9466,
-       ``PHASE_CNT`` 8, ``DT_RISE`` 73, ``DT_FALL`` 119, ``TON_MIN`` 382,
-       ``TOFF_MIN`` 406 and ``DUTY_OL`` 57703, with line 4086 on phase 1
-   * -
-     - ``dither_carry_pairs``
-     - dual edge with dither on the same line counts, and short ``DT_FALL``
-       (down to 0) in both modes, so that the paired low-side turn-on shares
-       the change edge of the moved turn-off or follows at the next one. OCP
-       flags and transient blanks turn the low side on right after a moved
-       turn-off. Every dead time at the pins must be at least the programmed
-       one
    * - calibration
      - ``sys_cal_drift``
      - lines drifting by 20 taps per clock per million cycles over 30 rounds
@@ -1418,20 +1400,23 @@ names the make target that measured it.
      - every task of ``make formal`` passes: interlock and dead time of the
        output stage, fault to every phase off within 4 cycles, atomic shadow
        commits, the tuning run's timeout and the compensator's set changing
-       only between samples unbounded (abc pdr); the dead time at the pins
-       after a moved turn-off bounded to 30 cycles; one pulse per period
+       only between samples unbounded (abc pdr); one pulse per period
        through add and drop bounded to 180 cycles (two periods, one count
-       change), every cover reached. ``make formal-deep`` passes, bounded to
-       232 cycles (three periods)
+       change), every cover reached. ``make formal-deep`` passes: one pulse
+       per period bounded to 232 cycles (three periods), the dead time at the
+       pins after a moved turn-off bounded to 30 cycles
      - no unbounded one-pulse proof; the dead time at tap level under
        dual-edge dither only in simulation
    * - Simulation (``make test``, both builds)
      - every test of ``dv/tests.list`` with the assertions on, the reference
-       model and the checkers, in a clean-clone ``.ci/run`` of this RTL
-       (2,163 s): 189 passed and 2 known on the small build, 188 passed and 1
-       known on the large build, none failed
-     - closed-loop duty steps are not checked edge by edge against the
-       reference model
+       model and the checkers, in a clean-clone ``.ci/run`` of commit
+       ``d33877f`` (2,163 s): 189 passed and 2 known on the small build, 188
+       passed and 1 known on the large build, none failed. On this RTL the
+       ``ref_``, ``dither_``, ``gate_``, ``prot_ocp``, ``resp_blank``,
+       ``sys_dither``, ``sys_random`` and ``main_rst_short`` tests and
+       ``dpwm_unit`` passed (49 small, 47 large)
+     - the whole suite was not run on this RTL. Closed-loop duty steps are
+       not checked edge by edge against the reference model
    * - Coverage (``make coverage BUILD=small``)
      - lines 99.2% (3,236 of 3,261) and branches 98.6% (1,053 of 1,068) after
        the listed exclusions, 71 of 71 cover points hit and 1 excluded, in the
@@ -1439,7 +1424,8 @@ names the make target that measured it.
      - the large build is not measured
    * - Mutation (``make mutants BUILD=small``)
      - 41 rows: 38 killed, M09 and M25 proved equivalent with eqy, M37 waived,
-       none survived or gone, in the same run
+       none survived or gone, in a clean-clone ``.ci/run`` of this RTL
+       (1,060 s)
      - no eqy proof of M37
    * - Synthesis (``make synth``)
      - both builds meet setup at the slow corner
@@ -2216,9 +2202,11 @@ The figures below stand on this revision.
        (``a_ls_on_when_due``), a moved high-side turn-off comes only with the
        dither carry on a line above 63 taps per clock, and a low-side
        turn-off is never moved. The ``cover`` task reaches a paired turn-on
-       after a moved turn-off. The ``pins`` task checks the dead time in taps
-       after a moved turn-off, bounded to 30 cycles (smtbmc), because pdr does
-       not finish on it. The whole taps that dual-edge dither adds are not in
+       after a moved turn-off. The ``pins`` task of ``make formal-deep``
+       checks the dead time in taps after a moved turn-off, bounded to 30
+       cycles (smtbmc), because pdr does not finish on it. Under the load of
+       ``make check`` it needs more than the 1,800 s time-out, so it is not in
+       ``make formal``. The whole taps that dual-edge dither adds are not in
        the unbounded measure, so the dead time at tap level under dual-edge
        dither is checked in simulation only
      - ``make formal``
@@ -2330,7 +2318,7 @@ tests, and each row starts as soon as the baselines of its own tests are in.
 ``.ci/run`` needs GNU Make 4.4 or later, because only its named-pipe job pool
 reaches the builds that the mutation runner starts from Python.
 
-A clean-clone ``.ci/run`` of this RTL with an empty ``HOME`` passed in
+A clean-clone ``.ci/run`` of commit ``d33877f`` with an empty ``HOME`` passed in
 2,163 s on the shared 8-core machine. The table gives the time of each step and
 the time from the start at which it ended. The large build's testbenches, ready
 1,649 s after the start, and its tests set the total, so the run misses the

@@ -355,6 +355,19 @@ them, which catch mutation rows, are described further in Mutation testing.
        on-time must lie within two taps below the committed one, and a line
        with enough taps to reach code 64 must give turn-ons at code 64 on
        both switches
+   * -
+     - ``dither_carry_pairs``
+     - open loop with dither on line counts of 4040 to 4095, where a
+       high-side turn-off that rounds down to 63 and takes the extra tap goes
+       out as code 0 one edge later. Dual-edge runs at normal dead times pick
+       duties at which turn-offs carry and turn-ons round up to 64, runs in
+       both modes sweep ``DT_FALL`` from 0 to 40 so that the low-side turn-on
+       falls on the moved edge or the next one, and runs with the OCP flag
+       forced high around carried turn-offs let the override hold the phase
+       when its low-side turn-on falls due. Every scheduled edge must carry
+       the code of its committed time with the dither steps of the Tap codes
+       rules, every dead time at the pins must be at least the programmed
+       one, and each kind of case must occur at least 10 times
    * - calibration
      - ``sys_cal_drift``
      - lines drifting by 20 taps per clock per million cycles over 30 rounds

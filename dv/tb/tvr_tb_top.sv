@@ -358,6 +358,7 @@ module tvr_tb_top;
   `include "tests_sys.svh"
   `include "tests_rand.svh"
   `include "tests_dither.svh"
+  `include "tests_dither_pair.svh"
   `include "tests_gate.svh"
   `include "tests_resp.svh"
   `include "tests_resp_end.svh"
@@ -373,7 +374,7 @@ module tvr_tb_top;
   // Each test family runs from its own process, and the main, prot and sys families from two,
   // because Verilator inlines every task a process calls, and one process holding many tests
   // compiles for many minutes.
-  localparam int unsigned NUM_FAMILIES = 18;
+  localparam int unsigned NUM_FAMILIES = 19;
 
   event tests_start;
   bit [NUM_FAMILIES-1:0] family_missed;
@@ -462,6 +463,15 @@ module tvr_tb_top;
     run_dither_test(test_name, found);
 `endif
     family_done(8, found);
+  end
+
+  initial begin : dispatch_dither_pair
+    bit found;
+    @(tests_start);
+`ifndef TVR_TB_SKIP_DITHER_PAIR
+    run_dither_pair_test(test_name, found);
+`endif
+    family_done(18, found);
   end
 
   initial begin : dispatch_gate

@@ -374,7 +374,9 @@ them, which catch mutation rows, are described further in Mutation testing.
        when its low-side turn-on falls due. Every scheduled edge must carry
        the code of its committed time with the dither steps of the Tap codes
        rules, every dead time at the pins must be at least the programmed
-       one, and each kind of case must occur at least 10 times
+       one, and each kind of case must occur at least 10 times. It passes on
+       the large build and is a known issue on the small build (README,
+       Known issues)
    * - calibration
      - ``sys_cal_drift``
      - lines drifting by 20 taps per clock per million cycles over 30 rounds

@@ -355,6 +355,21 @@ them, which catch mutation rows, are described further in Mutation testing.
        on-time must lie within two taps below the committed one, and a line
        with enough taps to reach code 64 must give turn-ons at code 64 on
        both switches
+   * -
+     - ``dither_carry_dead_time``
+     - trailing edge with dither, first at ``PERIOD`` 9466 with 8 phases (4 in
+       the small build), ``DT_FALL`` 119 and lines of 4086, then over eight
+       rounds of lines from 4040 to 4095 and periods that put every phase at
+       one fine position. The duties place the high-side turn-offs 505 to 511
+       steps into a clock, and the low-side turn-ons 497 to 503. A turn-off
+       that rounds down to 63 and takes the extra tap goes out as code 0 at
+       the next edge, and its low-side turn-on must come at its own edge with
+       its rounded-up code plus one. Every low-side turn-on must take its
+       rounded-up code plus the extra tap of its turn-off, except that one
+       stepped onto code 64 or above must only lie within two taps of its
+       committed time. Every dead time at the pins must be at least the
+       programmed one, and the run must contain at least 20 pairs after a
+       carried turn-off
    * - calibration
      - ``sys_cal_drift``
      - lines drifting by 20 taps per clock per million cycles over 30 rounds

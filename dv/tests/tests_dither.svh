@@ -70,6 +70,21 @@ longint dither_edge_checks;
 real dither_width_low;  // high-side on-time at the pins less the committed one, cycles
 real dither_width_high;
 
+bit dither_pair_check;  // turn-offs at their rounded codes, low-side turn-ons one tap up after a step
+bit dither_wrap[NUM_PHASES];  // newest turn-off carried from code 63 to 64
+bit dither_ls_due[NUM_PHASES];  // newest checked turn-off still waits for its low-side turn-on
+int dither_wrap_show;  // carried pairs still to print
+longint dither_pair_checks;
+longint dither_pair_misses;  // low-side turn-ons off their rounded time
+longint dither_wrap_pairs;
+longint dither_wrap_misses;
+longint dither_wrap_loose;  // of them with the turn-on rounded up to 64 before the step
+real dither_wrap_margin;  // shortest dead time at the pins over DT_FALL after a carry, cycles
+real dither_wrap_worst;  // largest distance from the rounded time with the step, taps
+longint dither_step64;  // low-side turn-ons stepped onto code 64 or above
+longint dither_step64_code[2];  // of them at the next edge with code 0 and 1
+real dither_step64_worst;  // largest distance from the committed time, taps
+
 function automatic void dither_mon_start();
   for (int k = 0; k < NUM_PHASES; k++) begin
     dither_off_seen[k][0] = 0;
@@ -77,6 +92,8 @@ function automatic void dither_mon_start();
     dither_on_pin[k] = -1.0;
     dither_hs_off[k] = -1;
     dither_extra[k] = -1;
+    dither_wrap[k] = 0;
+    dither_ls_due[k] = 0;
   end
   dither_mon_on = 1;
 endfunction
@@ -91,6 +108,17 @@ function automatic void dither_mon_clear();
   dither_edge_checks = 0;
   dither_width_low = 1.0e9;
   dither_width_high = -1.0e9;
+  dither_pair_checks = 0;
+  dither_pair_misses = 0;
+  dither_wrap_pairs = 0;
+  dither_wrap_misses = 0;
+  dither_wrap_loose = 0;
+  dither_wrap_margin = 1.0e9;
+  dither_wrap_worst = 0.0;
+  dither_step64 = 0;
+  dither_step64_code[0] = 0;
+  dither_step64_code[1] = 0;
+  dither_step64_worst = 0.0;
 endfunction
 
 function automatic void dither_set_duty_seen(input int duty);
@@ -179,9 +207,125 @@ function automatic void dither_take(input int k, input bit hs, input bit level, 
 
   // the extra tap of a dithered turn-off, and the rounded-up code of the turn-on after it
   if (hs && !level) begin
+    int down;
+    down = int'(((ideal & 511) * scale) >>> 15);
     dither_hs_off[k] = known ? ideal : -1;
-    dither_extra[k]  = -1;
-    if (known && c == (ideal >>> 9)) dither_extra[k] = tap - int'(((ideal & 511) * scale) >>> 15);
+    dither_extra[k] = -1;
+    dither_wrap[k] = 0;
+    if (known && c == (ideal >>> 9)) dither_extra[k] = tap - down;
+
+    // Code 63 with the extra tap is 64, which goes out as code 0 at the next edge.
+    if (known && c == (ideal >>> 9) + 1 && tap == 0 && down == 63) begin
+      dither_extra[k] = 1;
+      dither_wrap[k]  = 1;
+    end
+
+    if (dither_pair_check && known) begin
+      if (dither_extra[k] != 0 && dither_extra[k] != 1)
+        tb_error($sformatf(
+                 "phase %0d HS off at edge %0d code %0d, committed %0d + %0d/512 rounds down to %0d",
+                 k,
+                 c,
+                 tap,
+                 ideal >>> 9,
+                 ideal & 511,
+                 down
+                 ));
+      dither_ls_due[k] = 1;
+    end
+  end
+  if (dither_pair_check && hs && level && dither_ls_due[k]) begin
+    tb_error($sformatf(
+             "phase %0d HS on at edge %0d with no LS turn-on after the HS turn-off committed at %0d + %0d/512",
+             k,
+             c,
+             dither_hs_off[k] >>> 9,
+             dither_hs_off[k] & 511
+             ));
+    dither_ls_due[k] = 0;
+  end
+
+  // low-side turn-on at its rounded-up code, one tap more after a turn-off that took the step
+  if (dither_pair_check && !hs && level && known && dither_ls_due[k] && dither_extra[k] >= 0) begin
+    int up;
+    int code;
+    longint at;
+    real distance;
+    string cause;
+    up = int'(((ideal & 511) * scale + 32767) >>> 15);
+    code = up + dither_extra[k];
+    at = ideal >>> 9;
+    dither_ls_due[k] = 0;
+    dither_pair_checks++;
+    if (code >= 64 && dither_extra[k] == 1) begin
+      // Issued as code 0 at the next edge, a step onto 64 can fall short of the dead time of the
+      // rounded codes, so only that dead time and the bound of two taps are checked here.
+      distance = (t - real'(ideal) / 512.0) * dl_tpc[k];
+      dither_step64++;
+      if (c == at + 1 && tap <= 1) dither_step64_code[tap]++;
+      if (distance > dither_step64_worst) dither_step64_worst = distance;
+      if (dither_wrap[k]) dither_wrap_loose++;
+      if (distance < -1.0e-6 || distance > 2.0 + 1.0e-6)
+        tb_error($sformatf(
+                 "phase %0d LS on at edge %0d code %0d, %.3f taps after its committed %0d + %0d/512 (rounded up to %0d, one tap more after the HS turn-off at %0d + %0d/512)",
+                 k,
+                 c,
+                 tap,
+                 distance,
+                 ideal >>> 9,
+                 ideal & 511,
+                 up,
+                 dither_hs_off[k] >>> 9,
+                 dither_hs_off[k] & 511
+                 ));
+    end else begin
+      if (code == 64) begin
+        at++;
+        code = 0;
+      end
+      distance = (t - real'(at) - real'(code) / dl_tpc[k]) * dl_tpc[k];
+      cause = dither_wrap[k] ? ", carried to code 64" : "";
+      if (c != at || tap != code) begin
+        dither_pair_misses++;
+        if (dither_wrap[k]) dither_wrap_misses++;
+        tb_error($sformatf(
+                 "phase %0d LS on at edge %0d code %0d, expected edge %0d code %0d: committed %0d + %0d/512, DT_FALL %0d after the HS turn-off at %0d + %0d/512 with %0d extra tap%s",
+                 k,
+                 c,
+                 tap,
+                 at,
+                 code,
+                 ideal >>> 9,
+                 ideal & 511,
+                 sys_periods[m].dt_fall,
+                 dither_hs_off[k] >>> 9,
+                 dither_hs_off[k] & 511,
+                 dither_extra[k],
+                 cause
+                 ));
+      end
+      if (distance < 0.0) distance = -distance;
+      if (dither_wrap[k] && distance > dither_wrap_worst) dither_wrap_worst = distance;
+    end
+    if (dither_wrap[k]) begin
+      real margin;
+      margin = t - dither_off_pin[k][1] - real'(sys_periods[m].dt_fall) / 32.0;
+      dither_wrap_pairs++;
+      if (margin < dither_wrap_margin) dither_wrap_margin = margin;
+      if (dither_wrap_show > 0) begin
+        dither_wrap_show--;
+        tb_info($sformatf(
+                "dither carry: phase %0d HS off committed at %0d + %0d/512 out at edge %0d code 0, LS on at edge %0d code %0d, %.4f cycles after it",
+                k,
+                dither_hs_off[k] >>> 9,
+                dither_hs_off[k] & 511,
+                (dither_hs_off[k] >>> 9) + 1,
+                c,
+                tap,
+                t - dither_off_pin[k][1]
+                ));
+      end
+    end
   end
   if (!hs && level && known && dither_extra[k] == 1 &&
       (((ideal & 511) * scale + 32767) >>> 15) == 63) begin
@@ -469,6 +613,185 @@ task automatic dither_test_code64();
       dither_edge_checks, dither_width_low, dither_width_high, dither_dead_checks);
 endtask
 
+// DEAD TIME AFTER A TURN-OFF CARRIED TO CODE 64
+// Trailing edge with dither on lines above 63.1 taps per clock. A high-side turn-off 505 to 511 steps
+// into a clock rounds down to code 63 there, and when the dither sum carries, the extra tap
+// makes it code 64, which goes out as code 0 at the next edge. Its low-side turn-on must still
+// take its own rounded-up code plus one tap at its own edge.
+localparam int DITHER_CARRY_RISE = 73;
+localparam int DITHER_CARRY_FALL = 119;
+localparam int DITHER_CARRY_TON_MIN = 382;
+localparam int DITHER_CARRY_TOFF_MIN = 406;
+localparam int DITHER_CARRY_PERIOD = 9466;
+localparam int DITHER_CARRY_DUTY = 57703;
+localparam int DITHER_CARRY_LINE = 4086;
+localparam int DITHER_CARRY_FIRST = 160;  // periods of the first part
+localparam int DITHER_CARRY_ROUNDS = 8;
+localparam int DITHER_CARRY_DWELL = 12;  // periods per duty
+localparam int DITHER_CARRY_LOW = 'h1000;
+localparam int DITHER_CARRY_HIGH = 'hF000;
+localparam int DITHER_CARRY_MIN_PAIRS = 20;
+
+// Fine position of the high-side turn-off of phase k within its clock, 1/16 fs.
+function automatic int dither_carry_position(input longint t0, input int k, input int period,
+                                             input int phases, input int rise, input int duty);
+  longint ton;
+  ton = (longint'(duty) * period) >>> 12;
+  if (ton < 16 * DITHER_CARRY_TON_MIN) ton = 16 * DITHER_CARRY_TON_MIN;
+  if (ton > 16 * (period - DITHER_CARRY_TOFF_MIN)) ton = 16 * (period - DITHER_CARRY_TOFF_MIN);
+  return int'((16 * t0 + tvr_ref_pkg::offset(k, period, phases) + 16 * rise + ton) & 511);
+endfunction
+
+// First duty from `from` on, inside the on-time clamps, that puts phase k's turn-off at x.
+function automatic int dither_carry_duty(input longint t0, input int k, input int period,
+                                         input int phases, input int rise, input int from,
+                                         input int x);
+  for (int duty = from; duty <= 'hFFFF; duty++) begin
+    longint ton;
+    ton = (longint'(duty) * period) >>> 12;
+    if (ton <= 16 * DITHER_CARRY_TON_MIN || ton >= 16 * (period - DITHER_CARRY_TOFF_MIN)) continue;
+    if (dither_carry_position(t0, k, period, phases, rise, duty) == x) return duty;
+  end
+  return -1;
+endfunction
+
+// Active phase whose turn-offs at PERIOD 9466 include 509/512, or -1.
+function automatic int dither_carry_focus(input int phases, input int duty);
+  for (int k = 0; k < phases; k++) begin
+    int x;
+    x = dither_carry_position(0, k, DITHER_CARRY_PERIOD, phases, DITHER_CARRY_RISE, duty);
+    if (((x - 509) & 31) == 0) return k;
+  end
+  return -1;
+endfunction
+
+task automatic dither_test_carry_dead_time();
+  localparam int PERIODS[3] = '{9600, 7680, 8448};
+  localparam int RISES[DITHER_CARRY_ROUNDS] = '{73, 136, 90, 73, 111, 150, 100, 120};
+  localparam int FALLS[DITHER_CARRY_ROUNDS] = '{119, 61, 150, 96, 200, 87, 140, 75};
+  localparam int TARGETS[7] = '{511, 509, 507, 505, 506, 508, 510};
+  localparam int LOW_TARGETS[3] = '{497, 500, 503};
+  int phases;
+  int focus;
+  int duty;
+  int offs[$];
+  longint first_pairs;
+
+  // FIRST PART
+  // PERIOD 9466 steps a turn-off by 416 of 512 a period, so with T0 even every phase visits
+  // all 16 positions of its class modulo 32. The duty is the first from DUTY_OL on that puts
+  // some active phase in the class of 509, where line 4086 rounds down to 63.
+  phases = NUM_PHASES >= 8 ? 8 : int'(NUM_PHASES);
+  focus  = -1;
+  for (duty = DITHER_CARRY_DUTY; focus < 0 && duty < 'hFFFF; duty++)
+    focus = dither_carry_focus(phases, duty);
+  duty--;
+  for (int k = 0; k < NUM_PHASES; k++) dl_tpc[k] = real'(DITHER_CARRY_LINE) / 64.0;
+  ref_wr(ADDR_PWM_MODE, 1 << MODE_DITHER);
+  ref_wr(ADDR_DT_RISE, DITHER_CARRY_RISE);
+  ref_wr(ADDR_DT_FALL, DITHER_CARRY_FALL);
+  ref_wr(ADDR_TON_MIN, DITHER_CARRY_TON_MIN);
+  ref_wr(ADDR_TOFF_MIN, DITHER_CARRY_TOFF_MIN);
+  ref_wr(ADDR_CAL_INTERVAL, 32);
+  ref_start_open_loop(DITHER_CARRY_PERIOD, phases, duty);
+  ref_after_commit();
+  ref_after_commit();
+  dither_mon_clear();
+  dither_set_duty_seen(duty);
+  dither_mon_start();
+  dither_pair_check = 1;
+  dither_wrap_show  = 3;
+  ref_arm();
+  ref_cycles(DITHER_CARRY_FIRST * ref_period_cycles(DITHER_CARRY_PERIOD));
+  ref_disarm(longint'(DITHER_CARRY_FIRST * 3 * phases));
+  dither_mon_on = 0;
+  first_pairs   = dither_wrap_pairs;
+  tb_info($sformatf(
+          "dither carry: %0d phases at PERIOD %0d and DUTY_OL %0d, phase %0d reaches 509/512, %0d carried pairs",
+          phases,
+          DITHER_CARRY_PERIOD,
+          duty,
+          focus,
+          first_pairs
+          ));
+  if (first_pairs == 0) tb_error("dither carry: no turn-off carried to code 64 in the first part");
+
+  // DUTY SWEEP
+  // Periods of a multiple of 32 * NUM_PHASES fine steps put every phase at one fine position,
+  // so each duty sends the turn-offs of all phases to one target.
+  for (int r = 0; r < DITHER_CARRY_ROUNDS; r++) begin
+    int period;
+    longint t0;
+    longint pairs_before;
+    period = PERIODS[r%3];
+    pairs_before = dither_wrap_pairs;
+    for (int k = 0; k < NUM_PHASES; k++) dl_tpc[k] = real'(4095 - (r * 7 + k * 19) % 56) / 64.0;
+    ref_wait_scales(40000);
+
+    // The writes follow a commit, so the offset table is ready long before the next one.
+    ref_after_commit();
+    ref_wr(ADDR_PERIOD, period);
+    ref_wr(ADDR_PHASE_CNT, NUM_PHASES);
+    ref_wr(ADDR_DT_RISE, RISES[r]);
+    ref_wr(ADDR_DT_FALL, FALLS[r]);
+    ref_after_commit();
+    ref_after_commit();
+    t0 = sys_periods[$].t0;
+    if (sys_periods[$].period != period || sys_periods[$].count != int'(NUM_PHASES))
+      tb_error($sformatf("dither carry: PERIOD %0d not in force in round %0d", period, r));
+
+    dither_set_duty_seen(duty);
+    dither_mon_start();
+    ref_arm();
+    offs.delete();
+    foreach (TARGETS[j]) offs.push_back(TARGETS[j]);
+    foreach (LOW_TARGETS[j]) offs.push_back(int'((LOW_TARGETS[j] - 16 * FALLS[r]) & 511));
+    foreach (offs[j]) begin
+      duty = dither_carry_duty(
+          t0,
+          0,
+          period,
+          NUM_PHASES,
+          RISES[r],
+          DITHER_CARRY_LOW + j * (DITHER_CARRY_HIGH - DITHER_CARRY_LOW) / offs.size(),
+          offs[j]
+      );
+      if (duty < 0) begin
+        tb_error($sformatf("dither carry: no duty puts the turn-off at %0d/512", offs[j]));
+        continue;
+      end
+      dither_duty_write(duty);
+      ref_cycles(DITHER_CARRY_DWELL * ref_period_cycles(period));
+    end
+    ref_disarm(longint'(DITHER_CARRY_DWELL * offs.size() * 3 * NUM_PHASES));
+    dither_mon_on = 0;
+    tb_info($sformatf(
+            "dither carry: round %0d, PERIOD %0d, DT_RISE %0d, DT_FALL %0d, %0d carried pairs",
+            r,
+            period,
+            RISES[r],
+            FALLS[r],
+            dither_wrap_pairs - pairs_before
+            ));
+  end
+  dither_pair_check = 0;
+
+  $display(
+      "dither carry: %0d pairs after a turn-off carried to code 64 (%0d with the turn-on rounded up to 64, %0d off their rounded time), shortest dead time %.4f cycles over DT_FALL, worst %.3f taps from the rounded time",
+      dither_wrap_pairs, dither_wrap_loose, dither_wrap_misses, dither_wrap_margin,
+      dither_wrap_worst);
+  $display(
+      "dither carry: %0d low-side turn-ons checked, %0d off their rounded time, %0d stepped onto code 64 or above (%0d at the next edge with code 0, %0d with code 1, up to %.3f taps late), %0d dead times, shortest %.4f cycles over the programmed one",
+      dither_pair_checks, dither_pair_misses, dither_step64, dither_step64_code[0],
+      dither_step64_code[1], dither_step64_worst, dither_dead_checks, dither_dead_margin);
+  if (dither_wrap_pairs < DITHER_CARRY_MIN_PAIRS)
+    tb_error($sformatf(
+             "dither carry: only %0d pairs after a carried turn-off, expected at least %0d",
+             dither_wrap_pairs,
+             DITHER_CARRY_MIN_PAIRS
+             ));
+endtask
+
 // DISPATCH
 task automatic run_dither_test(input string name, output bit found);
   found = 1;
@@ -478,6 +801,7 @@ task automatic run_dither_test(input string name, output bit found);
     "sys_dither_skip": dither_test_skip();
     "dither_dead_time_64": dither_test_dead_time_64();
     "dither_code64_intervals": dither_test_code64();
+    "dither_carry_dead_time": dither_test_carry_dead_time();
     default: found = 0;
   endcase
 endtask

@@ -1308,8 +1308,7 @@ not run.
      - waived
      - equivalent by construction, not proved (see Known issues)
 
-The step took 707 s in the clean-clone ``.ci/run`` of this RTL, and the rows
-took 1,154 s in sum.
+The step took 916 s in the clean-clone ``.ci/run`` of this revision.
 
 M33 inverts the load condition of the phase manager's table registers, so they
 follow the count and period in every cycle except the load cycle. The table
@@ -1439,23 +1438,19 @@ names the make target that measured it.
        dual-edge dither only in simulation
    * - Simulation (``make test``, both builds)
      - every test of ``dv/tests.list`` with the assertions on, the reference
-       model and the checkers, in a clean-clone ``.ci/run`` of commit
-       ``d33877f`` (2,163 s): 189 passed and 2 known on the small build, 188
-       passed and 1 known on the large build, none failed. On this RTL the
-       ``ref_``, ``dither_``, ``gate_``, ``prot_ocp``, ``resp_blank``,
-       ``sys_dither``, ``sys_random`` and ``main_rst_short`` tests and
-       ``dpwm_unit`` passed (49 small, 47 large)
-     - the whole suite was not run on this RTL. Closed-loop duty steps are
-       not checked edge by edge against the reference model
+       model and the checkers, in a clean-clone ``.ci/run`` of this revision
+       (2,530 s): 190 passed and 3 known on the small build, 190 passed and 1
+       known on the large build, none failed
+     - closed-loop duty steps are not checked edge by edge against the
+       reference model
    * - Coverage (``make coverage BUILD=small``)
-     - lines 99.2% (3,236 of 3,261) and branches 98.6% (1,053 of 1,068) after
+     - lines 99.2% (3,238 of 3,263) and branches 98.6% (1,057 of 1,072) after
        the listed exclusions, 71 of 71 cover points hit and 1 excluded, in the
        same run
      - the large build is not measured
    * - Mutation (``make mutants BUILD=small``)
      - 41 rows: 38 killed, M09 and M25 proved equivalent with eqy, M37 waived,
-       none survived or gone, in a clean-clone ``.ci/run`` of this RTL
-       (1,060 s)
+       none survived or gone, in the same run
      - no eqy proof of M37
    * - Synthesis (``make synth``)
      - both builds meet setup at the slow corner
@@ -2348,11 +2343,11 @@ tests, and each row starts as soon as the baselines of its own tests are in.
 ``.ci/run`` needs GNU Make 4.4 or later, because only its named-pipe job pool
 reaches the builds that the mutation runner starts from Python.
 
-A clean-clone ``.ci/run`` of commit ``d33877f`` with an empty ``HOME`` passed in
-2,163 s on the shared 8-core machine. The table gives the time of each step and
-the time from the start at which it ended. The large build's testbenches, ready
-1,649 s after the start, and its tests set the total, so the run misses the
-half-hour aim by 363 s and the ten-minute aim.
+A clean-clone ``.ci/run`` of this revision with an empty ``HOME`` passed in
+2,530 s on the 8-core machine with nothing else running. The table gives the
+time of each step and the time from the start at which it ended. The large
+build's testbenches, ready 1,853 s after the start, and its tests set the
+total, so the run misses the half-hour aim by 730 s and the ten-minute aim.
 
 .. list-table::
    :header-rows: 1
@@ -2362,29 +2357,29 @@ half-hour aim by 363 s and the ten-minute aim.
      - Time (s)
      - Ended after (s)
    * - Lint and elab, small build
-     - 3
-     - 3
+     - 4
+     - 4
    * - Lint and elab, large build
-     - 5
-     - 5
+     - 7
+     - 7
    * - ``make formal``
-     - 135
-     - 135
+     - 177
+     - 177
    * - Mutation check
-     - 707
-     - 710
+     - 916
+     - 920
    * - Small build's testbenches, with coverage counters
-     - 1,266
-     - 1,269
+     - 1,580
+     - 1,584
    * - Large build's testbenches
-     - 1,644
-     - 1,649
+     - 1,840
+     - 1,853
    * - Small build's tests and coverage report
-     - 284
-     - 1,558
+     - 476
+     - 2,080
    * - Large build's tests
-     - 514
-     - 2,163
+     - 677
+     - 2,530
 
 Known issues
 ~~~~~~~~~~~~
@@ -2407,6 +2402,16 @@ nearly every swing back through the reference. The next forced case then never
 finds both rules armed and cannot start. Every action up to that case matches
 the reference model. The swing was not traced to an RTL departure, and the
 specification does not say whether the rules may sustain it.
+
+Dual-edge step on a turn-on at code 0 (``dither_carry_pairs``, small build).
+In dual edge with dither, the turn-on step is decided at the leading low-side
+turn-off, which takes the tap off when its own code is at least 1. A turn-on
+that then rounds up to code 0 keeps it, so the low side has taken a step that
+its turn-on did not (``PERIOD`` 9466, phase 2 on line 4063, low side off at
+code 44 where 45 pairs with the turn-on at edge 7198). The dead time is one tap
+longer than that of the rounded codes, never shorter. The Dither rule of the
+architecture does not say whether such a low-side edge keeps its step, and the
+design was not changed for it.
 
 Layout sign-off. ``tvr_regs`` misses fast-corner hold at ``o_vid_wdata``
 (-44.5 ps small, -34.9 ps large) and slow-corner setup (-16.8 ps small at

@@ -112,15 +112,10 @@ the mutation runner starts. `make formal-deep`, `make synth`, `make pnr` and
 ## Results
 
 Targets are the requirements' own figures, and each figure names the make
-target and tests that measured it. The simulation and
-coverage figures come from one clean-clone `.ci/run` of commit `d33877f`
-(2,163 s: small build 189 passed and 2 known, large build 188 passed and 1
-known, none failed), before the output stage took a moved turn-off at its
-committed time. On this RTL every `ref_`, `dither_`, `gate_`, `prot_ocp`,
-`resp_blank`, `sys_dither`, `sys_random` and `main_rst_short` test and
-`dpwm_unit` passed (49 small, 47 large), and the mutation figures come from a
-clean-clone `.ci/run` of this RTL that stopped at the output stage's pin check,
-since moved to `make formal-deep`.
+target and tests that measured it. The simulation,
+coverage and mutation figures come from one clean-clone `.ci/run` of this
+revision (2,530 s: small build 190 passed and 3 known, large build 190 passed
+and 1 known, none failed).
 A fine step (fs) is 1/32 of a clock. The proofs, coverage, mutation check and
 gate-level simulation run on the small build.
 
@@ -207,7 +202,7 @@ The detail of each is in Sign-off flow in `doc/verification.rst`.
 - The compensator's history product (32 by 13 bits) and `b0*x` (32 by 8 bits) each take one stage, wider than the 16 by 16 budget. They meet timing in `make synth` on both builds.
 - Mutation row M37 (reset value of `last_r` in `tvr_tune_meas`) is waived as equivalent by construction, without a proof.
 - `resp_end_forced` (small): after a forced overlap on a saturated error, with OVP and UVP masked, the rail swings about 300 mV for over 1 ms and the responder overlaps on nearly every swing, so the next forced case cannot start. Every action matches the reference model, and the cause is not traced.
-- CI run time: the clean-clone `.ci/run` of commit `d33877f` took 2,163 s, past the half-hour aim. The large build's testbenches (1,644 s) and its tests set the total.
+- CI run time: the clean-clone `.ci/run` of this revision took 2,530 s, past the half-hour aim. The large build's testbenches (1,840 s) and its tests set the total.
 - `sag_softstart`: the output lags the ramp at `RAMP_DONE` and dips below the reference shortly after, because the end of the charging current acts as a load release on the test compensators.
 - The one-pulse-per-period proof is bounded and the dead time at tap level under dual-edge dither is checked in simulation only, because abc pdr does not finish on either.
 - The mutation scripts are two files of 748 lines against the aim of about 600, because every remaining part carries a rule of the mutation table or an option the Makefile uses.

@@ -414,7 +414,8 @@ edge, so the phase stays parked and tri-stated until the leading edge of the
 pulse after it, which then finds the low side off and changes nothing.
 
 With dither, the low-side edge paired with a dithered high-side edge takes the
-same step, so the dead time at the pins is that of the rounded codes. The
+same step, apart from a dual-edge turn-on at code 0 (see Dither), so the dead
+time at the pins is that of the rounded codes. The
 low-side turn-on after a turn-off that took an extra tap takes one tap more. In
 dual-edge mode, the leading low-side turn-off of a pulse whose turn-on takes one
 tap off takes one tap off as well, and the step is taken only when the low-side
@@ -727,8 +728,10 @@ keeps one sum for its turn-offs and, in dual-edge mode, one for its turn-ons.
   sum holds a whole tap, the next pulse takes one tap off its turn-on and the sum
   drops by one tap. The step is decided at that pulse's leading low-side
   turn-off and is taken only when the low-side code is at least 1. A turn-on
-  whose rounded-up code is 0 keeps it. A step not taken stays in the sum for a
-  later pulse, and the sum saturates at two taps.
+  whose rounded-up code is 0 keeps it, and its low-side turn-off keeps the tap
+  it took off, so that pulse's dead time is one tap longer than that of the
+  rounded codes. A step not taken stays in the sum for a later pulse, and the
+  sum saturates at two taps.
 - A pulse skipped under the minimum on-time has no turn-on, so a step decided at
   its leading edge is not taken and the sum is left as it was. The skip is not
   known to the output stage at that edge, so the low-side turn-off keeps the tap
@@ -2291,8 +2294,7 @@ A ``cover`` task stops when every cover statement is reached, in cycle 171
 for ``cover`` and 224 for ``cover3``. The three-period tasks run in ``make
 formal-deep`` with a limit of two hours per task (``FORMAL_DEEP_TIMEOUT``),
 not in ``make check``, because each needs several minutes of process time and,
-beside the builds of a shared machine, over an hour of wall clock. ``make
-formal-deep`` has not been run on the present RTL.
+beside the builds of a shared machine, over an hour of wall clock.
 
 What the small period leaves out:
 

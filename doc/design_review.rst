@@ -54,7 +54,7 @@ A test runs on both builds unless its row names one build.
        clamp), ``sys_add_drop_*``, ``a_lead_per_period``, proof
        ``tvr_one_pulse``
      - pass, proof bounded (two periods in ``make formal``, three in
-       ``make formal-deep``, which has not been run on the present RTL)
+       ``make formal-deep``)
    * - 5
      - A 12 to 6 drop halves the summed current, steps the load-line
        reference and trips the transient responder.

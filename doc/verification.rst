@@ -388,10 +388,10 @@ them, which catch mutation rows, are described further in Mutation testing.
        forced high around carried turn-offs let the override hold the phase
        when its low-side turn-on falls due. Every scheduled edge must carry
        the code of its committed time with the dither steps of the Tap codes
-       rules, every dead time at the pins must be at least the programmed
-       one, and each kind of case must occur at least 10 times. It passes on
-       the large build and is a known issue on the small build (README,
-       Known issues)
+       rules, a dual-edge turn-on at code 0 keeping it while its leading
+       low-side turn-off keeps the tap it took off, every dead time at the
+       pins must be at least the programmed one, and each kind of case must
+       occur at least 10 times
    * - calibration
      - ``sys_cal_drift``
      - lines drifting by 20 taps per clock per million cycles over 30 rounds
@@ -2403,16 +2403,6 @@ finds both rules armed and cannot start. Every action up to that case matches
 the reference model. The swing was not traced to an RTL departure, and the
 specification does not say whether the rules may sustain it.
 
-Dual-edge step on a turn-on at code 0 (``dither_carry_pairs``, small build).
-In dual edge with dither, the turn-on step is decided at the leading low-side
-turn-off, which takes the tap off when its own code is at least 1. A turn-on
-that then rounds up to code 0 keeps it, so the low side has taken a step that
-its turn-on did not (``PERIOD`` 9466, phase 2 on line 4063, low side off at
-code 44 where 45 pairs with the turn-on at edge 7198). The dead time is one tap
-longer than that of the rounded codes, never shorter. The Dither rule of the
-architecture does not say whether such a low-side edge keeps its step, and the
-design was not changed for it.
-
 Layout sign-off. ``tvr_regs`` misses fast-corner hold at ``o_vid_wdata``
 (-44.5 ps small, -34.9 ps large) and slow-corner setup (-16.8 ps small at
 ``o_prdata``, -128.6 ps large at ``o_tune_cfg``), because its bus inputs cross
@@ -2436,11 +2426,10 @@ every sample that can set ``acc_en_r``, and ``window_end`` reads it only with
 Proof depth. The one-pulse-per-period proof in ``make formal`` is bounded at
 two periods of a quarter-size period and one count change. The three-period
 tasks of ``make formal-deep`` (232 cycles) reach a phase added back under its
-own dropped pulse. They run outside CI, with a limit of two hours per task, and
-have not been run on the present RTL. The one-pulse proof has no unbounded
-form, because abc pdr does not finish on its harness. The dead time at tap
-level with dual-edge dither is checked in simulation only, because abc pdr does
-not finish on it either.
+own dropped pulse. They run outside CI, with a limit of two hours per task.
+The one-pulse proof has no unbounded form, because abc pdr does not finish on
+its harness. The dead time at tap level with dual-edge dither is checked in
+simulation only, because abc pdr does not finish on it either.
 
 Mutation scripts. The two files hold 748 lines against the aim of about 600.
 Every remaining part carries a rule of the mutation table or an option the

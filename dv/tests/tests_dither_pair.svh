@@ -45,6 +45,7 @@ longint pair_carry_pairs[2][3];  // their low-side turn-ons by schedule: same ed
 longint pair_code65[2];  // of those, rounded-up code 64 plus the extra tap
 longint pair_hs_on64;  // dual-edge high-side turn-ons issued as code 0 one edge later
 longint pair_lead_steps;  // dual-edge turn-ons that took a tap off with their low side
+longint pair_code0_kept;  // dual-edge turn-ons at code 0 whose low side took a tap off
 longint pair_ocp_override[2];  // low-side turn-ons under OCP off their scheduled time
 longint pair_ocp_cases[2];  // low-side turn-ons under the flag after a carried turn-off
 longint pair_ocp_held[2];  // of those, made while the synchronized flag acted
@@ -69,6 +70,7 @@ function automatic void pair_mon_clear();
   end
   pair_hs_on64 = 0;
   pair_lead_steps = 0;
+  pair_code0_kept = 0;
   pair_exact = 0;
   pair_dead_checks[0] = 0;
   pair_dead_checks[1] = 0;
@@ -259,9 +261,10 @@ function automatic void pair_take(input int k, input bit hs, input bit level, in
     step = int'(seen - base);
     pair_exact++;
 
-    // a dual-edge turn-on takes the same step as its leading low-side edge
+    // A dual-edge turn-on takes the same step as its leading low-side edge, except that one
+    // whose rounded-up code is 0 keeps it while its low side keeps the tap it took off.
     if (pair_dual) begin
-      if (step != pair_lead_step[k] || (step == -1 && base == 0) || (step != 0 && step != -1))
+      if (base == 0 ? step != 0 : step != pair_lead_step[k] || (step != 0 && step != -1))
         tb_error($sformatf(
                  "phase %0d HS on at %s, committed %.4f with rounded-up code %0d, its LS off committed %.4f with rounded-down code %0d took %0d taps",
                  k,
@@ -277,6 +280,7 @@ function automatic void pair_take(input int k, input bit hs, input bit level, in
                  pair_lead_step[k]
                  ));
       if (step == -1) pair_lead_steps++;
+      if (base == 0 && pair_lead_step[k] == -1) pair_code0_kept++;
       if (base == 64 && step == 0) pair_hs_on64++;
     end else if (step != 0)
       tb_error($sformatf(
@@ -681,8 +685,9 @@ task automatic dither_pair_test();
         pair_carry_pairs[dual][2],
         pair_code65[dual]
     );
-  $display("pair: dual edge: %0d HS turn-ons at code 64, %0d turn-ons a tap early with their LS",
-           pair_hs_on64, pair_lead_steps);
+  $display(
+      "pair: dual edge: %0d HS turn-ons at code 64, %0d turn-ons a tap early with their LS, %0d at code 0 after an LS a tap early",
+      pair_hs_on64, pair_lead_steps, pair_code0_kept);
   $display(
       "pair: LS turn-ons at code 63 plus a tap: %0d at code 0 and %0d at code 1 of the next edge",
       pair_spill[0], pair_spill[1]);

@@ -196,7 +196,6 @@ flow adds.
 
 The detail of each is in Sign-off flow in `doc/verification.rst`.
 
-- `dither_carry_pairs` (small, known): in dual edge with dither, a pulse whose turn-on rounds up to code 0 keeps that code, while its leading low-side turn-off, decided first, has already taken the tap step (PERIOD 9466, phase 2 on line 4063: low side off at code 44 where 45 pairs with the turn-on). The dead time is one tap longer than that of the rounded codes, never shorter. The RTL follows the Dither rule of the architecture, which does not say whether such a low-side edge keeps its step, and the case was not changed here.
 - `tvr_regs` misses fast-corner hold at `o_vid_wdata` (-44.5 ps small, -34.9 ps large) and slow-corner setup (-16.8 ps small, -128.6 ps large, against the budgets of commit `c5ad319`, which this revision's tighten by up to 26.5 ps), because its bus inputs cross the unit to registers in other units without a register, and their hold delay for the block's 350 ps latency does not fit the slow-corner budget of the crossing.
 - `tvr_adc_fe` misses fast-corner hold on its error ports (-35.9 ps small, -33.2 ps large), because their budget window is narrower than the spread between the slow and fast corners.
 - The compensator's history product (32 by 13 bits) and `b0*x` (32 by 8 bits) each take one stage, wider than the 16 by 16 budget. They meet timing in `make synth` on both builds.

@@ -1308,7 +1308,7 @@ not run.
      - waived
      - equivalent by construction, not proved (see Known issues)
 
-The step took 916 s in the clean-clone ``.ci/run`` of this revision.
+The step took 780 s in the clean-clone ``.ci/run`` of this revision.
 
 M33 inverts the load condition of the phase manager's table registers, so they
 follow the count and period in every cycle except the load cycle. The table
@@ -1439,7 +1439,7 @@ names the make target that measured it.
    * - Simulation (``make test``, both builds)
      - every test of ``dv/tests.list`` with the assertions on, the reference
        model and the checkers, in a clean-clone ``.ci/run`` of this revision
-       (2,530 s): 190 passed and 3 known on the small build, 190 passed and 1
+       (2,187 s): 191 passed and 2 known on the small build, 190 passed and 1
        known on the large build, none failed
      - closed-loop duty steps are not checked edge by edge against the
        reference model
@@ -2344,10 +2344,10 @@ tests, and each row starts as soon as the baselines of its own tests are in.
 reaches the builds that the mutation runner starts from Python.
 
 A clean-clone ``.ci/run`` of this revision with an empty ``HOME`` passed in
-2,530 s on the 8-core machine with nothing else running. The table gives the
+2,187 s on the 8-core machine with nothing else running. The table gives the
 time of each step and the time from the start at which it ended. The large
-build's testbenches, ready 1,853 s after the start, and its tests set the
-total, so the run misses the half-hour aim by 730 s and the ten-minute aim.
+build's testbenches, ready 1,580 s after the start, and its tests set the
+total, so the run misses the half-hour aim by 387 s and the ten-minute aim.
 
 .. list-table::
    :header-rows: 1
@@ -2357,29 +2357,29 @@ total, so the run misses the half-hour aim by 730 s and the ten-minute aim.
      - Time (s)
      - Ended after (s)
    * - Lint and elab, small build
-     - 4
-     - 4
+     - 3
+     - 3
    * - Lint and elab, large build
-     - 7
-     - 7
+     - 5
+     - 5
    * - ``make formal``
-     - 177
-     - 177
+     - 143
+     - 143
    * - Mutation check
-     - 916
-     - 920
+     - 780
+     - 783
    * - Small build's testbenches, with coverage counters
-     - 1,580
-     - 1,584
+     - 1,281
+     - 1,284
    * - Large build's testbenches
-     - 1,840
-     - 1,853
+     - 1,570
+     - 1,580
    * - Small build's tests and coverage report
-     - 476
-     - 2,080
+     - 427
+     - 1,738
    * - Large build's tests
-     - 677
-     - 2,530
+     - 607
+     - 2,187
 
 Known issues
 ~~~~~~~~~~~~

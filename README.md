@@ -114,7 +114,7 @@ the mutation runner starts. `make formal-deep`, `make synth`, `make pnr` and
 Targets are the requirements' own figures, and each figure names the make
 target and tests that measured it. The simulation,
 coverage and mutation figures come from one clean-clone `.ci/run` of this
-revision (2,530 s: small build 190 passed and 3 known, large build 190 passed
+revision (2,187 s: small build 191 passed and 2 known, large build 190 passed
 and 1 known, none failed).
 A fine step (fs) is 1/32 of a clock. The proofs, coverage, mutation check and
 gate-level simulation run on the small build.
@@ -201,7 +201,7 @@ The detail of each is in Sign-off flow in `doc/verification.rst`.
 - The compensator's history product (32 by 13 bits) and `b0*x` (32 by 8 bits) each take one stage, wider than the 16 by 16 budget. They meet timing in `make synth` on both builds.
 - Mutation row M37 (reset value of `last_r` in `tvr_tune_meas`) is waived as equivalent by construction, without a proof.
 - `resp_end_forced` (small): after a forced overlap on a saturated error, with OVP and UVP masked, the rail swings about 300 mV for over 1 ms and the responder overlaps on nearly every swing, so the next forced case cannot start. Every action matches the reference model, and the cause is not traced.
-- CI run time: the clean-clone `.ci/run` of this revision took 2,530 s, past the half-hour aim. The large build's testbenches (1,840 s) and its tests set the total.
+- CI run time: the clean-clone `.ci/run` of this revision took 2,187 s, past the half-hour aim. The large build's testbenches (1,570 s) and its tests set the total.
 - `sag_softstart`: the output lags the ramp at `RAMP_DONE` and dips below the reference shortly after, because the end of the charging current acts as a load release on the test compensators.
 - The one-pulse-per-period proof is bounded and the dead time at tap level under dual-edge dither is checked in simulation only, because abc pdr does not finish on either.
 - The mutation scripts are two files of 748 lines against the aim of about 600, because every remaining part carries a rule of the mutation table or an option the Makefile uses.

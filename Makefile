@@ -248,17 +248,16 @@ synth:
 # PLACE AND ROUTE, unit by unit, outside the repository
 # The controller is past what the flow routes in one piece, so every unit is taken as its
 # own top. The DPWM is past it too, so it is taken by its sub-units, with one instance of
-# the edge unit and of the output stage, which every phase builds alike. The large build
-# routes only the units whose size depends on the phase count, because the per-phase logic
-# and the other units are the same in both builds. Every unit starts from a clean folder,
-# because the flow does not rebuild when the configuration changes. The machine is shared,
-# so the flow runs on PNR_THREADS threads.
+# the edge unit and of the output stage, which every phase builds alike. Both builds lay
+# out every unit. Every unit starts from a clean folder, because the flow does not rebuild
+# when the configuration changes. PNR_JOBS units run at once, each on PNR_THREADS threads,
+# the largest first.
 PNR_DIR ?= /tmp/tvr-pnr-$(BUILD)
 PNR_THREADS ?= 2
-PNR_SCALED := tvr_sync tvr_dl_cal tvr_balance tvr_phase_mgr tvr_protect tvr_telemetry \
-	tvr_adc_fe tvr_regs tvr_transient
-PNR_DPWM := tvr_dpwm_ontime tvr_dpwm_timebase tvr_dpwm_terms tvr_dpwm_edge tvr_dpwm_phase
-PNR_UNITS := $(PNR_SCALED) $(if $(filter small,$(BUILD)),tvr_setpoint tvr_comp tvr_tune $(PNR_DPWM))
+PNR_JOBS ?= 4
+PNR_DPWM := tvr_dpwm_edge tvr_dpwm_terms tvr_dpwm_phase tvr_dpwm_ontime tvr_dpwm_timebase
+PNR_UNITS := tvr_regs tvr_tune tvr_adc_fe tvr_telemetry tvr_comp tvr_balance tvr_protect \
+	tvr_phase_mgr tvr_setpoint tvr_transient tvr_dl_cal tvr_sync $(PNR_DPWM)
 comma := ,
 PNR_RUN := $(if $(ONLY),$(subst $(comma), ,$(ONLY)),$(PNR_UNITS))
 
@@ -286,23 +285,25 @@ $(BUDGETS): $(BUDGET_NETLIST) syn/tvr.sdc syn/unit_budgets.tcl syn/corner_libs.t
 budgets: $(BUDGETS)
 
 pnr: $(BUDGETS)
-	@for unit in $(PNR_RUN); do \
-	  work=$(PNR_DIR)/$$unit; start=$$(date +%s); \
-	  echo "pnr $$unit"; \
-	  rm -rf $$work; mkdir -p $$work; \
-	  $(MAKE) -C $$work -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	    REPO=$(CURDIR) BUILD=$(BUILD) UNIT=$$unit WORK_HOME=$$work NUM_CORES=$(PNR_THREADS) \
-	    PORT_BUDGETS=$(BUDGETS) \
-	    $$work/logs/asap7/tvr_$(BUILD)/base/6_report.log \
-	    $$work/results/asap7/tvr_$(BUILD)/base/6_final.sdc > $$work/flow.log 2>&1 && \
-	  (cd $$work && RESULTS_DIR=$$work/results/asap7/tvr_$(BUILD)/base FIGURES=$$work/figures.txt \
-	    DESIGN_NAME=$$unit PORT_BUDGETS=$(BUDGETS) \
-	    openroad -no_init -threads $(PNR_THREADS) -exit $(CURDIR)/syn/pnr_sta.tcl \
-	    > $$work/sta.log 2>&1) || \
-	    tail -n 5 $$work/flow.log $$work/sta.log; \
-	  echo "  done in $$(( $$(date +%s) - start )) s"; \
-	done
+	@$(MAKE) --no-print-directory -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_RUN))
 	python3 syn/pnr_check.py --dir $(PNR_DIR) --build $(BUILD) $(PNR_RUN)
+
+# One unit. A unit whose flow or timing fails leaves its log ends here, and pnr_check fails it.
+pnr-%: $(BUDGETS)
+	@unit=$*; work=$(PNR_DIR)/$$unit; start=$$(date +%s); \
+	echo "pnr $$unit"; \
+	rm -rf $$work; mkdir -p $$work; \
+	$(MAKE) -C $$work -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  REPO=$(CURDIR) BUILD=$(BUILD) UNIT=$$unit WORK_HOME=$$work NUM_CORES=$(PNR_THREADS) \
+	  PORT_BUDGETS=$(BUDGETS) \
+	  $$work/logs/asap7/tvr_$(BUILD)/base/6_report.log \
+	  $$work/results/asap7/tvr_$(BUILD)/base/6_final.sdc > $$work/flow.log 2>&1 && \
+	(cd $$work && RESULTS_DIR=$$work/results/asap7/tvr_$(BUILD)/base FIGURES=$$work/figures.txt \
+	  DESIGN_NAME=$$unit PORT_BUDGETS=$(BUDGETS) \
+	  openroad -no_init -threads $(PNR_THREADS) -exit $(CURDIR)/syn/pnr_sta.tcl \
+	  > $$work/sta.log 2>&1) || \
+	  tail -n 5 $$work/flow.log $$work/sta.log; \
+	echo "pnr $$unit done in $$(( $$(date +%s) - start )) s"
 
 # GATE-LEVEL SIMULATION of the netlist from make synth, in Icarus
 GLS_NETLIST ?= $(SYN_DIR)/results/asap7/tvr_$(BUILD)/base/1_2_yosys.v

@@ -143,6 +143,8 @@ module tvr_regs
   logic                                     irq_r;
   reg_e                                     access_reg_r;
   index_t                                   access_index_r;
+  logic                                     wr_r;  // accepted write in its access phase
+  logic       [          31:0]              wdata_r;
 
   ctrl_t                                    ctrl_r;
   logic       [   NUM_IRQ-1:0]              irq_status_r;
@@ -326,16 +328,22 @@ module tvr_regs
       coef_sel_due_r <= 1'b0;
       access_reg_r   <= REG_NONE;
       access_index_r <= '0;
+      wr_r           <= 1'b0;
     end else begin
       pready_r <= 1'b1;
       prdata_r <= (setup && !i_pwrite && !setup_err) ? read_value : '0;
       pslverr_r <= setup && setup_err;
       coef_sel_due_r <= setup && i_pwrite && !setup_err && (setup_reg == REG_COEF_SEL);
+      wr_r <= setup && i_pwrite && !setup_err;
       if (setup) begin
         access_reg_r   <= setup_reg;
         access_index_r <= setup_index;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup) wdata_r <= i_pwdata;
   end
 
   assign o_pready  = pready_r;
@@ -346,12 +354,16 @@ module tvr_regs
   // The refusal was decided in the setup phase. Nothing it depends on can rise before the write
   // lands. The set in use only moves towards a locked selection, and a run and its locks begin
   // only with a TUNE_CTRL write, which is a transfer of its own.
+  // The access phase follows its setup phase with the same address, write data and strobe
+  // (a_setup_then_access and the stability assertions below), and it lasts one cycle, so the
+  // write and its data are taken at the edge that ends the setup phase. Every bus input then
+  // ends at a register of this unit, and no write port of another unit is logic of a bus input.
   logic                wr;
   /* verilator lint_off UNUSEDSIGNAL */  // selects of read-only registers stay unused
   logic [NUM_REGS-1:0] wr_sel;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign wr = i_psel && i_penable && pready_r && i_pwrite && !pslverr_r;
+  assign wr = wr_r;
 
   always_comb begin
     wr_sel = '0;
@@ -379,9 +391,9 @@ module tvr_regs
     irq_evt[IRQ_TUNE_ABORT] = i_tune_abort_evt;
   end
 
-  assign irq_clear = wr_sel[REG_IRQ_STATUS] ? i_pwdata[NUM_IRQ-1:0] : '0;
+  assign irq_clear = wr_sel[REG_IRQ_STATUS] ? wdata_r[NUM_IRQ-1:0] : '0;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_evt;
-  assign irq_enable_nxt = wr_sel[REG_IRQ_ENABLE] ? i_pwdata[NUM_IRQ-1:0] : irq_enable_r;
+  assign irq_enable_nxt = wr_sel[REG_IRQ_ENABLE] ? wdata_r[NUM_IRQ-1:0] : irq_enable_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -390,7 +402,7 @@ module tvr_regs
       irq_enable_r <= '0;
       irq_r        <= 1'b0;
     end else begin
-      if (wr_sel[REG_CTRL]) ctrl_r <= ctrl_from_bits(i_pwdata[CTRL_W-1:0]);
+      if (wr_sel[REG_CTRL]) ctrl_r <= ctrl_from_bits(wdata_r[CTRL_W-1:0]);
       irq_status_r <= irq_status_nxt;
       irq_enable_r <= irq_enable_nxt;
       irq_r        <= |(irq_status_nxt & irq_enable_nxt);
@@ -420,16 +432,16 @@ module tvr_regs
       sp_cfg_r.ss_slew  <= SS_SLEW_RESET[SLEW_W-1:0];
       sp_cfg_r.vid_max  <= VID_MAX_RESET[VID_W-1:0];
     end else begin
-      if (wr_sel[REG_VID_SLEW]) sp_cfg_r.vid_slew <= i_pwdata[SLEW_W-1:0];
-      if (wr_sel[REG_BOOT_VID]) sp_cfg_r.boot_vid <= i_pwdata[VID_W-1:0];
-      if (wr_sel[REG_SS_SLEW]) sp_cfg_r.ss_slew <= i_pwdata[SLEW_W-1:0];
-      if (wr_sel[REG_VID_MAX]) sp_cfg_r.vid_max <= i_pwdata[VID_W-1:0];
+      if (wr_sel[REG_VID_SLEW]) sp_cfg_r.vid_slew <= wdata_r[SLEW_W-1:0];
+      if (wr_sel[REG_BOOT_VID]) sp_cfg_r.boot_vid <= wdata_r[VID_W-1:0];
+      if (wr_sel[REG_SS_SLEW]) sp_cfg_r.ss_slew <= wdata_r[SLEW_W-1:0];
+      if (wr_sel[REG_VID_MAX]) sp_cfg_r.vid_max <= wdata_r[VID_W-1:0];
     end
   end
 
   assign o_sp_cfg    = sp_cfg_r;
   assign o_vid_wr    = wr_sel[REG_VID_TARGET];
-  assign o_vid_wdata = i_pwdata[VID_W-1:0];
+  assign o_vid_wdata = wdata_r[VID_W-1:0];
 
   // SHADOW AND COMMIT
   // A write that ends at the commit edge lands in the shadow after the copy.
@@ -443,23 +455,23 @@ module tvr_regs
     end else begin
       if (o_commit) active_r <= shadow_r;
 
-      if (wr_sel[REG_LOADLINE]) shadow_r.loadline <= i_pwdata[LL_W-1:0];
-      if (wr_sel[REG_PERIOD]) shadow_r.period <= i_pwdata[PERIOD_W-1:0];
-      if (wr_sel[REG_PHASE_CNT]) shadow_r.phase_cnt <= i_pwdata[PH_CNT_W-1:0];
+      if (wr_sel[REG_LOADLINE]) shadow_r.loadline <= wdata_r[LL_W-1:0];
+      if (wr_sel[REG_PERIOD]) shadow_r.period <= wdata_r[PERIOD_W-1:0];
+      if (wr_sel[REG_PHASE_CNT]) shadow_r.phase_cnt <= wdata_r[PH_CNT_W-1:0];
       if (wr_sel[REG_PWM_MODE]) begin
-        shadow_r.dual_edge <= i_pwdata[MODE_DUAL_EDGE];
-        shadow_r.dither    <= i_pwdata[MODE_DITHER];
-        shadow_r.diode_emu <= i_pwdata[MODE_DIODE_EMU];
+        shadow_r.dual_edge <= wdata_r[MODE_DUAL_EDGE];
+        shadow_r.dither    <= wdata_r[MODE_DITHER];
+        shadow_r.diode_emu <= wdata_r[MODE_DIODE_EMU];
       end
-      if (wr_sel[REG_DT_RISE]) shadow_r.dt_rise <= i_pwdata[DT_W-1:0];
-      if (wr_sel[REG_DT_FALL]) shadow_r.dt_fall <= i_pwdata[DT_W-1:0];
-      if (wr_sel[REG_TON_MIN]) shadow_r.ton_min <= i_pwdata[TON_MIN_W-1:0];
-      if (wr_sel[REG_TOFF_MIN]) shadow_r.toff_min <= i_pwdata[TOFF_MIN_W-1:0];
-      if (wr_sel[REG_DE_THR]) shadow_r.de_thr <= i_pwdata[CUR_W-1:0];
-      if (wr_sel[REG_BAL_KP]) shadow_r.bal_kp <= i_pwdata[7:0];
-      if (wr_sel[REG_BAL_KI]) shadow_r.bal_ki <= i_pwdata[7:0];
+      if (wr_sel[REG_DT_RISE]) shadow_r.dt_rise <= wdata_r[DT_W-1:0];
+      if (wr_sel[REG_DT_FALL]) shadow_r.dt_fall <= wdata_r[DT_W-1:0];
+      if (wr_sel[REG_TON_MIN]) shadow_r.ton_min <= wdata_r[TON_MIN_W-1:0];
+      if (wr_sel[REG_TOFF_MIN]) shadow_r.toff_min <= wdata_r[TOFF_MIN_W-1:0];
+      if (wr_sel[REG_DE_THR]) shadow_r.de_thr <= wdata_r[CUR_W-1:0];
+      if (wr_sel[REG_BAL_KP]) shadow_r.bal_kp <= wdata_r[7:0];
+      if (wr_sel[REG_BAL_KI]) shadow_r.bal_ki <= wdata_r[7:0];
       if (wr_sel[REG_BAL_TRIM_MAX]) begin
-        shadow_r.bal_trim_max <= TRIM_W'(i_pwdata[TRIM_MAX_W-1:0]);
+        shadow_r.bal_trim_max <= TRIM_W'(wdata_r[TRIM_MAX_W-1:0]);
       end
 
       // new shadow period or count seen by the phase manager with the pulse
@@ -481,21 +493,21 @@ module tvr_regs
       comp_cfg_r.duty_max <= DUTY_MAX_RESET[DUTY_W-1:0];
       coef_r              <= '0;
     end else begin
-      if (wr_sel[REG_DUTY_OL]) duty_ol_r <= i_pwdata[DUTY_W-1:0];
-      if (wr_sel[REG_FF_GAIN]) ff_gain_r <= i_pwdata[DUTY_W-1:0];
-      if (wr_sel[REG_COEF_SEL]) comp_cfg_r.coef_sel <= i_pwdata[0];
-      if (wr_sel[REG_DUTY_MIN]) comp_cfg_r.duty_min <= i_pwdata[DUTY_W-1:0];
-      if (wr_sel[REG_DUTY_MAX]) comp_cfg_r.duty_max <= i_pwdata[DUTY_W-1:0];
+      if (wr_sel[REG_DUTY_OL]) duty_ol_r <= wdata_r[DUTY_W-1:0];
+      if (wr_sel[REG_FF_GAIN]) ff_gain_r <= wdata_r[DUTY_W-1:0];
+      if (wr_sel[REG_COEF_SEL]) comp_cfg_r.coef_sel <= wdata_r[0];
+      if (wr_sel[REG_DUTY_MIN]) comp_cfg_r.duty_min <= wdata_r[DUTY_W-1:0];
+      if (wr_sel[REG_DUTY_MAX]) comp_cfg_r.duty_max <= wdata_r[DUTY_W-1:0];
       for (int bank = 0; bank < 2; bank++) begin
         if (wr_sel[REG_COEF] && access_index_r[BANK_BIT] == 1'(bank)) begin
           case (access_index_r[2:0])
-            3'(COEF_A1): coef_r[bank].a1 <= i_pwdata[COEF_A_W-1:0];
-            3'(COEF_A2): coef_r[bank].a2 <= i_pwdata[COEF_A_W-1:0];
-            3'(COEF_A3): coef_r[bank].a3 <= i_pwdata[COEF_A_W-1:0];
-            3'(COEF_B0): coef_r[bank].b0 <= i_pwdata[COEF_B_W-1:0];
-            3'(COEF_B1): coef_r[bank].b1 <= i_pwdata[COEF_B_W-1:0];
-            3'(COEF_B2): coef_r[bank].b2 <= i_pwdata[COEF_B_W-1:0];
-            3'(COEF_B3): coef_r[bank].b3 <= i_pwdata[COEF_B_W-1:0];
+            3'(COEF_A1): coef_r[bank].a1 <= wdata_r[COEF_A_W-1:0];
+            3'(COEF_A2): coef_r[bank].a2 <= wdata_r[COEF_A_W-1:0];
+            3'(COEF_A3): coef_r[bank].a3 <= wdata_r[COEF_A_W-1:0];
+            3'(COEF_B0): coef_r[bank].b0 <= wdata_r[COEF_B_W-1:0];
+            3'(COEF_B1): coef_r[bank].b1 <= wdata_r[COEF_B_W-1:0];
+            3'(COEF_B2): coef_r[bank].b2 <= wdata_r[COEF_B_W-1:0];
+            3'(COEF_B3): coef_r[bank].b3 <= wdata_r[COEF_B_W-1:0];
             default: ;
           endcase
         end
@@ -518,9 +530,9 @@ module tvr_regs
       auto_cfg_r.add_thr  <= PH_ADD_THR_RESET[CUR_W-1:0];
       auto_cfg_r.drop_thr <= PH_DROP_THR_RESET[CUR_W-1:0];
     end else begin
-      if (wr_sel[REG_PH_DWELL]) auto_cfg_r.dwell <= i_pwdata[7:0];
-      if (wr_sel[REG_PH_ADD_THR]) auto_cfg_r.add_thr <= i_pwdata[CUR_W-1:0];
-      if (wr_sel[REG_PH_DROP_THR]) auto_cfg_r.drop_thr <= i_pwdata[CUR_W-1:0];
+      if (wr_sel[REG_PH_DWELL]) auto_cfg_r.dwell <= wdata_r[7:0];
+      if (wr_sel[REG_PH_ADD_THR]) auto_cfg_r.add_thr <= wdata_r[CUR_W-1:0];
+      if (wr_sel[REG_PH_DROP_THR]) auto_cfg_r.drop_thr <= wdata_r[CUR_W-1:0];
     end
   end
 
@@ -529,7 +541,7 @@ module tvr_regs
   // FRONT END
   ph_mask_t isat_clear;
 
-  assign isat_clear = wr_sel[REG_ISAT] ? i_pwdata[NUM_PHASES-1:0] : '0;
+  assign isat_clear = wr_sel[REG_ISAT] ? wdata_r[NUM_PHASES-1:0] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -539,15 +551,15 @@ module tvr_regs
       ioffset_r            <= '0;
       for (int k = 0; k < NUM_PHASES; k++) igain_r[k] <= IGAIN_RESET[IGAIN_W-1:0];
     end else begin
-      if (wr_sel[REG_IADC_BLANK]) fe_cfg_r.iadc_blank <= i_pwdata[7:0];
-      if (wr_sel[REG_IFILT_SHIFT]) fe_cfg_r.ifilt_shift <= i_pwdata[3:0];
+      if (wr_sel[REG_IADC_BLANK]) fe_cfg_r.iadc_blank <= wdata_r[7:0];
+      if (wr_sel[REG_IFILT_SHIFT]) fe_cfg_r.ifilt_shift <= wdata_r[3:0];
       isat_r <= (isat_r & ~isat_clear) | i_isat_evt;
       for (int k = 0; k < NUM_PHASES; k++) begin
         if (wr_sel[REG_IOFFSET] && access_index_r == index_t'(k)) begin
-          ioffset_r[k] <= i_pwdata[IADC_W-1:0];
+          ioffset_r[k] <= wdata_r[IADC_W-1:0];
         end
         if (wr_sel[REG_IGAIN] && access_index_r == index_t'(k)) begin
-          igain_r[k] <= i_pwdata[IGAIN_W-1:0];
+          igain_r[k] <= wdata_r[IGAIN_W-1:0];
         end
       end
     end
@@ -581,42 +593,42 @@ module tvr_regs
       prot_cfg_r.uvp_arm     <= UVP_ARM_RESET[11:0];
     end else begin
       if (wr_sel[REG_PROT_EN]) begin
-        prot_cfg_r.ovp_en  <= i_pwdata[PROT_OVP];
-        prot_cfg_r.uvp_en  <= i_pwdata[PROT_UVP];
-        prot_cfg_r.aocp_en <= i_pwdata[PROT_AOCP];
-        prot_cfg_r.otp_en  <= i_pwdata[PROT_OTP];
-        prot_cfg_r.ocp_en  <= i_pwdata[PROT_OCP];
+        prot_cfg_r.ovp_en  <= wdata_r[PROT_OVP];
+        prot_cfg_r.uvp_en  <= wdata_r[PROT_UVP];
+        prot_cfg_r.aocp_en <= wdata_r[PROT_AOCP];
+        prot_cfg_r.otp_en  <= wdata_r[PROT_OTP];
+        prot_cfg_r.ocp_en  <= wdata_r[PROT_OCP];
       end
       if (wr_sel[REG_OVP_CFG]) begin
-        prot_cfg_r.ovp_thr <= i_pwdata[PV_THR_W-1:0];
-        prot_cfg_r.ovp_deb <= i_pwdata[PV_DEB_LSB+:8];
+        prot_cfg_r.ovp_thr <= wdata_r[PV_THR_W-1:0];
+        prot_cfg_r.ovp_deb <= wdata_r[PV_DEB_LSB+:8];
       end
       if (wr_sel[REG_UVP_CFG]) begin
-        prot_cfg_r.uvp_thr <= i_pwdata[PV_THR_W-1:0];
-        prot_cfg_r.uvp_deb <= i_pwdata[PV_DEB_LSB+:8];
+        prot_cfg_r.uvp_thr <= wdata_r[PV_THR_W-1:0];
+        prot_cfg_r.uvp_deb <= wdata_r[PV_DEB_LSB+:8];
       end
-      if (wr_sel[REG_AOCP_THR]) prot_cfg_r.aocp_thr <= i_pwdata[ITOT_W-2:0];
-      if (wr_sel[REG_AOCP_DEB]) prot_cfg_r.aocp_deb <= i_pwdata[15:0];
+      if (wr_sel[REG_AOCP_THR]) prot_cfg_r.aocp_thr <= wdata_r[ITOT_W-2:0];
+      if (wr_sel[REG_AOCP_DEB]) prot_cfg_r.aocp_deb <= wdata_r[15:0];
       if (wr_sel[REG_OTP_CFG]) begin
-        prot_cfg_r.otp_thr  <= i_pwdata[TEMP_W-1:0];
-        prot_cfg_r.otp_hyst <= i_pwdata[OTP_HYST_LSB+:TEMP_W];
-        prot_cfg_r.otp_deb  <= i_pwdata[OTP_DEB_LSB+:8];
+        prot_cfg_r.otp_thr  <= wdata_r[TEMP_W-1:0];
+        prot_cfg_r.otp_hyst <= wdata_r[OTP_HYST_LSB+:TEMP_W];
+        prot_cfg_r.otp_deb  <= wdata_r[OTP_DEB_LSB+:8];
       end
-      if (wr_sel[REG_OCP_CNT]) prot_cfg_r.ocp_cnt <= i_pwdata[7:0];
+      if (wr_sel[REG_OCP_CNT]) prot_cfg_r.ocp_cnt <= wdata_r[7:0];
       if (wr_sel[REG_HICCUP_CFG]) begin
-        prot_cfg_r.hiccup_time <= i_pwdata[15:0];
-        prot_cfg_r.retry_max   <= i_pwdata[HICCUP_RETRY_LSB+:8];
+        prot_cfg_r.hiccup_time <= wdata_r[15:0];
+        prot_cfg_r.retry_max   <= wdata_r[HICCUP_RETRY_LSB+:8];
       end
-      if (wr_sel[REG_PG_WIN]) prot_cfg_r.pg_win <= i_pwdata[6:0];
-      if (wr_sel[REG_UVP_ARM]) prot_cfg_r.uvp_arm <= i_pwdata[11:0];
+      if (wr_sel[REG_PG_WIN]) prot_cfg_r.pg_win <= wdata_r[6:0];
+      if (wr_sel[REG_UVP_ARM]) prot_cfg_r.uvp_arm <= wdata_r[11:0];
     end
   end
 
   assign o_prot_cfg        = prot_cfg_r;
   // The clears leave in the cycle of the write, so the protection unit applies them at the
   // edge that ends it, as every other write, and a read right after sees them.
-  assign o_fault_clr_latch = wr_sel[REG_FAULT_CLR] && i_pwdata[FAULT_CLR_LATCH];
-  assign o_fault_clr_log   = wr_sel[REG_FAULT_CLR] && i_pwdata[FAULT_CLR_LOG];
+  assign o_fault_clr_latch = wr_sel[REG_FAULT_CLR] && wdata_r[FAULT_CLR_LATCH];
+  assign o_fault_clr_log   = wr_sel[REG_FAULT_CLR] && wdata_r[FAULT_CLR_LOG];
 
   // TRANSIENT RESPONDER
   always_ff @(posedge i_clk) begin
@@ -630,15 +642,15 @@ module tvr_regs
       tr_cfg_r.brake       <= TR_CTRL_RESET[TR_CTRL_BRAKE];
       tr_cfg_r.timed       <= TR_CTRL_RESET[TR_CTRL_TIMED];
     end else begin
-      if (wr_sel[REG_TR_UP_LVL]) tr_cfg_r.up_lvl <= i_pwdata[6:0];
-      if (wr_sel[REG_TR_UP_SLOPE]) tr_cfg_r.up_slope <= i_pwdata[7:0];
-      if (wr_sel[REG_TR_DN_LVL]) tr_cfg_r.dn_lvl <= i_pwdata[6:0];
-      if (wr_sel[REG_TR_DN_SLOPE]) tr_cfg_r.dn_slope <= i_pwdata[7:0];
-      if (wr_sel[REG_TR_OVL_WIDTH]) tr_cfg_r.ovl_width <= i_pwdata[11:0];
-      if (wr_sel[REG_TR_BLANK_WIDTH]) tr_cfg_r.blank_width <= i_pwdata[11:0];
+      if (wr_sel[REG_TR_UP_LVL]) tr_cfg_r.up_lvl <= wdata_r[6:0];
+      if (wr_sel[REG_TR_UP_SLOPE]) tr_cfg_r.up_slope <= wdata_r[7:0];
+      if (wr_sel[REG_TR_DN_LVL]) tr_cfg_r.dn_lvl <= wdata_r[6:0];
+      if (wr_sel[REG_TR_DN_SLOPE]) tr_cfg_r.dn_slope <= wdata_r[7:0];
+      if (wr_sel[REG_TR_OVL_WIDTH]) tr_cfg_r.ovl_width <= wdata_r[11:0];
+      if (wr_sel[REG_TR_BLANK_WIDTH]) tr_cfg_r.blank_width <= wdata_r[11:0];
       if (wr_sel[REG_TR_CTRL]) begin
-        tr_cfg_r.brake <= i_pwdata[TR_CTRL_BRAKE];
-        tr_cfg_r.timed <= i_pwdata[TR_CTRL_TIMED];
+        tr_cfg_r.brake <= wdata_r[TR_CTRL_BRAKE];
+        tr_cfg_r.timed <= wdata_r[TR_CTRL_TIMED];
       end
     end
   end
@@ -649,7 +661,7 @@ module tvr_regs
   // The ENERGY_LO read latches the high word at the edge that registers the low word.
   ph_mask_t cal_err_clear;
 
-  assign cal_err_clear = wr_sel[REG_CAL_ERR] ? i_pwdata[NUM_PHASES-1:0] : '0;
+  assign cal_err_clear = wr_sel[REG_CAL_ERR] ? wdata_r[NUM_PHASES-1:0] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -658,11 +670,11 @@ module tvr_regs
       cal_cfg_r.interval <= CAL_INTERVAL_RESET[15:0];
       cal_err_r          <= '0;
     end else begin
-      if (wr_sel[REG_TELEM_CFG]) tel_cfg_r.window <= i_pwdata[3:0];
+      if (wr_sel[REG_TELEM_CFG]) tel_cfg_r.window <= wdata_r[3:0];
       if (setup && !i_pwrite && setup_reg == REG_ENERGY_LO) begin
         energy_hi_r <= i_tel_res.energy[47:32];
       end
-      if (wr_sel[REG_CAL_INTERVAL]) cal_cfg_r.interval <= i_pwdata[15:0];
+      if (wr_sel[REG_CAL_INTERVAL]) cal_cfg_r.interval <= wdata_r[15:0];
       cal_err_r <= (cal_err_r & ~cal_err_clear) | i_cal_err_evt;
     end
   end
@@ -675,25 +687,25 @@ module tvr_regs
   // happens outside a run.
   logic tune_ctrl_wr;
 
-  assign tune_ctrl_wr = wr_sel[REG_TUNE_CTRL] && !i_pwdata[TUNE_CTRL_ABORT];
+  assign tune_ctrl_wr = wr_sel[REG_TUNE_CTRL] && !wdata_r[TUNE_CTRL_ABORT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tune_cfg_r <= tune_reset();
     end else begin
       if (tune_ctrl_wr) begin
-        tune_cfg_r.mode      <= i_pwdata[TUNE_CTRL_MODE];
-        tune_cfg_r.mix_start <= i_pwdata[TUNE_CTRL_MIX_LSB+:TUNE_MIX_W];
+        tune_cfg_r.mode      <= wdata_r[TUNE_CTRL_MODE];
+        tune_cfg_r.mix_start <= wdata_r[TUNE_CTRL_MIX_LSB+:TUNE_MIX_W];
       end
-      if (wr_sel[REG_TUNE_FREQ]) tune_cfg_r.freq <= i_pwdata[TUNE_PHASE_W-1:0];
-      if (wr_sel[REG_TUNE_AMP]) tune_cfg_r.amp <= i_pwdata[TUNE_AMP_W-1:0];
-      if (wr_sel[REG_TUNE_AVG]) tune_cfg_r.avg <= i_pwdata[2:0];
-      if (wr_sel[REG_TUNE_SETTLE]) tune_cfg_r.settle <= i_pwdata[7:0];
-      if (wr_sel[REG_TUNE_PM_TARGET]) tune_cfg_r.pm_target <= i_pwdata[TUNE_ANGLE_W-1:0];
-      if (wr_sel[REG_TUNE_GTOL]) tune_cfg_r.gtol <= i_pwdata[3:0];
-      if (wr_sel[REG_TUNE_PTOL]) tune_cfg_r.ptol <= i_pwdata[TUNE_ANGLE_W-1:0];
-      if (wr_sel[REG_TUNE_MAX_ITER]) tune_cfg_r.max_iter <= i_pwdata[7:0];
-      if (wr_sel[REG_TUNE_TIMEOUT]) tune_cfg_r.timeout <= i_pwdata[15:0];
+      if (wr_sel[REG_TUNE_FREQ]) tune_cfg_r.freq <= wdata_r[TUNE_PHASE_W-1:0];
+      if (wr_sel[REG_TUNE_AMP]) tune_cfg_r.amp <= wdata_r[TUNE_AMP_W-1:0];
+      if (wr_sel[REG_TUNE_AVG]) tune_cfg_r.avg <= wdata_r[2:0];
+      if (wr_sel[REG_TUNE_SETTLE]) tune_cfg_r.settle <= wdata_r[7:0];
+      if (wr_sel[REG_TUNE_PM_TARGET]) tune_cfg_r.pm_target <= wdata_r[TUNE_ANGLE_W-1:0];
+      if (wr_sel[REG_TUNE_GTOL]) tune_cfg_r.gtol <= wdata_r[3:0];
+      if (wr_sel[REG_TUNE_PTOL]) tune_cfg_r.ptol <= wdata_r[TUNE_ANGLE_W-1:0];
+      if (wr_sel[REG_TUNE_MAX_ITER]) tune_cfg_r.max_iter <= wdata_r[7:0];
+      if (wr_sel[REG_TUNE_TIMEOUT]) tune_cfg_r.timeout <= wdata_r[15:0];
     end
   end
 
@@ -702,13 +714,13 @@ module tvr_regs
   always_comb begin
     o_tune_cfg = tune_cfg_r;
     if (tune_ctrl_wr) begin
-      o_tune_cfg.mode      = i_pwdata[TUNE_CTRL_MODE];
-      o_tune_cfg.mix_start = i_pwdata[TUNE_CTRL_MIX_LSB+:TUNE_MIX_W];
+      o_tune_cfg.mode      = wdata_r[TUNE_CTRL_MODE];
+      o_tune_cfg.mix_start = wdata_r[TUNE_CTRL_MIX_LSB+:TUNE_MIX_W];
     end
   end
 
-  assign o_tune_start = wr_sel[REG_TUNE_CTRL] && i_pwdata[TUNE_CTRL_START];
-  assign o_tune_abort = wr_sel[REG_TUNE_CTRL] && i_pwdata[TUNE_CTRL_ABORT];
+  assign o_tune_start = wr_sel[REG_TUNE_CTRL] && wdata_r[TUNE_CTRL_START];
+  assign o_tune_abort = wr_sel[REG_TUNE_CTRL] && wdata_r[TUNE_CTRL_ABORT];
 
   // i_pprot carries no meaning for this slave
   /* verilator lint_off UNUSEDSIGNAL */

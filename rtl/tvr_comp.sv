@@ -208,7 +208,7 @@ module tvr_comp
   logic                           start;
   logic                           start_held;  // start without the set restart
   logic                           restart;
-  logic                           start_mul;  // start as the operand select sees it
+  logic                           start_mul;  // start as the product select sees it
   coef_bank_t                     set_cur;
   coef_a_t                        next_a1;  // coefficients of the set a start takes
   coef_b_t                        next_b0;
@@ -223,6 +223,7 @@ module tvr_comp
   logic signed [   OPERAND_W-1:0] mul_operand;
   term_e                          mul_term;
   logic signed [       MUL_W-1:0] mul_prod;
+  logic signed [       MUL_W-1:0] start_prod;
   logic                           mul_valid_r;
   logic                           mul_last_r;
   term_e                          mul_term_r;
@@ -255,7 +256,7 @@ module tvr_comp
 
   // The tuner drops its copy at the edge that ends a COEF_SEL write, so the copy is refused
   // during the access phase. The flag is a register block flop, which keeps the APB inputs
-  // off the take and the operand select.
+  // off the take and the start product.
   assign offered = i_tuned_new && !i_coef_sel_due;
   assign take_ready = i_tuned_sel && offered && !taken_r;
 
@@ -270,7 +271,7 @@ module tvr_comp
   assign start = start_held || restart;
   assign take = start && take_ready && !i_clear;
 
-  // A product issued during a clear is dropped, so the operand select takes the start
+  // A product issued during a clear is dropped, so the product select takes the start
   // without the clear input.
   assign start_mul = out_valid_r || clear_d_r ||
       (!in_progress && !(i_err_valid && !i_hold) && ((set_sel != set_r) || take_ready));
@@ -635,8 +636,6 @@ module tvr_comp
   end
 
   // OPERAND SELECT
-  // A start always issues a1 times the low half of y1 from the next set. It is selected
-  // last, so the set restart, which depends on the hold input, drives only that select.
   always_comb begin
     unique case (op_r)
       OP_A1_LO: begin
@@ -687,14 +686,16 @@ module tvr_comp
     endcase
 
     if (start_mul) begin
-      mul_coef = COEF_B_W'(next_a1);
-      mul_operand = {1'b0, y1_r[HALF_W-1:0]};
       mul_term = TERM_A_LO;
     end
   end
 
   // MULTIPLY STAGE
-  assign mul_prod = MUL_W'(mul_coef) * MUL_W'(mul_operand);
+  // A start always issues a1 times the low half of y1 from the next set. That product has a
+  // multiplier of its own, so the set restart, which depends on the hold input and so on the
+  // error sample, selects only between the two products.
+  assign mul_prod   = MUL_W'(mul_coef) * MUL_W'(mul_operand);
+  assign start_prod = MUL_W'(coef_b_t'(next_a1)) * MUL_W'(xhist_t'({1'b0, y1_r[HALF_W-1:0]}));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -710,7 +711,7 @@ module tvr_comp
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      mul_prod_r <= mul_prod;
+      mul_prod_r <= start_mul ? start_prod : mul_prod;
     end
   end
 

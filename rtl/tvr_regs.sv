@@ -173,6 +173,7 @@ module tvr_regs
 
   // SETUP PHASE
   logic                                     setup;
+  reg_hit_t                                 setup_hit;
   reg_e                                     setup_reg;
   index_t                                   setup_index;
   logic                                     setup_missing;
@@ -189,7 +190,8 @@ module tvr_regs
   logic       [  TOFF_MIN_W:0]              dead_sum;
 
   assign setup = i_psel && !i_penable;
-  assign setup_reg = decode(i_paddr);
+  assign setup_hit = decode_hit(i_paddr);
+  assign setup_reg = encode(setup_hit);
   assign setup_index = i_paddr[BLOCK_LSB-1:2];
   assign setup_missing = is_phase_block(setup_reg) && (setup_index > LAST_PHASE);
   assign setup_bank = setup_index[BANK_BIT];
@@ -261,7 +263,7 @@ module tvr_regs
 
   always_comb begin
     setup_err = 1'b0;
-    if (setup_reg == REG_NONE) begin
+    if (setup_hit == '0) begin
       setup_err = 1'b1;
     end else if (i_pwrite) begin
       setup_err = (i_pstrb != 4'hF) || (is_read_only(setup_reg) && !setup_missing) || range_err;
@@ -270,7 +272,7 @@ module tvr_regs
 
   // READ DATA
   tvr_regs_read u_read (
-      .i_sel          (setup_reg),
+      .i_hit          (setup_hit),
       .i_index        (setup_index),
       .i_ctrl         (ctrl_r),
       .i_irq_status   (irq_status_r),

@@ -4,8 +4,8 @@ module tvr_regs_read
   import tvr_reg_pkg::*;
   import tvr_regs_sel_pkg::*;
 (
-    input reg_e   i_sel,
-    input index_t i_index,
+    input reg_hit_t i_hit,
+    input index_t   i_index,
 
     // Register contents
     input ctrl_t                                    i_ctrl,
@@ -120,186 +120,161 @@ module tvr_regs_read
   end
 
   // REGISTER FIELDS
+  // Every register has a slot of its own, which the one-hot select picks with an AND-OR.
+  logic [NUM_REGS-1:0][31:0] fields;
+
+  always_comb begin
+    fields = '0;
+    fields[REG_ID] = ID_VALUE;
+    fields[REG_BUILD][PH_CNT_W-1:0] = PH_CNT_W'(NUM_PHASES);
+    fields[REG_BUILD][BUILD_VERSION_LSB+:8] = VERSION;
+    fields[REG_CTRL][CTRL_EN] = i_ctrl.en;
+    fields[REG_CTRL][CTRL_HOLD] = i_ctrl.hold;
+    fields[REG_CTRL][CTRL_OPEN_LOOP] = i_ctrl.open_loop;
+    fields[REG_CTRL][CTRL_CAL_EN] = i_ctrl.cal_en;
+    fields[REG_CTRL][CTRL_TR_EN] = i_ctrl.tr_en;
+    fields[REG_CTRL][CTRL_HICCUP_EN] = i_ctrl.hiccup_en;
+    fields[REG_CTRL][CTRL_AUTO_PH] = i_ctrl.auto_ph;
+    fields[REG_CTRL][CTRL_BAL_EN] = i_ctrl.bal_en;
+    fields[REG_STATUS][STATUS_RAIL_LSB+:3] = i_rail_state;
+    fields[REG_STATUS][STATUS_FAULT] = i_fault;
+    fields[REG_STATUS][STATUS_PGOOD] = i_pgood;
+    fields[REG_STATUS][STATUS_CAL_READY] = i_cal_ready;
+    fields[REG_STATUS][STATUS_TABLE_BUSY] = i_table_busy;
+    fields[REG_STATUS][STATUS_RAMPING] = i_ramping;
+    fields[REG_IRQ_STATUS][NUM_IRQ-1:0] = i_irq_status;
+    fields[REG_IRQ_ENABLE][NUM_IRQ-1:0] = i_irq_enable;
+    fields[REG_ACTIVE_PH][PH_CNT_W-1:0] = i_active_cnt;
+    fields[REG_ACTIVE_PERIOD][PERIOD_W-1:0] = i_active_period;
+
+    fields[REG_VID_TARGET][VID_W-1:0] = i_vid_target;
+    fields[REG_VID_SLEW][SLEW_W-1:0] = i_sp_cfg.vid_slew;
+    fields[REG_BOOT_VID][VID_W-1:0] = i_sp_cfg.boot_vid;
+    fields[REG_SS_SLEW][SLEW_W-1:0] = i_sp_cfg.ss_slew;
+    fields[REG_VID_MAX][VID_W-1:0] = i_sp_cfg.vid_max;
+    fields[REG_VID_STATUS][VID_W-1:0] = i_ramp_code;
+    fields[REG_VID_STATUS][VID_REF_LSB+:VID_W] = i_ref_code;
+    fields[REG_LOADLINE][LL_W-1:0] = i_shadow.loadline;
+
+    fields[REG_PERIOD][PERIOD_W-1:0] = i_shadow.period;
+    fields[REG_PHASE_CNT][PH_CNT_W-1:0] = i_shadow.phase_cnt;
+    fields[REG_PWM_MODE][MODE_DUAL_EDGE] = i_shadow.dual_edge;
+    fields[REG_PWM_MODE][MODE_DITHER] = i_shadow.dither;
+    fields[REG_PWM_MODE][MODE_DIODE_EMU] = i_shadow.diode_emu;
+    fields[REG_DT_RISE][DT_W-1:0] = i_shadow.dt_rise;
+    fields[REG_DT_FALL][DT_W-1:0] = i_shadow.dt_fall;
+    fields[REG_TON_MIN][TON_MIN_W-1:0] = i_shadow.ton_min;
+    fields[REG_TOFF_MIN][TOFF_MIN_W-1:0] = i_shadow.toff_min;
+    fields[REG_DE_THR][CUR_W-1:0] = i_shadow.de_thr;
+    fields[REG_DUTY_OL][DUTY_W-1:0] = i_duty_ol;
+    fields[REG_DUTY_MIN][DUTY_W-1:0] = i_comp_cfg.duty_min;
+    fields[REG_DUTY_MAX][DUTY_W-1:0] = i_comp_cfg.duty_max;
+    fields[REG_BAL_KP][7:0] = i_shadow.bal_kp;
+    fields[REG_BAL_KI][7:0] = i_shadow.bal_ki;
+    fields[REG_BAL_TRIM_MAX][TRIM_MAX_W-1:0] = i_shadow.bal_trim_max[TRIM_MAX_W-1:0];
+
+    fields[REG_FF_GAIN][DUTY_W-1:0] = i_ff_gain;
+    fields[REG_COEF_SEL][0] = i_comp_cfg.coef_sel;
+    fields[REG_COEF] = coef_read;
+    fields[REG_COMP_STATUS][COMP_STATUS_SET_LSB+:2] = i_comp_set;
+    fields[REG_COMP_STATUS][COMP_STATUS_DUTY_LSB+:DUTY_W] = i_comp_duty;
+    fields[REG_SAMPLE_DROP_CNT][DROP_CNT_W-1:0] = i_drop_cnt;
+
+    fields[REG_PH_DWELL][7:0] = i_auto_cfg.dwell;
+    fields[REG_PH_ADD_THR][CUR_W-1:0] = i_auto_cfg.add_thr;
+    fields[REG_PH_DROP_THR][CUR_W-1:0] = i_auto_cfg.drop_thr;
+
+    fields[REG_IADC_BLANK][7:0] = i_fe_cfg.iadc_blank;
+    fields[REG_IFILT_SHIFT][3:0] = i_fe_cfg.ifilt_shift;
+    fields[REG_ISAT][NUM_PHASES-1:0] = i_isat;
+    fields[REG_ITOTAL][ITOT_W-1:0] = i_itotal;
+    fields[REG_IOFFSET][PH_READ_W-1:0] = ioffset_read[i_index];
+    fields[REG_IGAIN][PH_READ_W-1:0] = igain_read[i_index];
+    fields[REG_IPHASE][PH_READ_W-1:0] = iphase_read[i_index];
+
+    fields[REG_PROT_EN][PROT_OVP] = i_prot_cfg.ovp_en;
+    fields[REG_PROT_EN][PROT_UVP] = i_prot_cfg.uvp_en;
+    fields[REG_PROT_EN][PROT_AOCP] = i_prot_cfg.aocp_en;
+    fields[REG_PROT_EN][PROT_OTP] = i_prot_cfg.otp_en;
+    fields[REG_PROT_EN][PROT_OCP] = i_prot_cfg.ocp_en;
+    fields[REG_OVP_CFG][PV_THR_W-1:0] = i_prot_cfg.ovp_thr;
+    fields[REG_OVP_CFG][PV_DEB_LSB+:8] = i_prot_cfg.ovp_deb;
+    fields[REG_UVP_CFG][PV_THR_W-1:0] = i_prot_cfg.uvp_thr;
+    fields[REG_UVP_CFG][PV_DEB_LSB+:8] = i_prot_cfg.uvp_deb;
+    fields[REG_AOCP_THR][ITOT_W-2:0] = i_prot_cfg.aocp_thr;
+    fields[REG_AOCP_DEB][15:0] = i_prot_cfg.aocp_deb;
+    fields[REG_OTP_CFG][TEMP_W-1:0] = i_prot_cfg.otp_thr;
+    fields[REG_OTP_CFG][OTP_HYST_LSB+:TEMP_W] = i_prot_cfg.otp_hyst;
+    fields[REG_OTP_CFG][OTP_DEB_LSB+:8] = i_prot_cfg.otp_deb;
+    fields[REG_OCP_CNT][7:0] = i_prot_cfg.ocp_cnt;
+    fields[REG_HICCUP_CFG][15:0] = i_prot_cfg.hiccup_time;
+    fields[REG_HICCUP_CFG][HICCUP_RETRY_LSB+:8] = i_prot_cfg.retry_max;
+    fields[REG_FAULT_LOG][3:0] = i_fault_log.src;
+    fields[REG_FAULT_LOG][LOG_PHASE_LSB+:PH_IDX_W] = i_fault_log.phase;
+    fields[REG_FAULT_LOG][LOG_VALID_BIT] = i_fault_log.valid;
+    fields[REG_FAULT_TIME] = i_fault_log.stamp;
+    fields[REG_PG_WIN][6:0] = i_prot_cfg.pg_win;
+    fields[REG_UVP_ARM][11:0] = i_prot_cfg.uvp_arm;
+    fields[REG_PROT_STATUS][7:0] = i_retry_cnt;
+    fields[REG_PROT_STATUS][PROT_LOCKED_BIT] = i_fault_locked;
+
+    fields[REG_TR_UP_LVL][6:0] = i_tr_cfg.up_lvl;
+    fields[REG_TR_UP_SLOPE][7:0] = i_tr_cfg.up_slope;
+    fields[REG_TR_DN_LVL][6:0] = i_tr_cfg.dn_lvl;
+    fields[REG_TR_DN_SLOPE][7:0] = i_tr_cfg.dn_slope;
+    fields[REG_TR_OVL_WIDTH][11:0] = i_tr_cfg.ovl_width;
+    fields[REG_TR_BLANK_WIDTH][11:0] = i_tr_cfg.blank_width;
+    fields[REG_TR_CTRL][TR_CTRL_BRAKE] = i_tr_cfg.brake;
+    fields[REG_TR_CTRL][TR_CTRL_TIMED] = i_tr_cfg.timed;
+
+    fields[REG_TELEM_CFG][3:0] = i_tel_cfg.window;
+    fields[REG_TELEM_IOUT][ITOT_W-1:0] = i_tel_res.itot_avg;
+    fields[REG_TELEM_IOUT_MIN][ITOT_W-1:0] = i_tel_res.itot_min;
+    fields[REG_TELEM_IOUT_MAX][ITOT_W-1:0] = i_tel_res.itot_max;
+    fields[REG_TELEM_VOUT][VID_W-1:0] = i_tel_res.vout_avg;
+    fields[REG_TELEM_VOUT_MIN][VID_W-1:0] = i_tel_res.vout_min;
+    fields[REG_TELEM_VOUT_MAX][VID_W-1:0] = i_tel_res.vout_max;
+    fields[REG_ENERGY_LO] = i_tel_res.energy[31:0];
+    fields[REG_ENERGY_HI][15:0] = i_energy_hi;
+    fields[REG_TELEM_PH_I][PH_READ_W-1:0] = tel_avg_read[i_index];
+    fields[REG_TELEM_PH_MIN][PH_READ_W-1:0] = tel_min_read[i_index];
+    fields[REG_TELEM_PH_MAX][PH_READ_W-1:0] = tel_max_read[i_index];
+
+    fields[REG_CAL_INTERVAL][15:0] = i_cal_cfg.interval;
+    fields[REG_CAL_STATUS][NUM_PHASES-1:0] = i_scale_valid;
+    fields[REG_CAL_ERR][NUM_PHASES-1:0] = i_cal_err;
+    fields[REG_DL_SCALE][PH_READ_W-1:0] = scale_read[i_index];
+
+    fields[REG_TUNE_CTRL][TUNE_CTRL_MODE] = i_tune_cfg.mode;
+    fields[REG_TUNE_CTRL][TUNE_CTRL_MIX_LSB+:TUNE_MIX_W] = i_tune_cfg.mix_start;
+    fields[REG_TUNE_FREQ][TUNE_PHASE_W-1:0] = i_tune_cfg.freq;
+    fields[REG_TUNE_AMP][TUNE_AMP_W-1:0] = i_tune_cfg.amp;
+    fields[REG_TUNE_AVG][2:0] = i_tune_cfg.avg;
+    fields[REG_TUNE_SETTLE][7:0] = i_tune_cfg.settle;
+    fields[REG_TUNE_PM_TARGET][TUNE_ANGLE_W-1:0] = i_tune_cfg.pm_target;
+    fields[REG_TUNE_GTOL][3:0] = i_tune_cfg.gtol;
+    fields[REG_TUNE_PTOL][TUNE_ANGLE_W-1:0] = i_tune_cfg.ptol;
+    fields[REG_TUNE_MAX_ITER][7:0] = i_tune_cfg.max_iter;
+    fields[REG_TUNE_TIMEOUT][15:0] = i_tune_cfg.timeout;
+    fields[REG_TUNE_STATUS][TUNE_STATUS_BUSY] = i_tune_status.busy;
+    fields[REG_TUNE_STATUS][TUNE_STATUS_DONE] = i_tune_status.done;
+    fields[REG_TUNE_STATUS][TUNE_STATUS_CONVERGED] = i_tune_status.converged;
+    fields[REG_TUNE_STATUS][TUNE_STATUS_TUNED] = (i_comp_set == SET_TUNED);
+    fields[REG_TUNE_STATUS][TUNE_STATUS_CAUSE_LSB+:4] = i_tune_status.cause;
+    fields[REG_TUNE_STATUS][TUNE_STATUS_ITER_LSB+:8] = i_tune_status.iter;
+    fields[REG_TUNE_K][TUNE_K_W-1:0] = i_tune_status.k;
+    fields[REG_TUNE_MIX][TUNE_MIX_W-1:0] = i_tune_status.mix;
+    fields[REG_TUNE_MAG_U] = i_tune_status.mag_u;
+    fields[REG_TUNE_MAG_D] = i_tune_status.mag_d;
+    fields[REG_TUNE_MARGIN][TUNE_ANGLE_W-1:0] = i_tune_status.margin;
+    fields[REG_TUNE_B] = tune_b_read;
+  end
+
   always_comb begin
     o_value = '0;
-    case (i_sel)
-      REG_ID: o_value = ID_VALUE;
-      REG_BUILD: begin
-        o_value[PH_CNT_W-1:0] = PH_CNT_W'(NUM_PHASES);
-        o_value[BUILD_VERSION_LSB+:8] = VERSION;
-      end
-      REG_CTRL: begin
-        o_value[CTRL_EN] = i_ctrl.en;
-        o_value[CTRL_HOLD] = i_ctrl.hold;
-        o_value[CTRL_OPEN_LOOP] = i_ctrl.open_loop;
-        o_value[CTRL_CAL_EN] = i_ctrl.cal_en;
-        o_value[CTRL_TR_EN] = i_ctrl.tr_en;
-        o_value[CTRL_HICCUP_EN] = i_ctrl.hiccup_en;
-        o_value[CTRL_AUTO_PH] = i_ctrl.auto_ph;
-        o_value[CTRL_BAL_EN] = i_ctrl.bal_en;
-      end
-      REG_STATUS: begin
-        o_value[STATUS_RAIL_LSB+:3] = i_rail_state;
-        o_value[STATUS_FAULT] = i_fault;
-        o_value[STATUS_PGOOD] = i_pgood;
-        o_value[STATUS_CAL_READY] = i_cal_ready;
-        o_value[STATUS_TABLE_BUSY] = i_table_busy;
-        o_value[STATUS_RAMPING] = i_ramping;
-      end
-      REG_IRQ_STATUS: o_value[NUM_IRQ-1:0] = i_irq_status;
-      REG_IRQ_ENABLE: o_value[NUM_IRQ-1:0] = i_irq_enable;
-      REG_ACTIVE_PH: o_value[PH_CNT_W-1:0] = i_active_cnt;
-      REG_ACTIVE_PERIOD: o_value[PERIOD_W-1:0] = i_active_period;
-
-      REG_VID_TARGET: o_value[VID_W-1:0] = i_vid_target;
-      REG_VID_SLEW: o_value[SLEW_W-1:0] = i_sp_cfg.vid_slew;
-      REG_BOOT_VID: o_value[VID_W-1:0] = i_sp_cfg.boot_vid;
-      REG_SS_SLEW: o_value[SLEW_W-1:0] = i_sp_cfg.ss_slew;
-      REG_VID_MAX: o_value[VID_W-1:0] = i_sp_cfg.vid_max;
-      REG_VID_STATUS: begin
-        o_value[VID_W-1:0] = i_ramp_code;
-        o_value[VID_REF_LSB+:VID_W] = i_ref_code;
-      end
-      REG_LOADLINE: o_value[LL_W-1:0] = i_shadow.loadline;
-
-      REG_PERIOD: o_value[PERIOD_W-1:0] = i_shadow.period;
-      REG_PHASE_CNT: o_value[PH_CNT_W-1:0] = i_shadow.phase_cnt;
-      REG_PWM_MODE: begin
-        o_value[MODE_DUAL_EDGE] = i_shadow.dual_edge;
-        o_value[MODE_DITHER] = i_shadow.dither;
-        o_value[MODE_DIODE_EMU] = i_shadow.diode_emu;
-      end
-      REG_DT_RISE: o_value[DT_W-1:0] = i_shadow.dt_rise;
-      REG_DT_FALL: o_value[DT_W-1:0] = i_shadow.dt_fall;
-      REG_TON_MIN: o_value[TON_MIN_W-1:0] = i_shadow.ton_min;
-      REG_TOFF_MIN: o_value[TOFF_MIN_W-1:0] = i_shadow.toff_min;
-      REG_DE_THR: o_value[CUR_W-1:0] = i_shadow.de_thr;
-      REG_DUTY_OL: o_value[DUTY_W-1:0] = i_duty_ol;
-      REG_DUTY_MIN: o_value[DUTY_W-1:0] = i_comp_cfg.duty_min;
-      REG_DUTY_MAX: o_value[DUTY_W-1:0] = i_comp_cfg.duty_max;
-      REG_BAL_KP: o_value[7:0] = i_shadow.bal_kp;
-      REG_BAL_KI: o_value[7:0] = i_shadow.bal_ki;
-      REG_BAL_TRIM_MAX: o_value[TRIM_MAX_W-1:0] = i_shadow.bal_trim_max[TRIM_MAX_W-1:0];
-
-      REG_FF_GAIN: o_value[DUTY_W-1:0] = i_ff_gain;
-      REG_COEF_SEL: o_value[0] = i_comp_cfg.coef_sel;
-      REG_COEF: o_value = coef_read;
-      REG_COMP_STATUS: begin
-        o_value[COMP_STATUS_SET_LSB+:2] = i_comp_set;
-        o_value[COMP_STATUS_DUTY_LSB+:DUTY_W] = i_comp_duty;
-      end
-      REG_SAMPLE_DROP_CNT: o_value[DROP_CNT_W-1:0] = i_drop_cnt;
-
-      REG_PH_DWELL: o_value[7:0] = i_auto_cfg.dwell;
-      REG_PH_ADD_THR: o_value[CUR_W-1:0] = i_auto_cfg.add_thr;
-      REG_PH_DROP_THR: o_value[CUR_W-1:0] = i_auto_cfg.drop_thr;
-
-      REG_IADC_BLANK: o_value[7:0] = i_fe_cfg.iadc_blank;
-      REG_IFILT_SHIFT: o_value[3:0] = i_fe_cfg.ifilt_shift;
-      REG_ISAT: o_value[NUM_PHASES-1:0] = i_isat;
-      REG_ITOTAL: o_value[ITOT_W-1:0] = i_itotal;
-      REG_IOFFSET: o_value[PH_READ_W-1:0] = ioffset_read[i_index];
-      REG_IGAIN: o_value[PH_READ_W-1:0] = igain_read[i_index];
-      REG_IPHASE: o_value[PH_READ_W-1:0] = iphase_read[i_index];
-
-      REG_PROT_EN: begin
-        o_value[PROT_OVP]  = i_prot_cfg.ovp_en;
-        o_value[PROT_UVP]  = i_prot_cfg.uvp_en;
-        o_value[PROT_AOCP] = i_prot_cfg.aocp_en;
-        o_value[PROT_OTP]  = i_prot_cfg.otp_en;
-        o_value[PROT_OCP]  = i_prot_cfg.ocp_en;
-      end
-      REG_OVP_CFG: begin
-        o_value[PV_THR_W-1:0]  = i_prot_cfg.ovp_thr;
-        o_value[PV_DEB_LSB+:8] = i_prot_cfg.ovp_deb;
-      end
-      REG_UVP_CFG: begin
-        o_value[PV_THR_W-1:0]  = i_prot_cfg.uvp_thr;
-        o_value[PV_DEB_LSB+:8] = i_prot_cfg.uvp_deb;
-      end
-      REG_AOCP_THR: o_value[ITOT_W-2:0] = i_prot_cfg.aocp_thr;
-      REG_AOCP_DEB: o_value[15:0] = i_prot_cfg.aocp_deb;
-      REG_OTP_CFG: begin
-        o_value[TEMP_W-1:0] = i_prot_cfg.otp_thr;
-        o_value[OTP_HYST_LSB+:TEMP_W] = i_prot_cfg.otp_hyst;
-        o_value[OTP_DEB_LSB+:8] = i_prot_cfg.otp_deb;
-      end
-      REG_OCP_CNT: o_value[7:0] = i_prot_cfg.ocp_cnt;
-      REG_HICCUP_CFG: begin
-        o_value[15:0] = i_prot_cfg.hiccup_time;
-        o_value[HICCUP_RETRY_LSB+:8] = i_prot_cfg.retry_max;
-      end
-      REG_FAULT_LOG: begin
-        o_value[3:0] = i_fault_log.src;
-        o_value[LOG_PHASE_LSB+:PH_IDX_W] = i_fault_log.phase;
-        o_value[LOG_VALID_BIT] = i_fault_log.valid;
-      end
-      REG_FAULT_TIME: o_value = i_fault_log.stamp;
-      REG_PG_WIN: o_value[6:0] = i_prot_cfg.pg_win;
-      REG_UVP_ARM: o_value[11:0] = i_prot_cfg.uvp_arm;
-      REG_PROT_STATUS: begin
-        o_value[7:0] = i_retry_cnt;
-        o_value[PROT_LOCKED_BIT] = i_fault_locked;
-      end
-
-      REG_TR_UP_LVL: o_value[6:0] = i_tr_cfg.up_lvl;
-      REG_TR_UP_SLOPE: o_value[7:0] = i_tr_cfg.up_slope;
-      REG_TR_DN_LVL: o_value[6:0] = i_tr_cfg.dn_lvl;
-      REG_TR_DN_SLOPE: o_value[7:0] = i_tr_cfg.dn_slope;
-      REG_TR_OVL_WIDTH: o_value[11:0] = i_tr_cfg.ovl_width;
-      REG_TR_BLANK_WIDTH: o_value[11:0] = i_tr_cfg.blank_width;
-      REG_TR_CTRL: begin
-        o_value[TR_CTRL_BRAKE] = i_tr_cfg.brake;
-        o_value[TR_CTRL_TIMED] = i_tr_cfg.timed;
-      end
-
-      REG_TELEM_CFG: o_value[3:0] = i_tel_cfg.window;
-      REG_TELEM_IOUT: o_value[ITOT_W-1:0] = i_tel_res.itot_avg;
-      REG_TELEM_IOUT_MIN: o_value[ITOT_W-1:0] = i_tel_res.itot_min;
-      REG_TELEM_IOUT_MAX: o_value[ITOT_W-1:0] = i_tel_res.itot_max;
-      REG_TELEM_VOUT: o_value[VID_W-1:0] = i_tel_res.vout_avg;
-      REG_TELEM_VOUT_MIN: o_value[VID_W-1:0] = i_tel_res.vout_min;
-      REG_TELEM_VOUT_MAX: o_value[VID_W-1:0] = i_tel_res.vout_max;
-      REG_ENERGY_LO: o_value = i_tel_res.energy[31:0];
-      REG_ENERGY_HI: o_value[15:0] = i_energy_hi;
-      REG_TELEM_PH_I: o_value[PH_READ_W-1:0] = tel_avg_read[i_index];
-      REG_TELEM_PH_MIN: o_value[PH_READ_W-1:0] = tel_min_read[i_index];
-      REG_TELEM_PH_MAX: o_value[PH_READ_W-1:0] = tel_max_read[i_index];
-
-      REG_CAL_INTERVAL: o_value[15:0] = i_cal_cfg.interval;
-      REG_CAL_STATUS: o_value[NUM_PHASES-1:0] = i_scale_valid;
-      REG_CAL_ERR: o_value[NUM_PHASES-1:0] = i_cal_err;
-      REG_DL_SCALE: o_value[PH_READ_W-1:0] = scale_read[i_index];
-
-      REG_TUNE_CTRL: begin
-        o_value[TUNE_CTRL_MODE] = i_tune_cfg.mode;
-        o_value[TUNE_CTRL_MIX_LSB+:TUNE_MIX_W] = i_tune_cfg.mix_start;
-      end
-      REG_TUNE_FREQ: o_value[TUNE_PHASE_W-1:0] = i_tune_cfg.freq;
-      REG_TUNE_AMP: o_value[TUNE_AMP_W-1:0] = i_tune_cfg.amp;
-      REG_TUNE_AVG: o_value[2:0] = i_tune_cfg.avg;
-      REG_TUNE_SETTLE: o_value[7:0] = i_tune_cfg.settle;
-      REG_TUNE_PM_TARGET: o_value[TUNE_ANGLE_W-1:0] = i_tune_cfg.pm_target;
-      REG_TUNE_GTOL: o_value[3:0] = i_tune_cfg.gtol;
-      REG_TUNE_PTOL: o_value[TUNE_ANGLE_W-1:0] = i_tune_cfg.ptol;
-      REG_TUNE_MAX_ITER: o_value[7:0] = i_tune_cfg.max_iter;
-      REG_TUNE_TIMEOUT: o_value[15:0] = i_tune_cfg.timeout;
-      REG_TUNE_STATUS: begin
-        o_value[TUNE_STATUS_BUSY] = i_tune_status.busy;
-        o_value[TUNE_STATUS_DONE] = i_tune_status.done;
-        o_value[TUNE_STATUS_CONVERGED] = i_tune_status.converged;
-        o_value[TUNE_STATUS_TUNED] = (i_comp_set == SET_TUNED);
-        o_value[TUNE_STATUS_CAUSE_LSB+:4] = i_tune_status.cause;
-        o_value[TUNE_STATUS_ITER_LSB+:8] = i_tune_status.iter;
-      end
-      REG_TUNE_K: o_value[TUNE_K_W-1:0] = i_tune_status.k;
-      REG_TUNE_MIX: o_value[TUNE_MIX_W-1:0] = i_tune_status.mix;
-      REG_TUNE_MAG_U: o_value = i_tune_status.mag_u;
-      REG_TUNE_MAG_D: o_value = i_tune_status.mag_d;
-      REG_TUNE_MARGIN: o_value[TUNE_ANGLE_W-1:0] = i_tune_status.margin;
-      REG_TUNE_B: o_value = tune_b_read;
-      default: o_value = '0;
-    endcase
+    for (int r = 0; r < NUM_REGS; r++) begin
+      o_value |= {32{i_hit[r]}} & fields[r];
+    end
   end
 
 endmodule

@@ -109,6 +109,7 @@ package tvr_regs_sel_pkg;
   } reg_e;
 
   localparam int unsigned NUM_REGS = int'(REG_COUNT);
+  typedef logic [NUM_REGS-1:0] reg_hit_t;
 
   // BLOCK DECODE
   localparam int unsigned BLOCK_LSB = 6;  // per-phase and coefficient blocks span 64 bytes
@@ -148,123 +149,128 @@ package tvr_regs_sel_pkg;
   localparam int unsigned CTRL_W = 8;
   localparam int unsigned PH_READ_W = 16;  // per-phase read fields
 
-  function automatic reg_e decode(input addr_t addr);
+  // One-hot select straight from the address, so that the read multiplexer does not wait for
+  // an encoded select. Single registers never lie in a block.
+  function automatic reg_hit_t decode_hit(input addr_t addr);
     block_t block;
     index_t index;
-    block  = addr[ADDR_W-1:BLOCK_LSB];
-    index  = addr[BLOCK_LSB-1:2];
-    decode = REG_NONE;
-    case (addr)
-      ADDR_ID: decode = REG_ID;
-      ADDR_BUILD: decode = REG_BUILD;
-      ADDR_CTRL: decode = REG_CTRL;
-      ADDR_STATUS: decode = REG_STATUS;
-      ADDR_IRQ_STATUS: decode = REG_IRQ_STATUS;
-      ADDR_IRQ_ENABLE: decode = REG_IRQ_ENABLE;
-      ADDR_ACTIVE_PH: decode = REG_ACTIVE_PH;
-      ADDR_ACTIVE_PERIOD: decode = REG_ACTIVE_PERIOD;
-      ADDR_VID_TARGET: decode = REG_VID_TARGET;
-      ADDR_VID_SLEW: decode = REG_VID_SLEW;
-      ADDR_BOOT_VID: decode = REG_BOOT_VID;
-      ADDR_SS_SLEW: decode = REG_SS_SLEW;
-      ADDR_VID_MAX: decode = REG_VID_MAX;
-      ADDR_VID_STATUS: decode = REG_VID_STATUS;
-      ADDR_LOADLINE: decode = REG_LOADLINE;
-      ADDR_PERIOD: decode = REG_PERIOD;
-      ADDR_PHASE_CNT: decode = REG_PHASE_CNT;
-      ADDR_PWM_MODE: decode = REG_PWM_MODE;
-      ADDR_DT_RISE: decode = REG_DT_RISE;
-      ADDR_DT_FALL: decode = REG_DT_FALL;
-      ADDR_TON_MIN: decode = REG_TON_MIN;
-      ADDR_TOFF_MIN: decode = REG_TOFF_MIN;
-      ADDR_DE_THR: decode = REG_DE_THR;
-      ADDR_DUTY_OL: decode = REG_DUTY_OL;
-      ADDR_DUTY_MIN: decode = REG_DUTY_MIN;
-      ADDR_DUTY_MAX: decode = REG_DUTY_MAX;
-      ADDR_BAL_KP: decode = REG_BAL_KP;
-      ADDR_BAL_KI: decode = REG_BAL_KI;
-      ADDR_BAL_TRIM_MAX: decode = REG_BAL_TRIM_MAX;
-      ADDR_FF_GAIN: decode = REG_FF_GAIN;
-      ADDR_COEF_SEL: decode = REG_COEF_SEL;
-      ADDR_COMP_STATUS: decode = REG_COMP_STATUS;
-      ADDR_SAMPLE_DROP_CNT: decode = REG_SAMPLE_DROP_CNT;
-      ADDR_PH_DWELL: decode = REG_PH_DWELL;
-      ADDR_PH_ADD_THR: decode = REG_PH_ADD_THR;
-      ADDR_PH_DROP_THR: decode = REG_PH_DROP_THR;
-      ADDR_IADC_BLANK: decode = REG_IADC_BLANK;
-      ADDR_IFILT_SHIFT: decode = REG_IFILT_SHIFT;
-      ADDR_ISAT: decode = REG_ISAT;
-      ADDR_ITOTAL: decode = REG_ITOTAL;
-      ADDR_PROT_EN: decode = REG_PROT_EN;
-      ADDR_OVP_CFG: decode = REG_OVP_CFG;
-      ADDR_UVP_CFG: decode = REG_UVP_CFG;
-      ADDR_AOCP_THR: decode = REG_AOCP_THR;
-      ADDR_AOCP_DEB: decode = REG_AOCP_DEB;
-      ADDR_OTP_CFG: decode = REG_OTP_CFG;
-      ADDR_OCP_CNT: decode = REG_OCP_CNT;
-      ADDR_HICCUP_CFG: decode = REG_HICCUP_CFG;
-      ADDR_FAULT_LOG: decode = REG_FAULT_LOG;
-      ADDR_FAULT_TIME: decode = REG_FAULT_TIME;
-      ADDR_FAULT_CLR: decode = REG_FAULT_CLR;
-      ADDR_PG_WIN: decode = REG_PG_WIN;
-      ADDR_PROT_STATUS: decode = REG_PROT_STATUS;
-      ADDR_UVP_ARM: decode = REG_UVP_ARM;
-      ADDR_TR_UP_LVL: decode = REG_TR_UP_LVL;
-      ADDR_TR_UP_SLOPE: decode = REG_TR_UP_SLOPE;
-      ADDR_TR_DN_LVL: decode = REG_TR_DN_LVL;
-      ADDR_TR_DN_SLOPE: decode = REG_TR_DN_SLOPE;
-      ADDR_TR_OVL_WIDTH: decode = REG_TR_OVL_WIDTH;
-      ADDR_TR_BLANK_WIDTH: decode = REG_TR_BLANK_WIDTH;
-      ADDR_TR_CTRL: decode = REG_TR_CTRL;
-      ADDR_TELEM_CFG: decode = REG_TELEM_CFG;
-      ADDR_TELEM_IOUT: decode = REG_TELEM_IOUT;
-      ADDR_TELEM_IOUT_MIN: decode = REG_TELEM_IOUT_MIN;
-      ADDR_TELEM_IOUT_MAX: decode = REG_TELEM_IOUT_MAX;
-      ADDR_TELEM_VOUT: decode = REG_TELEM_VOUT;
-      ADDR_TELEM_VOUT_MIN: decode = REG_TELEM_VOUT_MIN;
-      ADDR_TELEM_VOUT_MAX: decode = REG_TELEM_VOUT_MAX;
-      ADDR_ENERGY_LO: decode = REG_ENERGY_LO;
-      ADDR_ENERGY_HI: decode = REG_ENERGY_HI;
-      ADDR_CAL_INTERVAL: decode = REG_CAL_INTERVAL;
-      ADDR_CAL_STATUS: decode = REG_CAL_STATUS;
-      ADDR_CAL_ERR: decode = REG_CAL_ERR;
-      ADDR_TUNE_CTRL: decode = REG_TUNE_CTRL;
-      ADDR_TUNE_FREQ: decode = REG_TUNE_FREQ;
-      ADDR_TUNE_AMP: decode = REG_TUNE_AMP;
-      ADDR_TUNE_AVG: decode = REG_TUNE_AVG;
-      ADDR_TUNE_SETTLE: decode = REG_TUNE_SETTLE;
-      ADDR_TUNE_PM_TARGET: decode = REG_TUNE_PM_TARGET;
-      ADDR_TUNE_GTOL: decode = REG_TUNE_GTOL;
-      ADDR_TUNE_PTOL: decode = REG_TUNE_PTOL;
-      ADDR_TUNE_MAX_ITER: decode = REG_TUNE_MAX_ITER;
-      ADDR_TUNE_TIMEOUT: decode = REG_TUNE_TIMEOUT;
-      ADDR_TUNE_STATUS: decode = REG_TUNE_STATUS;
-      ADDR_TUNE_K: decode = REG_TUNE_K;
-      ADDR_TUNE_MIX: decode = REG_TUNE_MIX;
-      ADDR_TUNE_MAG_U: decode = REG_TUNE_MAG_U;
-      ADDR_TUNE_MAG_D: decode = REG_TUNE_MAG_D;
-      ADDR_TUNE_MARGIN: decode = REG_TUNE_MARGIN;
-      default: begin
-        if (addr[1:0] == 2'b00) begin
-          if (block == BLOCK_COEF) begin
-            if (index[2:0] <= LAST_COEF) decode = REG_COEF;
-          end else if (block == BLOCK_TUNE_B) begin
-            if (index <= LAST_TUNE_B) decode = REG_TUNE_B;
-          end else if (index <= LAST_MAP_PHASE) begin
-            case (block)
-              BLOCK_IOFFSET: decode = REG_IOFFSET;
-              BLOCK_IGAIN: decode = REG_IGAIN;
-              BLOCK_IPHASE: decode = REG_IPHASE;
-              BLOCK_TELEM_PH_I: decode = REG_TELEM_PH_I;
-              BLOCK_TELEM_PH_MIN: decode = REG_TELEM_PH_MIN;
-              BLOCK_TELEM_PH_MAX: decode = REG_TELEM_PH_MAX;
-              BLOCK_DL_SCALE: decode = REG_DL_SCALE;
-              default: decode = REG_NONE;
-            endcase
-          end
-        end
-      end
-    endcase
+    logic   aligned;
+    block = addr[ADDR_W-1:BLOCK_LSB];
+    index = addr[BLOCK_LSB-1:2];
+    aligned = (addr[1:0] == 2'b00);
+    decode_hit = '0;
+
+    // single registers
+    decode_hit[REG_ID] = (addr == ADDR_ID);
+    decode_hit[REG_BUILD] = (addr == ADDR_BUILD);
+    decode_hit[REG_CTRL] = (addr == ADDR_CTRL);
+    decode_hit[REG_STATUS] = (addr == ADDR_STATUS);
+    decode_hit[REG_IRQ_STATUS] = (addr == ADDR_IRQ_STATUS);
+    decode_hit[REG_IRQ_ENABLE] = (addr == ADDR_IRQ_ENABLE);
+    decode_hit[REG_ACTIVE_PH] = (addr == ADDR_ACTIVE_PH);
+    decode_hit[REG_ACTIVE_PERIOD] = (addr == ADDR_ACTIVE_PERIOD);
+    decode_hit[REG_VID_TARGET] = (addr == ADDR_VID_TARGET);
+    decode_hit[REG_VID_SLEW] = (addr == ADDR_VID_SLEW);
+    decode_hit[REG_BOOT_VID] = (addr == ADDR_BOOT_VID);
+    decode_hit[REG_SS_SLEW] = (addr == ADDR_SS_SLEW);
+    decode_hit[REG_VID_MAX] = (addr == ADDR_VID_MAX);
+    decode_hit[REG_VID_STATUS] = (addr == ADDR_VID_STATUS);
+    decode_hit[REG_LOADLINE] = (addr == ADDR_LOADLINE);
+    decode_hit[REG_PERIOD] = (addr == ADDR_PERIOD);
+    decode_hit[REG_PHASE_CNT] = (addr == ADDR_PHASE_CNT);
+    decode_hit[REG_PWM_MODE] = (addr == ADDR_PWM_MODE);
+    decode_hit[REG_DT_RISE] = (addr == ADDR_DT_RISE);
+    decode_hit[REG_DT_FALL] = (addr == ADDR_DT_FALL);
+    decode_hit[REG_TON_MIN] = (addr == ADDR_TON_MIN);
+    decode_hit[REG_TOFF_MIN] = (addr == ADDR_TOFF_MIN);
+    decode_hit[REG_DE_THR] = (addr == ADDR_DE_THR);
+    decode_hit[REG_DUTY_OL] = (addr == ADDR_DUTY_OL);
+    decode_hit[REG_DUTY_MIN] = (addr == ADDR_DUTY_MIN);
+    decode_hit[REG_DUTY_MAX] = (addr == ADDR_DUTY_MAX);
+    decode_hit[REG_BAL_KP] = (addr == ADDR_BAL_KP);
+    decode_hit[REG_BAL_KI] = (addr == ADDR_BAL_KI);
+    decode_hit[REG_BAL_TRIM_MAX] = (addr == ADDR_BAL_TRIM_MAX);
+    decode_hit[REG_FF_GAIN] = (addr == ADDR_FF_GAIN);
+    decode_hit[REG_COEF_SEL] = (addr == ADDR_COEF_SEL);
+    decode_hit[REG_COMP_STATUS] = (addr == ADDR_COMP_STATUS);
+    decode_hit[REG_SAMPLE_DROP_CNT] = (addr == ADDR_SAMPLE_DROP_CNT);
+    decode_hit[REG_PH_DWELL] = (addr == ADDR_PH_DWELL);
+    decode_hit[REG_PH_ADD_THR] = (addr == ADDR_PH_ADD_THR);
+    decode_hit[REG_PH_DROP_THR] = (addr == ADDR_PH_DROP_THR);
+    decode_hit[REG_IADC_BLANK] = (addr == ADDR_IADC_BLANK);
+    decode_hit[REG_IFILT_SHIFT] = (addr == ADDR_IFILT_SHIFT);
+    decode_hit[REG_ISAT] = (addr == ADDR_ISAT);
+    decode_hit[REG_ITOTAL] = (addr == ADDR_ITOTAL);
+    decode_hit[REG_PROT_EN] = (addr == ADDR_PROT_EN);
+    decode_hit[REG_OVP_CFG] = (addr == ADDR_OVP_CFG);
+    decode_hit[REG_UVP_CFG] = (addr == ADDR_UVP_CFG);
+    decode_hit[REG_AOCP_THR] = (addr == ADDR_AOCP_THR);
+    decode_hit[REG_AOCP_DEB] = (addr == ADDR_AOCP_DEB);
+    decode_hit[REG_OTP_CFG] = (addr == ADDR_OTP_CFG);
+    decode_hit[REG_OCP_CNT] = (addr == ADDR_OCP_CNT);
+    decode_hit[REG_HICCUP_CFG] = (addr == ADDR_HICCUP_CFG);
+    decode_hit[REG_FAULT_LOG] = (addr == ADDR_FAULT_LOG);
+    decode_hit[REG_FAULT_TIME] = (addr == ADDR_FAULT_TIME);
+    decode_hit[REG_FAULT_CLR] = (addr == ADDR_FAULT_CLR);
+    decode_hit[REG_PG_WIN] = (addr == ADDR_PG_WIN);
+    decode_hit[REG_PROT_STATUS] = (addr == ADDR_PROT_STATUS);
+    decode_hit[REG_UVP_ARM] = (addr == ADDR_UVP_ARM);
+    decode_hit[REG_TR_UP_LVL] = (addr == ADDR_TR_UP_LVL);
+    decode_hit[REG_TR_UP_SLOPE] = (addr == ADDR_TR_UP_SLOPE);
+    decode_hit[REG_TR_DN_LVL] = (addr == ADDR_TR_DN_LVL);
+    decode_hit[REG_TR_DN_SLOPE] = (addr == ADDR_TR_DN_SLOPE);
+    decode_hit[REG_TR_OVL_WIDTH] = (addr == ADDR_TR_OVL_WIDTH);
+    decode_hit[REG_TR_BLANK_WIDTH] = (addr == ADDR_TR_BLANK_WIDTH);
+    decode_hit[REG_TR_CTRL] = (addr == ADDR_TR_CTRL);
+    decode_hit[REG_TELEM_CFG] = (addr == ADDR_TELEM_CFG);
+    decode_hit[REG_TELEM_IOUT] = (addr == ADDR_TELEM_IOUT);
+    decode_hit[REG_TELEM_IOUT_MIN] = (addr == ADDR_TELEM_IOUT_MIN);
+    decode_hit[REG_TELEM_IOUT_MAX] = (addr == ADDR_TELEM_IOUT_MAX);
+    decode_hit[REG_TELEM_VOUT] = (addr == ADDR_TELEM_VOUT);
+    decode_hit[REG_TELEM_VOUT_MIN] = (addr == ADDR_TELEM_VOUT_MIN);
+    decode_hit[REG_TELEM_VOUT_MAX] = (addr == ADDR_TELEM_VOUT_MAX);
+    decode_hit[REG_ENERGY_LO] = (addr == ADDR_ENERGY_LO);
+    decode_hit[REG_ENERGY_HI] = (addr == ADDR_ENERGY_HI);
+    decode_hit[REG_CAL_INTERVAL] = (addr == ADDR_CAL_INTERVAL);
+    decode_hit[REG_CAL_STATUS] = (addr == ADDR_CAL_STATUS);
+    decode_hit[REG_CAL_ERR] = (addr == ADDR_CAL_ERR);
+    decode_hit[REG_TUNE_CTRL] = (addr == ADDR_TUNE_CTRL);
+    decode_hit[REG_TUNE_FREQ] = (addr == ADDR_TUNE_FREQ);
+    decode_hit[REG_TUNE_AMP] = (addr == ADDR_TUNE_AMP);
+    decode_hit[REG_TUNE_AVG] = (addr == ADDR_TUNE_AVG);
+    decode_hit[REG_TUNE_SETTLE] = (addr == ADDR_TUNE_SETTLE);
+    decode_hit[REG_TUNE_PM_TARGET] = (addr == ADDR_TUNE_PM_TARGET);
+    decode_hit[REG_TUNE_GTOL] = (addr == ADDR_TUNE_GTOL);
+    decode_hit[REG_TUNE_PTOL] = (addr == ADDR_TUNE_PTOL);
+    decode_hit[REG_TUNE_MAX_ITER] = (addr == ADDR_TUNE_MAX_ITER);
+    decode_hit[REG_TUNE_TIMEOUT] = (addr == ADDR_TUNE_TIMEOUT);
+    decode_hit[REG_TUNE_STATUS] = (addr == ADDR_TUNE_STATUS);
+    decode_hit[REG_TUNE_K] = (addr == ADDR_TUNE_K);
+    decode_hit[REG_TUNE_MIX] = (addr == ADDR_TUNE_MIX);
+    decode_hit[REG_TUNE_MAG_U] = (addr == ADDR_TUNE_MAG_U);
+    decode_hit[REG_TUNE_MAG_D] = (addr == ADDR_TUNE_MAG_D);
+    decode_hit[REG_TUNE_MARGIN] = (addr == ADDR_TUNE_MARGIN);
+
+    // blocks
+    decode_hit[REG_COEF] = aligned && (block == BLOCK_COEF) && (index[2:0] <= LAST_COEF);
+    decode_hit[REG_TUNE_B] = aligned && (block == BLOCK_TUNE_B) && (index <= LAST_TUNE_B);
+    decode_hit[REG_IOFFSET] = aligned && (block == BLOCK_IOFFSET) && (index <= LAST_MAP_PHASE);
+    decode_hit[REG_IGAIN] = aligned && (block == BLOCK_IGAIN) && (index <= LAST_MAP_PHASE);
+    decode_hit[REG_IPHASE] = aligned && (block == BLOCK_IPHASE) && (index <= LAST_MAP_PHASE);
+    decode_hit[REG_TELEM_PH_I] = aligned && (block == BLOCK_TELEM_PH_I) && (index <= LAST_MAP_PHASE);
+    decode_hit[REG_TELEM_PH_MIN] = aligned && (block == BLOCK_TELEM_PH_MIN) && (index <= LAST_MAP_PHASE);
+    decode_hit[REG_TELEM_PH_MAX] = aligned && (block == BLOCK_TELEM_PH_MAX) && (index <= LAST_MAP_PHASE);
+    decode_hit[REG_DL_SCALE] = aligned && (block == BLOCK_DL_SCALE) && (index <= LAST_MAP_PHASE);
+  endfunction
+
+  // Encoded select of a one-hot one, REG_NONE for none
+  function automatic reg_e encode(input reg_hit_t hit);
+    logic [$bits(reg_e)-1:0] code;
+    code = '0;
+    for (int r = 0; r < NUM_REGS; r++) begin
+      code |= {$bits(reg_e) {hit[r]}} & $bits(reg_e)'(r);
+    end
+    return reg_e'(code);
   endfunction
 
   function automatic logic is_read_only(input reg_e sel);

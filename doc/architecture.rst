@@ -827,7 +827,10 @@ The multiplier takes a 32-bit coefficient and a 13-bit history operand (an
 ``a*y`` product is formed from the two 12-bit halves of ``y``), and ``b0 * x``
 is a product of 32 by 8 bits. Each takes one stage. The partial sum keeps
 ``2^-16`` duty LSB, the resolution of ``b0 * x``, and the low 12 bits of the
-accumulator go to the residue.
+accumulator go to the residue. The first product of a partial sum, ``a1``
+times the low half of ``y1`` from the set it starts with, has a second
+multiplier of the same size. A restart waits on the transient hold, which is
+logic of the error sample, so it selects only between the two products.
 
 The output is rounded once per sample, and the rounding residue ``e[n]``
 (``-2^19 <= e[n] < 2^19``, before saturation) is added to the next sum. This

@@ -1409,8 +1409,9 @@ Sign-off flow
 
 Sign-off adds ``make formal-deep``, ``make synth`` on both builds, ``make pnr``
 on both builds and ``make gls BUILD=small``. None of them runs in ``make
-check``. On a shared machine at two threads a unit takes from a few
-minutes to over an hour, so ``make pnr`` takes many hours.
+check``. At two threads a unit takes from a few minutes to over an hour, and
+``make pnr`` runs ``PNR_JOBS`` units at once (4 by default), the largest
+first.
 
 Sign-off status
 ~~~~~~~~~~~~~~~
@@ -1491,13 +1492,11 @@ the requirements allow a block to go through layout unit by unit, and the flow
 does not finish detailed routing on it whole, so we sign it off by its
 sub-units.
 
-``make pnr BUILD=large`` takes only the units whose size depends on the phase
-count: ``tvr_sync``, ``tvr_dl_cal``, ``tvr_protect``, ``tvr_phase_mgr``,
-``tvr_balance``, ``tvr_telemetry``, ``tvr_regs``, ``tvr_adc_fe`` and
-``tvr_transient``. The other units are the same in both builds. The
-twelve-phase ``tvr_regs`` has 3,041 ports, which the die perimeter of a 45%
-core cannot place, so its core utilisation is set to 28% in
-``syn/config.mk``.
+Both builds lay out all seventeen units, and ``make pnr`` with no ``BUILD``
+is the twelve-phase build. Only the two cells of glue in ``tvr_top`` lie
+outside every unit. The twelve-phase ``tvr_regs`` has 3,041 ports, which the
+die perimeter of a 45% core cannot place, so its core utilisation is set to
+28% in ``syn/config.mk``.
 
 The clock is 425 MHz on ``i_clk`` with 50 ps of uncertainty. The controller's
 own ports have the board-level budgets against ``i_clk``: a maximum input delay

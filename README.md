@@ -92,7 +92,8 @@ make coverage BUILD=small   # every test on a testbench with counters, then line
                             # test-plan cover points over the passing tests
 make mutants                # every row of dv/mutants/mutants.tsv, on a copy of the sources
 make synth                  # synthesis and slow-corner timing, outside the repository
-make pnr BUILD=small        # place and route unit by unit, outside the repository
+make pnr                    # place and route of all 17 units, 4 at a time, outside the
+                            # repository; ONLY=tvr_regs,tvr_comp for some of them
 make gls BUILD=small        # the netlist of make synth in Icarus, from X
 ```
 

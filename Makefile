@@ -293,7 +293,7 @@ pnr-%: $(BUDGETS)
 	@unit=$*; work=$(PNR_DIR)/$$unit; start=$$(date +%s); \
 	echo "pnr $$unit"; \
 	rm -rf $$work; mkdir -p $$work; \
-	$(MAKE) -C $$work -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	$(MAKE) -j1 -C $$work -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  REPO=$(CURDIR) BUILD=$(BUILD) UNIT=$$unit WORK_HOME=$$work NUM_CORES=$(PNR_THREADS) \
 	  PORT_BUDGETS=$(BUDGETS) \
 	  $$work/logs/asap7/tvr_$(BUILD)/base/6_report.log \

@@ -356,10 +356,8 @@ module tvr_regs
   // The refusal was decided in the setup phase. Nothing it depends on can rise before the write
   // lands. The set in use only moves towards a locked selection, and a run and its locks begin
   // only with a TUNE_CTRL write, which is a transfer of its own.
-  // The access phase follows its setup phase with the same address, write data and strobe
-  // (a_setup_then_access and the stability assertions below), and it lasts one cycle, so the
-  // write and its data are taken at the edge that ends the setup phase. Every bus input then
-  // ends at a register of this unit, and no write port of another unit is logic of a bus input.
+  // A write and its data are taken at the end of the setup phase, because the access phase
+  // keeps them. No bus input then reaches a register of another unit through logic.
   logic                wr;
   /* verilator lint_off UNUSEDSIGNAL */  // selects of read-only registers stay unused
   logic [NUM_REGS-1:0] wr_sel;

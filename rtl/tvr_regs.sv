@@ -333,9 +333,9 @@ module tvr_regs
       wr_r           <= 1'b0;
     end else begin
       pready_r <= 1'b1;
-      prdata_r <= (setup && !i_pwrite && !setup_err) ? read_value : '0;
+      prdata_r <= (setup && !i_pwrite && (setup_hit != '0)) ? read_value : '0;
       pslverr_r <= setup && setup_err;
-      coef_sel_due_r <= setup && i_pwrite && !setup_err && (setup_reg == REG_COEF_SEL);
+      coef_sel_due_r <= setup && i_pwrite && !setup_err && setup_hit[REG_COEF_SEL];
       wr_r <= setup && i_pwrite && !setup_err;
       if (setup) begin
         access_reg_r   <= setup_reg;
@@ -671,7 +671,7 @@ module tvr_regs
       cal_err_r          <= '0;
     end else begin
       if (wr_sel[REG_TELEM_CFG]) tel_cfg_r.window <= wdata_r[3:0];
-      if (setup && !i_pwrite && setup_reg == REG_ENERGY_LO) begin
+      if (setup && !i_pwrite && setup_hit[REG_ENERGY_LO]) begin
         energy_hi_r <= i_tel_res.energy[47:32];
       end
       if (wr_sel[REG_CAL_INTERVAL]) cal_cfg_r.interval <= wdata_r[15:0];
@@ -798,6 +798,13 @@ module tvr_regs
   a_tune_pulses_with_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_tune_start || o_tune_abort || o_coef_sel_wr) |-> wr);
+
+  a_write_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr |-> apb_write_access && (i_pwdata == wdata_r));
+
+  a_decode_onehot :
+  assert property (@(posedge i_clk) $onehot0(setup_hit));
 `endif
 
 endmodule

@@ -691,8 +691,8 @@ module tvr_comp
   end
 
   // MULTIPLY STAGE
-  // A start always issues a1 times the low half of y1 from the next set. That product has its
-  // own multiplier, so the set restart, which waits on the hold input, selects only products.
+  // A start always issues a1 times the low half of y1 from the next set, on a multiplier of
+  // its own. The set restart waits on the hold input and so reaches only the product select.
   assign mul_prod   = MUL_W'(mul_coef) * MUL_W'(mul_operand);
   assign start_prod = MUL_W'(coef_b_t'(next_a1)) * MUL_W'(xhist_t'({1'b0, y1_r[HALF_W-1:0]}));
 

@@ -819,18 +819,19 @@ The compensator is a direct form I filter, matching SciPy
 ``x`` is in mV, ``y`` in 1/256 duty LSB, ``acc`` in ``2^-28`` duty LSB. ``u``
 is the compensator output. The DPWM takes ``d[n]``, which is ``u[n]`` with the
 injected term of Injection added and clamped to the limits, and equals ``u[n]``
-outside a tuning run. During each sample interval a single pipelined
-multiplier sums the six history products at full width into a partial sum, so
+outside a tuning run. During each sample interval two pipelined
+multipliers sum the six history products at full width into a partial sum, so
 only ``b0 * x[n]`` plus that sum lies between the sample and the duty.
 
-The multiplier takes a 32-bit coefficient and a 13-bit history operand (an
+The shared multiplier takes a 32-bit coefficient and a 13-bit history operand (an
 ``a*y`` product is formed from the two 12-bit halves of ``y``), and ``b0 * x``
 is a product of 32 by 8 bits. Each takes one stage. The partial sum keeps
 ``2^-16`` duty LSB, the resolution of ``b0 * x``, and the low 12 bits of the
 accumulator go to the residue. The first product of a partial sum, ``a1``
 times the low half of ``y1`` from the set it starts with, has a second
-multiplier of the same size. A restart waits on the transient hold, which is
-logic of the error sample, so it selects only between the two products.
+multiplier of the same size, and the shared one forms every other history
+product. A restart waits on the transient hold, which is logic of the error
+sample, so it selects only between the two products.
 
 The output is rounded once per sample, and the rounding residue ``e[n]``
 (``-2^19 <= e[n] < 2^19``, before saturation) is added to the next sum. This

@@ -1601,13 +1601,16 @@ The kept-hierarchy netlist behind the budgets of this revision has a setup WNS
 of +157.9 ps (small build) and +122.7 ps (large build), TNS 0, at the slow
 corner before placement (``sta.log`` of the budgets in ``make pnr``).
 
-``tvr_comp`` selects the b0 of a head load without the bank restart and muxes
-the start operands of the shared multiplier in last. A restart needs an idle
-compensator with no sample accepted or waiting, and the head is loaded only
-with such a sample, so the b0 of a head load never depends on the restart. This
-keeps the restart out of the path from the error register of ``tvr_adc_fe``
-through the hold logic of ``tvr_transient`` (``o_comp_hold``) into the bank
-select of both multiplies, which crosses two unit boundaries.
+``tvr_comp`` selects the b0 of a head load without the bank restart, and the
+start product (``a1`` of the next set times the low half of ``y1``) has a
+multiplier of its own. A restart needs an idle compensator with no sample
+accepted or waiting, and the head is loaded only with such a sample, so the b0
+of a head load never depends on the restart. The restart then only selects, at
+the product register, between the start product and the shared multiplier's
+product (and the term that goes with it). This keeps the path from the error
+register of ``tvr_adc_fe`` through the hold logic of ``tvr_transient``
+(``o_comp_hold``), which crosses two unit boundaries, out of the operands of
+every multiply.
 
 Error ports of the front end
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1926,20 +1929,32 @@ hold repair alone.
 ``tvr_adc_fe`` fails fast-corner hold on its error ports on both builds, by
 the window described above (Error ports of the front end).
 
-``tvr_regs`` fails on the paths of its bus inputs. ``o_vid_wdata`` is
-``i_pwdata``, ``o_vid_wr`` is decoded from the APB inputs, and the fields of
-``o_tune_cfg`` written by ``TUNE_CTRL`` come from ``i_pwdata`` in the cycle of
-the write, all without a register, so a board input crosses the unit to a
-register in another unit. Its hold needs the delay of the block's latency,
-about 350 ps at the fast corner and over 900 ps at the slow one, while the
-slow-corner budget of the crossing leaves the unit less than that. The port
-chain stops at the setup margin, so the fast-corner hold at ``o_vid_wdata``
-fails (-44.5 ps small, -34.9 ps large), and on the large build the slow-corner
-setup to ``o_tune_cfg`` fails (-128.6 ps). On the small build the read path
-from ``i_paddr`` to ``o_prdata`` misses slow-corner setup by 16.8 ps behind
-its chain. A register stage on these crossings, or the bus inputs wired
-straight to the units that hold the registers, would remove the conflict. It
-changes the cycle of a write or the unit ports and is not made here.
+``tvr_regs`` fails on the paths of its bus inputs. In the RTL these layouts
+were made from, ``o_vid_wdata`` was ``i_pwdata``, ``o_vid_wr`` was decoded from
+the APB inputs, and the fields of ``o_tune_cfg`` written by ``TUNE_CTRL`` came
+from ``i_pwdata`` in the cycle of the write, all without a register, so a board
+input crossed the unit to a register in another unit. Its hold needs the delay
+of the block's latency, about 350 ps at the fast corner and over 900 ps at the
+slow one, while the slow-corner budget of the crossing leaves the unit less
+than that. The port chain stops at the setup margin, so the fast-corner hold at
+``o_vid_wdata`` fails (-44.5 ps small, -34.9 ps large), and on the large build
+the slow-corner setup to ``o_tune_cfg`` fails (-128.6 ps). On the small build
+the read path from ``i_paddr`` to ``o_prdata`` misses slow-corner setup by 16.8
+ps behind its chain.
+
+The RTL now registers an accepted write and its data at the edge that ends the
+setup phase (``wr_r`` and ``wdata_r``). Every internal write takes its strobe
+and data from these registers, and so do ``o_vid_wr``, ``o_vid_wdata``, the
+``TUNE_CTRL`` fields of ``o_tune_cfg``, the fault clears and the tuning start
+and abort, which leave the unit in the access phase. A write still lands at
+the edge that ends its access phase, so the cycle of a write and the unit
+ports are unchanged, and every bus input ends at a register of ``tvr_regs``.
+The address decodes straight to one bit per register (``decode_hit`` in
+``tvr_regs_sel_pkg``), and ``tvr_regs_read`` forms the read data as an AND-OR
+of one slot per register under that one-hot select. The read data is gated by
+a hit of the decode alone, not by the error checks, and the ``ENERGY_HI``
+latch of an ``ENERGY_LO`` read and the ``COEF_SEL`` flag for the compensator
+(``o_coef_sel_due``) take their register's bit of the one-hot select.
 
 ``tvr_dl_cal`` has a board input on nearly every port, and their hold delay for
 the block's latency more than doubles its cells, so its core utilisation is
@@ -2404,9 +2419,11 @@ specification does not say whether the rules may sustain it.
 
 Layout sign-off. ``tvr_regs`` misses fast-corner hold at ``o_vid_wdata``
 (-44.5 ps small, -34.9 ps large) and slow-corner setup (-16.8 ps small at
-``o_prdata``, -128.6 ps large at ``o_tune_cfg``), because its bus inputs cross
-the unit without a register and their hold delay for the block's latency does
-not fit the slow-corner budget of the crossing. ``tvr_adc_fe`` misses
+``o_prdata``, -128.6 ps large at ``o_tune_cfg``), because in the RTL of those
+layouts its bus inputs crossed the unit without a register and their hold
+delay for the block's latency did not fit the slow-corner budget of the
+crossing. The RTL now ends every bus input at a register of ``tvr_regs``
+(Unit results). ``tvr_adc_fe`` misses
 fast-corner hold on its error ports (-35.9 ps small, -33.2 ps large), whose
 budget window is narrower than the spread between the corners. Both are
 described under Unit results. The ``tvr_regs`` figures are the best of two

@@ -1400,7 +1400,7 @@ The table holds 41 rows from five draws:
 The text of M05 (the valid bit of the pulse engine's high-side turn-off event)
 also stands on two other lines near its own, and the row keeps its drawn line
 426. The old texts of M24 and M31 are each on two lines of their files, and
-both rows give the line that holds their original statement (362 and 519).
+both rows give the line that holds their original statement (362 and 529).
 Every other row whose text has moved carries the line that ``--renumber``
 set.
 

@@ -251,10 +251,11 @@ synth:
 # the edge unit and of the output stage, which every phase builds alike. Both builds lay
 # out every unit. Every unit starts from a clean folder, because the flow does not rebuild
 # when the configuration changes. PNR_JOBS units run at once, each on PNR_THREADS threads,
-# the largest first.
+# the largest first. The detailed router of a large unit holds up to 9.7 GB, so only two
+# units run at once by default, to fit a 24 GB machine.
 PNR_DIR ?= /tmp/tvr-pnr-$(BUILD)
 PNR_THREADS ?= 2
-PNR_JOBS ?= 4
+PNR_JOBS ?= 2
 PNR_DPWM := tvr_dpwm_edge tvr_dpwm_terms tvr_dpwm_phase tvr_dpwm_ontime tvr_dpwm_timebase
 PNR_UNITS := tvr_regs tvr_tune tvr_adc_fe tvr_telemetry tvr_comp tvr_balance tvr_protect \
 	tvr_phase_mgr tvr_setpoint tvr_transient tvr_dl_cal tvr_sync $(PNR_DPWM)

@@ -1409,9 +1409,11 @@ Sign-off flow
 
 Sign-off adds ``make formal-deep``, ``make synth`` on both builds, ``make pnr``
 on both builds and ``make gls BUILD=small``. None of them runs in ``make
-check``. At two threads a unit takes from a few minutes to over an hour, and
-``make pnr`` runs ``PNR_JOBS`` units at once (4 by default), the largest
-first.
+check``. ``make pnr`` runs ``PNR_JOBS`` units at once (2 by default) on
+``PNR_THREADS`` threads each (2 by default), the largest first. A unit takes
+from a few minutes to about an hour and a half, and the detailed router of the
+largest units holds up to 9.7 GB (the twelve-phase ``tvr_tune``), so two at
+once fit a machine of 24 GB.
 
 Sign-off status
 ~~~~~~~~~~~~~~~
@@ -1598,7 +1600,7 @@ budget file or for a port without a budget. The budgets are rebuilt whenever
 the RTL or the constraint files are newer than they are.
 
 The kept-hierarchy netlist behind the budgets of this revision has a setup WNS
-of +157.9 ps (small build) and +122.7 ps (large build), TNS 0, at the slow
+of +249.3 ps (small build) and +329.9 ps (large build), TNS 0, at the slow
 corner before placement (``sta.log`` of the budgets in ``make pnr``).
 
 ``tvr_comp`` selects the b0 of a head load without the bank restart, and the
@@ -1615,17 +1617,19 @@ every multiply.
 Error ports of the front end
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The error sample leaves ``tvr_adc_fe`` straight from its register, and the
-logic behind ``o_err`` and ``o_err_valid`` in ``tvr_transient`` and
-``tvr_comp`` gives these ports the latest output budgets of the unit. At the
-slow corner they must be done about 260 ps after the clock at the unit's
-registers, and at the fast corner they must hold for 100 ps. The register and
-every buffer are about 2.2 times slower at the slow corner than at the fast
-one, so the hold buffers that bring a port to 100 ps at the fast corner take
-it to about 220 ps at the slow one, and the port keeps a window of about one
-hold buffer. The resizer inserts a hold buffer only where the setup slack, less
-the setup margin, exceeds both the hold shortfall with its margin and the delay
-of the buffer, so a port at the edge of the window is left short of hold.
+The error sample leaves ``tvr_adc_fe`` straight from its register, so
+``o_err`` and ``o_err_valid`` need hold buffers to hold for 100 ps at the fast
+corner. The register and every buffer are about 2.2 times slower at the slow
+corner than at the fast one, so these buffers take a port to about 220 ps at
+the slow corner. The logic behind the ports in ``tvr_transient`` and
+``tvr_comp`` sets how early they must be done at the slow corner, and the
+resizer inserts a hold buffer only where the setup slack, less the setup
+margin, exceeds both the hold shortfall with its margin and the delay of the
+buffer. With the transient hold kept out of the multiplier operands (above),
+the ports must be done by about 540 ps (small build) and 600 ps (large build)
+after the clock at the unit's registers (the tightest output budgets of
+``o_err``, 1,762.9 and 1,706.5 ps), which leaves room for the buffers at both
+corners.
 
 Unit results
 ^^^^^^^^^^^^
@@ -2006,17 +2010,16 @@ board ports at the controller's clock pin. The cell count, the flop count and
 the setup WNS are printed at the end of its timing step. Both builds meet
 setup on this revision:
 
-- small build: 121,093 cells, 13,357 flops, setup WNS +423.7 ps, TNS 0;
-- large build: 222,044 cells, 26,390 flops, setup WNS +359.3 ps, TNS 0.
+- small build: 122,367 cells, 13,390 flops, setup WNS +423.7 ps, TNS 0;
+- large build: 223,369 cells, 26,423 flops, setup WNS +423.7 ps, TNS 0.
 
-On the small build the worst setup path is the route of an ``i_ocp_flag`` to
-its first synchronizer flop against its 470.6 ps bound, followed by paths from
-the error register of ``tvr_adc_fe`` and the bank select of the compensator
-into its products (+447.9 ps) and the trim products of ``tvr_balance``
-(+474.7 ps). On the large build the worst paths run from the compensator's
-bank select into its products (+359.3 ps), and the trim products of
-``tvr_balance`` follow (+361.3 ps). The hold WNS that ``make synth`` prints
-with an ideal clock, -334.1 ps (small) and -334.8 ps (large), lies on the
+On both builds the worst setup path is the route of an ``i_ocp_flag`` to its
+first synchronizer flop against its 470.6 ps bound. On the small build the
+rate comparisons of ``tvr_transient`` follow (+469.3 ps), then the set select
+of the compensator into its products (+474.5 ps). On the large build the rail
+state of ``tvr_setpoint`` through the compensator's restart into its product
+register follows (+529.1 ps). The hold WNS that ``make synth`` prints with an
+ideal clock, -334.1 ps on both builds, lies on the
 board inputs, whose hold delay for the block's latency comes from layout.
 
 Measured figures
@@ -2295,12 +2298,12 @@ The figures below stand on this revision.
      - ``make mutants BUILD=small``
    * - Synthesis, large build, slow corner, 425 MHz
      - no negative slack
-     - 222,044 cells (26,390 flops), setup WNS +359.3 ps, TNS 0, worst path
-       from the compensator's bank select into its products
+     - 223,369 cells (26,423 flops), setup WNS +423.7 ps, TNS 0, worst path
+       the route of ``i_ocp_flag`` against its bound
      - ``make synth``
    * - Synthesis, small build, slow corner, 425 MHz
      - no negative slack
-     - 121,093 cells (13,357 flops), setup WNS +423.7 ps, TNS 0, worst path
+     - 122,367 cells (13,390 flops), setup WNS +423.7 ps, TNS 0, worst path
        the route of ``i_ocp_flag`` against its bound
      - ``make synth BUILD=small``
    * - Gate-level simulation of the small-build netlist

@@ -138,7 +138,7 @@ gate-level simulation run on the small build.
 | Proof: the same over three periods | proof, depth stated | bounded, 232 cycles | not run | `make formal-deep` |
 | RTL coverage | 90% of lines and branches, every test-plan cover point hit | lines 99.2%, branches 98.6%, 71 of 71 points | not measured | `make coverage BUILD=small` |
 | Mutation check, 41 drawn faults (31, then 10 for the tuner and the changed compensator lines) | every fault caught, a survivor proved equivalent or at most two waived | 38 killed, M09 and M25 equivalent, M37 waived | not run | `make mutants BUILD=small` |
-| Synthesis, slow corner, 425 MHz, registers at the block's 350 ps clock latency | no negative slack | 121,093 cells, WNS +423.7 ps, TNS 0 | 222,044 cells, WNS +359.3 ps, TNS 0 | `make synth BUILD=small`, `make synth` |
+| Synthesis, slow corner, 425 MHz, registers at the block's 350 ps clock latency | no negative slack | 122,367 cells, WNS +423.7 ps, TNS 0 | 223,369 cells, WNS +423.7 ps, TNS 0 | `make synth BUILD=small`, `make synth` |
 | Gate-level simulation from X | passes one top-level test, every control output known from X out of reset | pass | not run | `make gls BUILD=small` |
 | Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 15 of 17 units pass, `tvr_regs` and `tvr_adc_fe` fail | 7 of 9 units pass, `tvr_regs` and `tvr_adc_fe` fail | `make pnr BUILD=small`, `make pnr` |
 

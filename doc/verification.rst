@@ -1459,14 +1459,10 @@ names the make target that measured it.
      - both builds meet setup at the slow corner
      - none
    * - Layout (``make pnr``)
-     - 15 of 17 units (small) and 7 of 9 (large) pass at both corners. The
-       changed output stage and the units whose budgets moved by more than a
-       small part of their slack were laid out again on this revision, the
-       rest pass this revision's budgets by the bound of Unit results
-     - ``tvr_regs`` fails slow setup and fast hold on its bus crossings and
-       ``tvr_adc_fe`` fails fast hold on its error ports, on both builds.
-       ``tvr_regs`` was not laid out again, and this revision's budgets
-       tighten its ports by up to 26.5 ps
+     - 17 of 17 units (small) and 16 of 17 (large) pass at both corners, every
+       one a layout of this revision timed against its budgets
+     - ``tvr_regs`` (large) fails slow setup by 152.5 ps on the paths behind
+       the hold chains of its bus inputs (Unit results)
    * - Gate-level simulation (``make gls BUILD=small``)
      - passes on the netlist of this revision
      - the large build's netlist
@@ -1639,48 +1635,15 @@ include the buffers the flow adds, and the utilisation is the cell area over
 the core area as the final report gives it. WC is the slow corner and BC the
 fast one. A unit passes with every net routed, no router violation, no
 negative slack at either corner and a clock tree no longer than the block's
-350 ps latency (``syn/pnr_check.py``). The trees reach from 65 ps
-(``tvr_sync``) to 186 ps (``tvr_regs``, large).
+350 ps latency (``syn/pnr_check.py``). The trees reach from 65.2 ps
+(``tvr_sync``, small) to 184.0 ps (``tvr_tune``, large).
 
-Every unit below is a layout of the RTL of this revision, and the table gives
-its timing at both corners. We laid out these units by ``make pnr`` on this
-revision and timed them against its port budgets:
-
-- small build: ``tvr_dpwm_phase``, ``tvr_comp``, ``tvr_tune``,
-  ``tvr_transient``, ``tvr_dl_cal`` and ``tvr_adc_fe``;
-- large build: ``tvr_transient`` and ``tvr_adc_fe``.
-
-The output stage is the same in both builds and is laid out once. Timed
-against the large build's budgets, its layout has a slow setup slack of
-+270.1 ps and a fast hold slack of +4.3 ps.
-
-The other units have the same RTL as at commit ``c5ad319``, and their layouts
-were timed with ``syn/pnr_sta.tcl`` against the port budgets of that commit.
-The port budgets of this revision come from a new synthesis of the whole block,
-which places its logic differently. Their minimum delays are unchanged, so the
-fast-corner hold figures of these units stand. Their maximum delays move later
-by at most the amounts below, which bounds the setup slack each unit can lose,
-and every passing unit has more slack than that:
-
-- small build: ``tvr_dpwm_edge`` 80.9 ps (slack +210.8 ps), ``tvr_sync`` 21.0
-  ps, ``tvr_dpwm_ontime`` 1.4 ps, ``tvr_setpoint``, ``tvr_phase_mgr`` and
-  ``tvr_dpwm_timebase`` 0.1 ps, ``tvr_protect``, ``tvr_balance``,
-  ``tvr_telemetry`` and ``tvr_dpwm_terms`` 0;
-- large build: ``tvr_dl_cal`` 70.5 ps (slack +73.2 ps), ``tvr_sync`` 37.0 ps,
-  ``tvr_protect`` 16.5 ps, ``tvr_telemetry`` 0.1 ps, ``tvr_balance`` and
-  ``tvr_phase_mgr`` 0;
-- ``tvr_regs``, which fails in both builds, 26.5 ps (small) and 2.9 ps
-  (large), so its setup miss on this revision's budgets can be that much
-  larger than the table gives.
-
-The units laid out on this revision and ``tvr_setpoint``, ``tvr_regs``,
-``tvr_balance`` and ``tvr_telemetry`` (small) and ``tvr_regs``,
-``tvr_protect`` and ``tvr_balance`` (large) were laid out with the port hold
-chain of ``syn/port_pad.tcl``. ``tvr_protect`` (large) was laid out at commit
-``6616253``, where the chain was still held fixed against the repairs. The
-other units were laid out with the flow of commit ``cd8e4b0``, before the
-chain, on the same RTL, and their board inputs got their hold delay from the
-hold repair alone.
+Every row is a layout of the RTL of this revision by ``make pnr`` (large build)
+and ``make pnr BUILD=small``, timed against this revision's port budgets. The
+runs used three jobs (large) and two (small) before the default became two.
+The large ``tvr_tune`` was ended for lack of memory in the first run and laid
+out again by itself (``make pnr ONLY=tvr_tune``). A plain ``make pnr`` with the
+default of two jobs has not been run through.
 
 .. list-table::
    :header-rows: 1
@@ -1697,268 +1660,344 @@ hold repair alone.
      - Result
    * - ``tvr_regs``
      - small
-     - 20,139
-     - 51%
-     - -16.8 (+1253.2)
-     - +61.8 (+76.9)
-     - +118.3 (+1820.1)
-     - -44.5 (+12.6)
-     - fail, slow setup and fast hold
+     - 19,940
+     - 48%
+     - +5.9 (+1355.0)
+     - +65.1 (+65.1)
+     - +124.3 (+1870.6)
+     - +7.9 (+7.9)
+     - pass
    * - ``tvr_setpoint``
      - small
-     - 5,697
+     - 5,686
      - 50%
-     - +24.3 (+829.2)
+     - +23.5 (+838.5)
      - +60.6 (+60.6)
-     - +345.6 (+1589.3)
-     - +5.6 (+5.6)
+     - +306.7 (+1595.3)
+     - +5.3 (+5.3)
      - pass
    * - ``tvr_adc_fe``
      - small
      - 6,633
      - 64%
-     - +17.4 (+973.8)
-     - +34.6 (+57.3)
-     - +124.2 (+1673.3)
-     - -35.9 (+5.3)
-     - fail, fast hold
+     - +187.1 (+958.9)
+     - +56.9 (+56.9)
+     - +348.8 (+1659.6)
+     - +5.0 (+5.0)
+     - pass
    * - ``tvr_comp``
      - small
-     - 13,790
+     - 15,940
      - 48%
-     - +69.3 (+367.8)
-     - +59.6 (+59.6)
-     - +581.3 (+1310.5)
-     - +5.2 (+5.2)
+     - +38.4 (+144.8)
+     - +59.4 (+59.4)
+     - +613.9 (+1246.3)
+     - +4.7 (+4.7)
      - pass
    * - ``tvr_tune``
      - small
-     - 24,813
+     - 24,799
      - 50%
-     - +32.4 (+566.6)
-     - +59.1 (+59.1)
-     - +107.1 (+1451.5)
-     - +4.8 (+4.8)
+     - +34.6 (+492.6)
+     - +58.9 (+58.9)
+     - +108.0 (+1415.1)
+     - +4.5 (+4.8)
      - pass
    * - ``tvr_transient``
      - small
-     - 4,622
+     - 4,625
      - 47%
-     - +44.9 (+297.8)
-     - +50.8 (+67.2)
-     - +196.7 (+1338.7)
-     - +7.5 (+7.5)
+     - +34.3 (+437.8)
+     - +52.0 (+74.2)
+     - +189.8 (+1403.7)
+     - +7.8 (+7.8)
      - pass
    * - ``tvr_protect``
      - small
-     - 4,271
-     - 64%
-     - +191.7 (+1237.2)
-     - +61.6 (+62.1)
-     - +367.5 (+1802.7)
+     - 4,192
+     - 63%
+     - +293.7 (+1235.0)
+     - +62.2 (+62.2)
+     - +368.3 (+1801.2)
      - +5.7 (+5.7)
      - pass
    * - ``tvr_balance``
      - small
-     - 6,423
+     - 6,366
      - 49%
-     - +17.7 (+694.8)
-     - +58.7 (+59.1)
-     - +138.1 (+1535.1)
-     - +4.4 (+4.4)
+     - +1.4 (+683.3)
+     - +59.3 (+59.3)
+     - +117.1 (+1522.3)
+     - +3.9 (+3.9)
      - pass
    * - ``tvr_phase_mgr``
      - small
-     - 6,159
+     - 6,178
      - 51%
-     - +394.0 (+1055.0)
-     - +58.7 (+58.7)
-     - +746.8 (+1695.9)
-     - +5.0 (+5.0)
+     - +402.5 (+1043.1)
+     - +58.9 (+58.9)
+     - +734.1 (+1686.7)
+     - +4.4 (+4.4)
      - pass
    * - ``tvr_telemetry``
      - small
-     - 9,474
+     - 9,450
      - 54%
-     - +258.0 (+1230.5)
-     - +58.0 (+58.0)
-     - +894.9 (+1771.2)
-     - +4.9 (+4.9)
+     - +321.9 (+1229.3)
+     - +55.1 (+55.1)
+     - +877.8 (+1769.5)
+     - +4.3 (+4.3)
      - pass
    * - ``tvr_dl_cal``
      - small
      - 2,413
      - 60%
-     - +273.7 (+1659.3)
-     - +61.6 (+62.6)
-     - +360.2 (+1984.6)
-     - +5.1 (+5.1)
+     - +266.9 (+1641.9)
+     - +62.6 (+62.6)
+     - +356.0 (+1980.6)
+     - +5.3 (+5.3)
      - pass
    * - ``tvr_sync``
      - small
-     - 90
+     - 87
      - 6%
-     - +375.6 (+2127.7)
-     - +74.3 (+74.3)
-     - +424.4 (+2222.0)
-     - +11.0 (+11.0)
+     - +397.8 (+2129.3)
+     - +73.7 (+73.7)
+     - +435.7 (+2222.7)
+     - +10.7 (+10.7)
      - pass
    * - ``tvr_dpwm_ontime``
      - small
-     - 1,995
+     - 1,994
      - 51%
-     - +406.1 (+1135.8)
-     - +70.2 (+71.8)
-     - +564.4 (+1746.1)
-     - +5.6 (+5.6)
+     - +408.2 (+1133.1)
+     - +69.7 (+71.6)
+     - +567.1 (+1742.2)
+     - +7.1 (+7.1)
      - pass
    * - ``tvr_dpwm_timebase``
      - small
-     - 1,433
+     - 1,427
      - 64%
-     - +547.0 (+1602.2)
-     - +56.3 (+56.3)
-     - +733.9 (+1968.5)
-     - +4.2 (+4.2)
+     - +523.9 (+1609.0)
+     - +57.1 (+57.1)
+     - +690.0 (+1969.9)
+     - +4.0 (+4.0)
      - pass
    * - ``tvr_dpwm_terms``
      - small
-     - 3,984
+     - 3,996
      - 70%
-     - +502.0 (+1550.8)
-     - +57.1 (+57.1)
-     - +669.0 (+1939.8)
-     - +3.9 (+3.9)
+     - +474.3 (+1547.7)
+     - +58.3 (+58.6)
+     - +644.9 (+1937.8)
+     - +2.6 (+2.6)
      - pass
    * - ``tvr_dpwm_edge``
      - small
-     - 10,818
+     - 10,861
      - 50%
-     - +210.8 (+739.2)
-     - +59.1 (+59.4)
-     - +548.4 (+1529.0)
-     - +2.3 (+2.3)
+     - +207.6 (+661.9)
+     - +58.9 (+58.9)
+     - +561.9 (+1456.9)
+     - +1.7 (+1.7)
      - pass
    * - ``tvr_dpwm_phase``
      - small
-     - 3,208
+     - 3,215
      - 48%
-     - +268.6 (+863.9)
-     - +55.7 (+56.1)
-     - +359.4 (+1619.7)
-     - +4.3 (+4.3)
+     - +269.3 (+864.7)
+     - +53.9 (+59.2)
+     - +358.2 (+1623.8)
+     - +4.8 (+4.8)
      - pass
    * - ``tvr_regs``
      - large
-     - 24,354
-     - 46%
-     - -128.6 (+1334.6)
-     - +66.9 (+66.9)
-     - +145.8 (+1823.9)
-     - -34.9 (+6.7)
-     - fail, slow setup and fast hold
+     - 24,834
+     - 45%
+     - -152.5 (+1433.9)
+     - +57.4 (+68.8)
+     - +146.5 (+1869.6)
+     - +1.1 (+1.1)
+     - fail, slow setup
+   * - ``tvr_setpoint``
+     - large
+     - 5,706
+     - 50%
+     - +23.1 (+837.2)
+     - +57.3 (+64.3)
+     - +335.4 (+1595.8)
+     - +7.1 (+7.1)
+     - pass
    * - ``tvr_adc_fe``
      - large
-     - 15,036
+     - 14,947
      - 38%
-     - +20.4 (+642.1)
-     - +34.3 (+60.4)
-     - +99.6 (+1505.0)
-     - -33.2 (+5.2)
-     - fail, fast hold
+     - +141.4 (+685.9)
+     - +62.2 (+62.2)
+     - +353.6 (+1515.7)
+     - +5.3 (+5.3)
+     - pass
+   * - ``tvr_comp``
+     - large
+     - 16,159
+     - 48%
+     - +27.5 (+120.8)
+     - +59.2 (+59.2)
+     - +599.6 (+1222.2)
+     - +4.7 (+4.7)
+     - pass
+   * - ``tvr_tune``
+     - large
+     - 24,897
+     - 50%
+     - +33.2 (+485.4)
+     - +53.6 (+53.6)
+     - +108.5 (+1395.9)
+     - +3.0 (+3.0)
+     - pass
    * - ``tvr_transient``
      - large
-     - 4,451
+     - 4,450
      - 47%
-     - +40.3 (+454.3)
-     - +50.3 (+59.2)
-     - +201.0 (+1415.9)
-     - +5.3 (+5.3)
+     - +52.2 (+483.9)
+     - +54.6 (+61.7)
+     - +203.3 (+1438.0)
+     - +6.1 (+6.1)
      - pass
    * - ``tvr_protect``
      - large
-     - 8,547
+     - 8,550
      - 68%
-     - +143.2 (+1237.4)
-     - +61.6 (+61.6)
-     - +351.5 (+1785.6)
-     - +6.0 (+6.0)
+     - +257.2 (+1176.1)
+     - +57.3 (+62.2)
+     - +350.8 (+1769.5)
+     - +6.3 (+6.3)
      - pass
    * - ``tvr_balance``
      - large
-     - 9,632
+     - 9,679
      - 52%
-     - +27.5 (+460.3)
-     - +59.5 (+59.5)
-     - +172.2 (+1414.6)
-     - +3.4 (+3.4)
+     - +30.2 (+467.1)
+     - +57.3 (+57.3)
+     - +186.7 (+1420.3)
+     - +3.6 (+3.6)
      - pass
    * - ``tvr_phase_mgr``
      - large
-     - 8,786
+     - 8,799
      - 54%
-     - +382.7 (+1054.8)
+     - +400.4 (+1047.5)
      - +58.3 (+58.3)
-     - +730.1 (+1708.7)
-     - +2.7 (+2.7)
+     - +720.0 (+1696.4)
+     - +4.4 (+4.4)
      - pass
    * - ``tvr_telemetry``
      - large
-     - 17,056
+     - 17,089
      - 56%
-     - +177.7 (+848.2)
-     - +61.0 (+61.0)
-     - +850.7 (+1553.8)
+     - +174.9 (+788.3)
+     - +61.1 (+61.1)
+     - +826.9 (+1550.2)
      - +5.1 (+5.1)
      - pass
    * - ``tvr_dl_cal``
      - large
-     - 3,080
-     - 42%
-     - +73.2 (+585.2)
-     - +62.4 (+62.4)
-     - +363.9 (+1488.8)
-     - +5.1 (+5.1)
+     - 6,294
+     - 72%
+     - +235.5 (+1560.4)
+     - +64.3 (+64.3)
+     - +356.2 (+1935.8)
+     - +6.0 (+6.0)
      - pass
    * - ``tvr_sync``
      - large
-     - 193
+     - 191
      - 12%
-     - +380.9 (+2121.9)
-     - +74.1 (+74.1)
-     - +426.5 (+2220.0)
-     - +10.0 (+10.0)
+     - +401.4 (+2122.4)
+     - +74.0 (+74.0)
+     - +437.6 (+2220.4)
+     - +9.9 (+9.9)
+     - pass
+   * - ``tvr_dpwm_ontime``
+     - large
+     - 1,994
+     - 51%
+     - +406.8 (+1145.2)
+     - +67.3 (+70.5)
+     - +565.1 (+1750.2)
+     - +8.7 (+8.7)
+     - pass
+   * - ``tvr_dpwm_timebase``
+     - large
+     - 1,428
+     - 64%
+     - +530.3 (+1607.0)
+     - +57.1 (+57.1)
+     - +698.9 (+1969.1)
+     - +3.7 (+3.7)
+     - pass
+   * - ``tvr_dpwm_terms``
+     - large
+     - 3,997
+     - 70%
+     - +491.4 (+1548.5)
+     - +58.7 (+58.7)
+     - +655.3 (+1942.3)
+     - +3.3 (+3.3)
+     - pass
+   * - ``tvr_dpwm_edge``
+     - large
+     - 10,861
+     - 50%
+     - +211.7 (+718.5)
+     - +58.9 (+58.9)
+     - +567.4 (+1537.3)
+     - +4.8 (+4.8)
+     - pass
+   * - ``tvr_dpwm_phase``
+     - large
+     - 3,215
+     - 49%
+     - +266.2 (+905.2)
+     - +49.6 (+55.8)
+     - +358.9 (+1639.8)
+     - +4.0 (+4.0)
      - pass
 
-``tvr_adc_fe`` fails fast-corner hold on its error ports on both builds, by
-the window described above (Error ports of the front end).
+``tvr_regs`` of the large build fails slow-corner setup by 152.5 ps on the
+paths from its bus inputs. A board input needs about 300 ps of delay at the
+fast corner for the block's 350 ps latency, and ``syn/port_pad.tcl`` sizes the
+chain at each port by the shortest path from it, which runs into the write-data
+or access register with no logic on the way. The same chain then lies in front
+of the address decode and the read multiplexer (``i_paddr`` to ``o_prdata``)
+and of the write checks (``i_pwdata`` and ``i_paddr`` to the write strobe,
+``o_pslverr`` and ``o_coef_sel_due``), which are registered in the setup
+phase. The chain takes about 1,180 ps at the slow corner and the logic behind
+it about 650 ps, against about 1,690 ps that the input budget leaves, so 26
+register inputs miss, the worst at ``o_coef_sel_due`` (-152.5 ps) and
+``o_prdata`` (-136.1 ps). One coefficient output (``o_coef_bank1[136]``)
+misses by 20.0 ps behind the hold buffers that bring it to its -100 ps
+minimum. These paths have 70 to 135 ps of fast-corner hold slack to spare
+after routing, against 35 to 39 ps on the direct paths, so hold delay placed
+at the access and write-data registers instead of at the port would shorten
+them. That change to the port chain was not made. The four-phase ``tvr_regs``
+has the same logic on a smaller die and passes.
 
-``tvr_regs`` fails on the paths of its bus inputs. In the RTL these layouts
-were made from, ``o_vid_wdata`` was ``i_pwdata``, ``o_vid_wr`` was decoded from
-the APB inputs, and the fields of ``o_tune_cfg`` written by ``TUNE_CTRL`` came
-from ``i_pwdata`` in the cycle of the write, all without a register, so a board
-input crossed the unit to a register in another unit. Its hold needs the delay
-of the block's latency, about 350 ps at the fast corner and over 900 ps at the
-slow one, while the slow-corner budget of the crossing leaves the unit less
-than that. The port chain stops at the setup margin, so the fast-corner hold at
-``o_vid_wdata`` fails (-44.5 ps small, -34.9 ps large), and on the large build
-the slow-corner setup to ``o_tune_cfg`` fails (-128.6 ps). On the small build
-the read path from ``i_paddr`` to ``o_prdata`` misses slow-corner setup by 16.8
-ps behind its chain.
-
-The RTL now registers an accepted write and its data at the edge that ends the
-setup phase (``wr_r`` and ``wdata_r``). Every internal write takes its strobe
-and data from these registers, and so do ``o_vid_wr``, ``o_vid_wdata``, the
-``TUNE_CTRL`` fields of ``o_tune_cfg``, the fault clears and the tuning start
-and abort, which leave the unit in the access phase. A write still lands at
-the edge that ends its access phase, so the cycle of a write and the unit
-ports are unchanged, and every bus input ends at a register of ``tvr_regs``.
-The address decodes straight to one bit per register (``decode_hit`` in
-``tvr_regs_sel_pkg``), and ``tvr_regs_read`` forms the read data as an AND-OR
-of one slot per register under that one-hot select. The read data is gated by
-a hit of the decode alone, not by the error checks, and the ``ENERGY_HI``
-latch of an ``ENERGY_LO`` read and the ``COEF_SEL`` flag for the compensator
-(``o_coef_sel_due``) take their register's bit of the one-hot select.
+The register file registers an accepted write and its data at the edge that
+ends the setup phase (``wr_r`` and ``wdata_r``). Every internal write takes its
+strobe and data from these registers, and so do ``o_vid_wr``,
+``o_vid_wdata``, the ``TUNE_CTRL`` fields of ``o_tune_cfg``, the fault clears
+and the tuning start and abort, which leave the unit in the access phase. A
+write still lands at the edge that ends its access phase, so the cycle of a
+write and the unit ports are unchanged, and no bus input crosses the unit to a
+register in another unit. The address decodes straight to one bit per
+register (``decode_hit`` in ``tvr_regs_sel_pkg``), and ``tvr_regs_read`` forms
+the read data as an AND-OR of one slot per register under that one-hot select.
+The read data is gated by a hit of the decode alone, not by the error checks,
+and the ``ENERGY_HI`` latch of an ``ENERGY_LO`` read and the ``COEF_SEL`` flag
+for the compensator (``o_coef_sel_due``) take their register's bit of the
+one-hot select.
 
 ``tvr_dl_cal`` has a board input on nearly every port, and their hold delay for
 the block's latency more than doubles its cells, so its core utilisation is
@@ -2420,18 +2459,12 @@ finds both rules armed and cannot start. Every action up to that case matches
 the reference model. The swing was not traced to an RTL departure, and the
 specification does not say whether the rules may sustain it.
 
-Layout sign-off. ``tvr_regs`` misses fast-corner hold at ``o_vid_wdata``
-(-44.5 ps small, -34.9 ps large) and slow-corner setup (-16.8 ps small at
-``o_prdata``, -128.6 ps large at ``o_tune_cfg``), because in the RTL of those
-layouts its bus inputs crossed the unit without a register and their hold
-delay for the block's latency did not fit the slow-corner budget of the
-crossing. The RTL now ends every bus input at a register of ``tvr_regs``
-(Unit results). ``tvr_adc_fe`` misses
-fast-corner hold on its error ports (-35.9 ps small, -33.2 ps large), whose
-budget window is narrower than the spread between the corners. Both are
-described under Unit results. The ``tvr_regs`` figures are the best of two
-layouts, timed against the budgets of commit ``c5ad319``, and the
-``tvr_adc_fe`` figures are of its layout on this revision.
+Layout sign-off. ``tvr_regs`` of the large build misses slow-corner setup by
+152.5 ps in ``make pnr``, because the hold chain that each bus input gets at
+its port for the block's latency is sized by the direct path into the access
+and write-data registers and also lies in front of the address decode, the
+read multiplexer and the write checks. One coefficient output misses by
+20.0 ps behind its hold buffers. Both are described under Unit results.
 
 The history product (32 by 13 bits) and ``b0*x`` (32 by 8 bits) of the
 compensator each take one stage, wider than the 16 by 16 budget. Both builds

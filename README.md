@@ -7,8 +7,8 @@ lines. The large build has 12 phases and the small build has 4, both from one
 parameter set.
 
 Every feature of the requirements is built, the compensator auto-tuner
-included, and the remaining known issues are listed at the end. Two units
-miss timing in layout on both builds (Known issues).
+included, and the remaining known issues are listed at the end. The register
+file of the large build misses slow-corner setup in layout (Known issues).
 
 ```
             APB4            DVFS valid/ack
@@ -140,65 +140,70 @@ gate-level simulation run on the small build.
 | Mutation check, 41 drawn faults (31, then 10 for the tuner and the changed compensator lines) | every fault caught, a survivor proved equivalent or at most two waived | 38 killed, M09 and M25 equivalent, M37 waived | not run | `make mutants BUILD=small` |
 | Synthesis, slow corner, 425 MHz, registers at the block's 350 ps clock latency | no negative slack | 122,367 cells, WNS +423.7 ps, TNS 0 | 223,369 cells, WNS +423.7 ps, TNS 0 | `make synth BUILD=small`, `make synth` |
 | Gate-level simulation from X | passes one top-level test, every control output known from X out of reset | pass | not run | `make gls BUILD=small` |
-| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 15 of 17 units pass, `tvr_regs` and `tvr_adc_fe` fail | 7 of 9 units pass, `tvr_regs` and `tvr_adc_fe` fail | `make pnr BUILD=small`, `make pnr` |
+| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 17 of 17 units pass | 16 of 17 units pass, `tvr_regs` fails slow setup | `make pnr BUILD=small`, `make pnr` |
 
 ## Layout
 
-`make pnr` places and routes every unit as its own top with the port budgets
-of the whole block and times it at the slow and fast corners. The four-phase
-DPWM is past the 40,000 cells at which the requirements allow a block to go
-through layout unit by unit, so it is signed off by its sub-units, with one
-instance of each per-phase unit. The board ports are timed against the block's
-clock latency of 350 ps, and the flow gives each board input that hold delay
-as one chain at the port before the resize step (`syn/port_pad.tcl`). Every
-row is a layout of this revision's RTL. The output stage (`tvr_dpwm_phase`)
-and the units whose port budgets moved by more than a small part of their
-slack were laid out again on this revision and timed against its budgets. The
-rest keep their layouts timed against the budgets of commit `c5ad319`, and
-Unit results in `doc/verification.rst` gives the bound by which this
-revision's budgets move each of them, with the units laid out before the port
-chain (at commit `cd8e4b0`) and with the chain held fixed (`tvr_protect`
-large, at `6616253`). The output stage's layout also meets the large build's
-budgets (slow setup +270.1 ps, fast hold +4.3 ps). Slacks are in ps, and cells include the buffers the
-flow adds.
+`make pnr` places and routes every unit of the large build as its own top
+with the port budgets of the whole block and times it at the slow and fast
+corners, and `make pnr BUILD=small` does the same for the small build. Both
+builds are past the 40,000 cells at which the requirements allow a block to go
+through layout unit by unit, and so is the four-phase DPWM, so the DPWM is
+laid out by its five sub-units, with one instance of each per-phase unit. Only
+two glue cells of `tvr_top` lie outside every unit. The board ports are timed
+against the block's clock latency of 350 ps, and the flow gives each board
+input that hold delay as one chain at the port before the resize step
+(`syn/port_pad.tcl`). Two units run at once, because the detailed router of
+the largest units holds up to 9.7 GB, and `make pnr` fails when any unit
+misses. Every row is a layout of this revision's RTL, timed against its port
+budgets, from runs of three jobs (large) and two (small), with the large
+`tvr_tune` laid out again by itself after the first run ran out of memory. A
+plain `make pnr` with the default of two jobs has not been run through. Slacks are in ps, and cells include the buffers the flow adds.
 
 | Unit | Cells | Utilisation | Setup slack, slow | Hold slack, fast | Result |
 |---|---|---|---|---|---|
 | **Small build** | | | | | |
-| `tvr_regs` | 20,139 | 51% | -16.8 | -44.5 | fail, slow setup and fast hold|
-| `tvr_setpoint` | 5,697 | 50% | +24.3 | +5.6 | pass |
-| `tvr_adc_fe` | 6,633 | 64% | +17.4 | -35.9 | fail, fast hold |
-| `tvr_comp` | 13,790 | 48% | +69.3 | +5.2 | pass |
-| `tvr_tune` | 24,813 | 50% | +32.4 | +4.8 | pass |
-| `tvr_transient` | 4,622 | 47% | +44.9 | +7.5 | pass |
-| `tvr_protect` | 4,271 | 64% | +191.7 | +5.7 | pass |
-| `tvr_balance` | 6,423 | 49% | +17.7 | +4.4 | pass |
-| `tvr_phase_mgr` | 6,159 | 51% | +394.0 | +5.0 | pass |
-| `tvr_telemetry` | 9,474 | 54% | +258.0 | +4.9 | pass |
-| `tvr_dl_cal` | 2,413 | 60% | +273.7 | +5.1 | pass |
-| `tvr_sync` | 90 | 6% | +375.6 | +11.0 | pass |
-| `tvr_dpwm_ontime` | 1,995 | 51% | +406.1 | +5.6 | pass |
-| `tvr_dpwm_timebase` | 1,433 | 64% | +547.0 | +4.2 | pass |
-| `tvr_dpwm_terms` | 3,984 | 70% | +502.0 | +3.9 | pass |
-| `tvr_dpwm_edge` | 10,818 | 50% | +210.8 | +2.3 | pass |
-| `tvr_dpwm_phase` | 3,208 | 48% | +268.6 | +4.3 | pass |
+| `tvr_regs` | 19,940 | 48% | +5.9 | +7.9 | pass |
+| `tvr_setpoint` | 5,686 | 50% | +23.5 | +5.3 | pass |
+| `tvr_adc_fe` | 6,633 | 64% | +187.1 | +5.0 | pass |
+| `tvr_comp` | 15,940 | 48% | +38.4 | +4.7 | pass |
+| `tvr_tune` | 24,799 | 50% | +34.6 | +4.5 | pass |
+| `tvr_transient` | 4,625 | 47% | +34.3 | +7.8 | pass |
+| `tvr_protect` | 4,192 | 63% | +293.7 | +5.7 | pass |
+| `tvr_balance` | 6,366 | 49% | +1.4 | +3.9 | pass |
+| `tvr_phase_mgr` | 6,178 | 51% | +402.5 | +4.4 | pass |
+| `tvr_telemetry` | 9,450 | 54% | +321.9 | +4.3 | pass |
+| `tvr_dl_cal` | 2,413 | 60% | +266.9 | +5.3 | pass |
+| `tvr_sync` | 87 | 6% | +397.8 | +10.7 | pass |
+| `tvr_dpwm_ontime` | 1,994 | 51% | +408.2 | +7.1 | pass |
+| `tvr_dpwm_timebase` | 1,427 | 64% | +523.9 | +4.0 | pass |
+| `tvr_dpwm_terms` | 3,996 | 70% | +474.3 | +2.6 | pass |
+| `tvr_dpwm_edge` | 10,861 | 50% | +207.6 | +1.7 | pass |
+| `tvr_dpwm_phase` | 3,215 | 48% | +269.3 | +4.8 | pass |
 | **Large build** | | | | | |
-| `tvr_regs` | 24,354 | 46% | -128.6 | -34.9 | fail, slow setup and fast hold|
-| `tvr_adc_fe` | 15,036 | 38% | +20.4 | -33.2 | fail, fast hold |
-| `tvr_transient` | 4,451 | 47% | +40.3 | +5.3 | pass |
-| `tvr_protect` | 8,547 | 68% | +143.2 | +6.0 | pass |
-| `tvr_balance` | 9,632 | 52% | +27.5 | +3.4 | pass |
-| `tvr_phase_mgr` | 8,786 | 54% | +382.7 | +2.7 | pass |
-| `tvr_telemetry` | 17,056 | 56% | +177.7 | +5.1 | pass |
-| `tvr_dl_cal` | 3,080 | 42% | +73.2 | +5.1 | pass |
-| `tvr_sync` | 193 | 12% | +380.9 | +10.0 | pass |
+| `tvr_regs` | 24,834 | 45% | -152.5 | +1.1 | fail, slow setup |
+| `tvr_setpoint` | 5,706 | 50% | +23.1 | +7.1 | pass |
+| `tvr_adc_fe` | 14,947 | 38% | +141.4 | +5.3 | pass |
+| `tvr_comp` | 16,159 | 48% | +27.5 | +4.7 | pass |
+| `tvr_tune` | 24,897 | 50% | +33.2 | +3.0 | pass |
+| `tvr_transient` | 4,450 | 47% | +52.2 | +6.1 | pass |
+| `tvr_protect` | 8,550 | 68% | +257.2 | +6.3 | pass |
+| `tvr_balance` | 9,679 | 52% | +30.2 | +3.6 | pass |
+| `tvr_phase_mgr` | 8,799 | 54% | +400.4 | +4.4 | pass |
+| `tvr_telemetry` | 17,089 | 56% | +174.9 | +5.1 | pass |
+| `tvr_dl_cal` | 6,294 | 72% | +235.5 | +6.0 | pass |
+| `tvr_sync` | 191 | 12% | +401.4 | +9.9 | pass |
+| `tvr_dpwm_ontime` | 1,994 | 51% | +406.8 | +8.7 | pass |
+| `tvr_dpwm_timebase` | 1,428 | 64% | +530.3 | +3.7 | pass |
+| `tvr_dpwm_terms` | 3,997 | 70% | +491.4 | +3.3 | pass |
+| `tvr_dpwm_edge` | 10,861 | 50% | +211.7 | +4.8 | pass |
+| `tvr_dpwm_phase` | 3,215 | 49% | +266.2 | +4.0 | pass |
 
 ## Known issues
 
 The detail of each is in Sign-off flow in `doc/verification.rst`.
 
-- `tvr_regs` misses fast-corner hold at `o_vid_wdata` (-44.5 ps small, -34.9 ps large) and slow-corner setup (-16.8 ps small, -128.6 ps large, against the budgets of commit `c5ad319`, which this revision's tighten by up to 26.5 ps), because its bus inputs cross the unit to registers in other units without a register, and their hold delay for the block's 350 ps latency does not fit the slow-corner budget of the crossing.
-- `tvr_adc_fe` misses fast-corner hold on its error ports (-35.9 ps small, -33.2 ps large), because their budget window is narrower than the spread between the slow and fast corners.
+- `tvr_regs` (large build) misses slow-corner setup by 152.5 ps in `make pnr`: the hold chain that each bus input gets at its port for the block's 350 ps latency is sized by the direct path into the access and write-data registers and also delays the address decode, read multiplexer and write checks behind it. A coefficient output misses by 20.0 ps behind its hold buffers.
 - The compensator's history product (32 by 13 bits) and `b0*x` (32 by 8 bits) each take one stage, wider than the 16 by 16 budget. They meet timing in `make synth` on both builds.
 - Mutation row M37 (reset value of `last_r` in `tvr_tune_meas`) is waived as equivalent by construction, without a proof.
 - `resp_end_forced` (small): after a forced overlap on a saturated error, with OVP and UVP masked, the rail swings about 300 mV for over 1 ms and the responder overlaps on nearly every swing, so the next forced case cannot start. Every action matches the reference model, and the cause is not traced.

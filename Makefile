@@ -251,7 +251,7 @@ synth:
 # the edge unit and of the output stage, which every phase builds alike. Both builds lay
 # out every unit. Every unit starts from a clean folder, because the flow does not rebuild
 # when the configuration changes. PNR_JOBS units run at once, each on PNR_THREADS threads,
-# the largest first. The detailed router of a large unit holds up to 9.7 GB, so only two
+# in the order of PNR_UNITS. The detailed router of a large unit holds up to 9.7 GB, so only two
 # units run at once by default, to fit a 24 GB machine.
 PNR_DIR ?= /tmp/tvr-pnr-$(BUILD)
 PNR_THREADS ?= 2

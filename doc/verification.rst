@@ -1410,9 +1410,9 @@ Sign-off flow
 Sign-off adds ``make formal-deep``, ``make synth`` on both builds, ``make pnr``
 on both builds and ``make gls BUILD=small``. None of them runs in ``make
 check``. ``make pnr`` runs ``PNR_JOBS`` units at once (2 by default) on
-``PNR_THREADS`` threads each (2 by default), the largest first. A unit takes
+``PNR_THREADS`` threads each (2 by default), in the order of ``PNR_UNITS``. A unit takes
 from a few minutes to about an hour and a half, and the detailed router of the
-largest units holds up to 9.7 GB (the twelve-phase ``tvr_tune``), so two at
+largest units holds up to 9.7 GB (``tvr_tune`` of the large build), so two at
 once fit a machine of 24 GB.
 
 Sign-off status
@@ -1982,7 +1982,8 @@ minimum. These paths have 70 to 135 ps of fast-corner hold slack to spare
 after routing, against 35 to 39 ps on the direct paths, so hold delay placed
 at the access and write-data registers instead of at the port would shorten
 them. That change to the port chain was not made. The four-phase ``tvr_regs``
-has the same logic on a smaller die and passes.
+has the same bus paths with fewer registers behind them and passes with
++5.9 ps.
 
 The register file registers an accepted write and its data at the edge that
 ends the setup phase (``wr_r`` and ``wdata_r``). Every internal write takes its
@@ -2000,8 +2001,9 @@ for the compensator (``o_coef_sel_due``) take their register's bit of the
 one-hot select.
 
 ``tvr_dl_cal`` has a board input on nearly every port, and their hold delay for
-the block's latency more than doubles its cells, so its core utilisation is
-20%. The hold buffers of the bus inputs of the four-phase ``tvr_regs`` and the
+the block's latency more than doubles its cells, so its floorplan is set to a
+core utilisation of 20% (``CORE_UTILIZATION``), and the table gives the
+utilisation after layout, with the hold buffers. The hold buffers of the bus inputs of the four-phase ``tvr_regs`` and the
 chains of the twelve-phase converter inputs of ``tvr_adc_fe`` congest the
 global router at a 45% core, so these units get 30% and 25%, and the
 twelve-phase ``tvr_regs`` keeps its 28% core for its pins (``syn/config.mk``).
@@ -2058,8 +2060,8 @@ rate comparisons of ``tvr_transient`` follow (+469.3 ps), then the set select
 of the compensator into its products (+474.5 ps). On the large build the rail
 state of ``tvr_setpoint`` through the compensator's restart into its product
 register follows (+529.1 ps). The hold WNS that ``make synth`` prints with an
-ideal clock, -334.1 ps on both builds, lies on the
-board inputs, whose hold delay for the block's latency comes from layout.
+ideal clock, -334.1 ps on both builds, lies on the board inputs, whose hold
+delay for the block's latency comes from layout.
 
 Measured figures
 ~~~~~~~~~~~~~~~~

@@ -92,8 +92,8 @@ make coverage BUILD=small   # every test on a testbench with counters, then line
                             # test-plan cover points over the passing tests
 make mutants                # every row of dv/mutants/mutants.tsv, on a copy of the sources
 make synth                  # synthesis and slow-corner timing, outside the repository
-make pnr                    # place and route of all 17 units, 4 at a time, outside the
-                            # repository; ONLY=tvr_regs,tvr_comp for some of them
+make pnr                    # place and route of all 17 units, two at a time, outside the
+                            # repository (ONLY=tvr_regs,tvr_comp for a few)
 make gls BUILD=small        # the netlist of make synth in Icarus, from X
 ```
 
@@ -140,7 +140,7 @@ gate-level simulation run on the small build.
 | Mutation check, 41 drawn faults (31, then 10 for the tuner and the changed compensator lines) | every fault caught, a survivor proved equivalent or at most two waived | 38 killed, M09 and M25 equivalent, M37 waived | not run | `make mutants BUILD=small` |
 | Synthesis, slow corner, 425 MHz, registers at the block's 350 ps clock latency | no negative slack | 122,367 cells, WNS +423.7 ps, TNS 0 | 223,369 cells, WNS +423.7 ps, TNS 0 | `make synth BUILD=small`, `make synth` |
 | Gate-level simulation from X | passes one top-level test, every control output known from X out of reset | pass | not run | `make gls BUILD=small` |
-| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners | 17 of 17 units pass | 16 of 17 units pass, `tvr_regs` fails slow setup | `make pnr BUILD=small`, `make pnr` |
+| Place and route by units (table below) | every net routed, no router DRC, no negative setup or hold slack at the slow and fast corners, clock tree within the block's 350 ps latency | 17 of 17 units pass | 16 of 17 units pass, `tvr_regs` fails slow setup | `make pnr BUILD=small`, `make pnr` |
 
 ## Layout
 
@@ -148,8 +148,8 @@ gate-level simulation run on the small build.
 with the port budgets of the whole block and times it at the slow and fast
 corners, and `make pnr BUILD=small` does the same for the small build. Both
 builds are past the 40,000 cells at which the requirements allow a block to go
-through layout unit by unit, and so is the four-phase DPWM, so the DPWM is
-laid out by its five sub-units, with one instance of each per-phase unit. Only
+through layout unit by unit, and so is the four-phase DPWM, which is laid out
+by its five sub-units, with one instance of each per-phase unit. Only
 two glue cells of `tvr_top` lie outside every unit. The board ports are timed
 against the block's clock latency of 350 ps, and the flow gives each board
 input that hold delay as one chain at the port before the resize step
@@ -203,7 +203,7 @@ plain `make pnr` with the default of two jobs has not been run through. Slacks a
 
 The detail of each is in Sign-off flow in `doc/verification.rst`.
 
-- `tvr_regs` (large build) misses slow-corner setup by 152.5 ps in `make pnr`: the hold chain that each bus input gets at its port for the block's 350 ps latency is sized by the direct path into the access and write-data registers and also delays the address decode, read multiplexer and write checks behind it. A coefficient output misses by 20.0 ps behind its hold buffers.
+- `tvr_regs` (large build) misses slow-corner setup by 152.5 ps in `make pnr`, because the hold chain at each bus input is sized by its direct path into the access and write-data registers and also delays the address decode, read multiplexer and write checks. A coefficient output misses by 20.0 ps behind its hold buffers.
 - The compensator's history product (32 by 13 bits) and `b0*x` (32 by 8 bits) each take one stage, wider than the 16 by 16 budget. They meet timing in `make synth` on both builds.
 - Mutation row M37 (reset value of `last_r` in `tvr_tune_meas`) is waived as equivalent by construction, without a proof.
 - `resp_end_forced` (small): after a forced overlap on a saturated error, with OVP and UVP masked, the rail swings about 300 mV for over 1 ms and the responder overlaps on nearly every swing, so the next forced case cannot start. Every action matches the reference model, and the cause is not traced.
